@@ -1,0 +1,177 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+SBY ?= sby
+PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
+
+include tools/tools.mk
+
+MACRO_BLACKBOXES := rtl/common/mt_macro_blackboxes.v
+LINT_WAIVERS := lint/waivers.vlt
+
+# shipped builds: the top once it exists, else every file list
+RTL_LISTS := $(if $(wildcard rtl/mt_top.f),rtl/mt_top.f,$(wildcard rtl/*.f))
+
+# tops of a file list that holds no design of its own name
+TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync
+
+# memories of the design (WIDTHxDEPTH), checked in their macro tiling
+RAM_SP_SHAPES := 224x864 192x864 256x792 4352x12
+RAM_1R1W_SHAPES := 2048x144 256x421 2048x72 256x64
+
+# A build is named list__top__shape__config, with shape "default" for the
+# parameters as written and config "flops" or "macros".
+list_name = $(basename $(notdir $(1)))
+list_tops = $(or $(TOPS_$(call list_name,$(1))),$(call list_name,$(1)))
+BUILDS := $(foreach l,$(RTL_LISTS),$(foreach t,$(call list_tops,$(l)),\
+	$(call list_name,$(l))__$(t)__default__flops $(call list_name,$(l))__$(t)__default__macros)) \
+	$(foreach s,$(RAM_SP_SHAPES),mt_common__mt_ram_sp__$(s)__macros) \
+	$(foreach s,$(RAM_1R1W_SHAPES),mt_common__mt_ram_1r1w__$(s)__macros)
+
+build_word = $(word $(2),$(subst __, ,$(1)))
+build_list = rtl/$(call build_word,$(1),1).f
+build_top = $(call build_word,$(1),2)
+build_shape = $(subst x, ,$(call build_word,$(1),3))
+build_params = $(if $(filter default,$(call build_word,$(1),3)),,\
+	WIDTH=$(word 1,$(call build_shape,$(1))) DEPTH=$(word 2,$(call build_shape,$(1))))
+build_macros = $(filter macros,$(call build_word,$(1),4))
+build_defines = $(if $(call build_macros,$(1)),+define+MT_USE_MACROS $(MACRO_BLACKBOXES))
+
+# Testbenches: dv/tests/unit/<unit>/test.mk appends file lists (without .f) to
+# UNIT_TESTS, and dv/tests/top/test.mk to TOP_TESTS. The top module is named
+# after the list unless <name>_TOP says otherwise. A test with a runner of its
+# own appends result files to EXTRA_TEST_RESULTS, each holding one line with
+# its passed and failed counts.
+UNIT_TESTS :=
+TOP_TESTS :=
+EXTRA_TEST_RESULTS :=
+UNIT_SEEDS ?= 1 2
+TOP_SEEDS ?= 1
+SV_SIMULATORS ?= sim verilator
+MODEL_TESTS := dv/model/tests
+
+-include $(wildcard dv/tests/unit/*/test.mk)
+-include $(wildcard dv/tests/top/test.mk)
+
+$(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval LIST_$(notdir $(t)) := $(t).f))
+test_top = $(or $($(1)_TOP),$(1))
+sv_results = $(foreach s,$(SV_SIMULATORS),$(foreach t,$(1),$(foreach n,$(2),\
+	$(BUILD)/test/$(s)/$(notdir $(t))/seed$(n).result)))
+
+UNIT_RESULTS := $(call sv_results,$(UNIT_TESTS),$(UNIT_SEEDS))
+TOP_RESULTS := $(call sv_results,$(TOP_TESTS),$(TOP_SEEDS))
+MODEL_RESULT := $(BUILD)/test/model.result
+TEST_RESULTS := $(MODEL_RESULT) $(UNIT_RESULTS) $(TOP_RESULTS) $(EXTRA_TEST_RESULTS)
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal --timescale $(SIM_TIMESCALE) -j 2
+VERILATOR_ERROR_PATTERN := ^%(Error|Fatal)
+
+# one summary line, failing on any failure or on nothing run
+summarize = awk '{ passed += $$1; failed += $$2 } \
+	END { printf "$(1): %d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' $(2)
+
+.SECONDEXPANSION:
+.PHONY: all lint test unit-test top-test model-test elab formal clean FORCE
+
+all: lint test elab
+
+# lint
+lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+$(BUILD)/lint/%.ok: FORCE
+	@mkdir -p $(@D)
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(call build_defines,$*) \
+		$(addprefix -G,$(call build_params,$*)) -f $(call build_list,$*) \
+		--top-module $(call build_top,$*) > $(@:.ok=.verilator.log) 2>&1 \
+		|| { cat $(@:.ok=.verilator.log); echo "lint: $* failed in Verilator"; exit 1; }
+	@$(SLANG) $(call build_defines,$*) $(addprefix -G ,$(call build_params,$*)) \
+		-f $(call build_list,$*) --top $(call build_top,$*) > $(@:.ok=.slang.log) 2>&1 \
+		&& ! grep -q 'warning:' $(@:.ok=.slang.log) \
+		|| { cat $(@:.ok=.slang.log); echo "lint: $* failed in slang"; exit 1; }
+	@touch $@
+
+# synthesis lint
+elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILDS)))
+	@echo "elab: $(words $(BUILDS)) builds clean"
+
+$(BUILD)/elab/%.ok: FORCE
+	@mkdir -p $(@D)
+	@$(if $(call build_macros,$*),\
+		$(call ELAB_MACROS_RUN,$(call build_list,$*),$(call build_top,$*),$(@:.ok=.log),$(addprefix -G ,$(call build_params,$*))),\
+		$(call ELAB_RUN,$(call build_list,$*),$(call build_top,$*),$(@:.ok=.log))) \
+		|| { cat $(@:.ok=.log); echo "elab: $* failed"; exit 1; }
+	@touch $@
+
+# tests
+test: $(TEST_RESULTS)
+	@$(call summarize,test,$^)
+
+unit-test: $(UNIT_RESULTS)
+	@$(call summarize,unit-test,$^)
+
+top-test: $(TOP_RESULTS) $(EXTRA_TEST_RESULTS)
+	@$(call summarize,top-test,$^)
+
+model-test: $(MODEL_RESULT)
+	@$(call summarize,model-test,$^)
+
+# pytest exits 5 when it collects nothing, which counts as no test
+$(MODEL_RESULT): FORCE
+	@mkdir -p $(@D)
+	@if [ -d $(MODEL_TESTS) ]; then \
+		status=0; PYTHONPATH=dv/model $(PYTHON) -m pytest -q -p no:cacheprovider $(MODEL_TESTS) \
+			> $(@:.result=.log) 2>&1 || status=$$?; \
+		tail -n 1 $(@:.result=.log); \
+		read -r passed failed < <(tail -n 1 $(@:.result=.log) | awk '{ for (i = 1; i < NF; i++) { \
+			if ($$(i + 1) ~ /^passed/) p += $$i; if ($$(i + 1) ~ /^(failed|error)/) f += $$i } } \
+			END { print p + 0, f + 0 }'); \
+		if [ $$status -ne 0 ] && [ $$status -ne 5 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+		echo "$$passed $$failed" > $@; \
+	else \
+		echo "model-test: no $(MODEL_TESTS)"; echo "0 0" > $@; \
+	fi
+
+test_name = $(patsubst %/,%,$(dir $*))
+test_seed = $(patsubst seed%,%,$(notdir $*))
+
+$(BUILD)/test/sim/%.result: FORCE
+	@mkdir -p $(@D)
+	@if $(call SIM_RUN,$(LIST_$(test_name)),$(call test_top,$(test_name)),$(test_seed),$(@:.result=.log)) \
+		&& ! grep -Eq '$(SIM_ERROR_PATTERN)' $(@:.result=.log); \
+		then echo "1 0" > $@; echo "pass: simulator $(test_name) seed $(test_seed)"; \
+		else echo "0 1" > $@; echo "FAIL: simulator $(test_name) seed $(test_seed), see $(@:.result=.log)"; fi
+
+# Verilator builds once a testbench; a failed build leaves no binary, so every seed fails
+$(BUILD)/test/verilator/%/sim: FORCE
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(LIST_$*) --top-module $(call test_top,$*) \
+		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || rm -f $@
+
+$(BUILD)/test/verilator/%.result: $$(@D)/sim
+	@if [ -x $(@D)/sim ] && $(@D)/sim +verilator+seed+$(test_seed) > $(@:.result=.log) 2>&1 \
+		&& ! grep -Eq '$(VERILATOR_ERROR_PATTERN)' $(@:.result=.log); \
+		then echo "1 0" > $@; echo "pass: verilator $(test_name) seed $(test_seed)"; \
+		else echo "0 1" > $@; echo "FAIL: verilator $(test_name) seed $(test_seed), see $(@D)"; fi
+
+# formal proofs, every task of every script
+FORMAL_SCRIPTS := $(wildcard formal/*.sby)
+
+formal: $(patsubst formal/%.sby,$(BUILD)/formal/%.ok,$(FORMAL_SCRIPTS))
+	@echo "formal: $(words $(FORMAL_SCRIPTS)) scripts proved"
+
+$(BUILD)/formal/%.ok: formal/%.sby FORCE
+	@mkdir -p $(@D)
+	@cd formal && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
+		> $(abspath $(@:.ok=.log)) 2>&1 || { cat $(abspath $(@:.ok=.log)); echo "formal: $* failed"; exit 1; }
+	@grep -E 'DONE' $(@:.ok=.log)
+	@touch $@
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/formal
+
+FORCE:
