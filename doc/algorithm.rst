@@ -1,0 +1,240 @@
+Algorithm specification
+=======================
+
+This document defines every arithmetic step of the read path and the
+encoder. The transaction-level model implements it, and the RTL must match
+it bit for bit. Integers are two's complement. ``sat(x, m)`` clamps ``x`` to
+``[-m, m]``. ``x >>> s`` is an arithmetic shift right, which rounds toward
+minus infinity.
+
+Code
+----
+
+The code is a quasi-cyclic LDPC code with circulant size Z = 256 and a
+12 x 144 base matrix, so n = 36,864 and m = 3,072. The base matrix, the layer
+processing order and the column order inside each layer are defined by the
+code tables (``rtl/include/mt_code.vh``, with the same data for the model in
+``dv/model/mtmodel/code_tables.py``). Both files are written by
+``scripts/gen_code_tables.py``.
+
+Columns 0 to 131 carry information and have weight 3. Columns 132 to 143 form
+the dual-diagonal parity part. Column 132 has shift s_p in rows 0 and 11 and
+shift 0 in the middle row given by the tables, and column 132 + j
+(j = 1 to 11) has shift 0 in rows j - 1 and j. There are 421 circulants.
+
+A circulant with shift s at row r and column c connects check j (0 to 255)
+of layer r to bit (j + s) mod 256 of column block c. Codeword bit n, in
+channel order, is bit l = n mod 256 of block c = n div 256.
+
+A block is held *in the orientation of layer r* when lane j holds bit
+(j + s(r, c)) mod 256. Rotating a block from shift s_from to shift s_to gives
+``out[j] = in[(j + d) mod 256]`` with d = (s_to - s_from) mod 256.
+
+Dataword and CRC
+----------------
+
+The dataword is 4,224 bytes: 4,096 user bytes, 124 metadata bytes and a
+CRC-32 in bytes 4,220 to 4,223. Dataword bit i is bit (i mod 8) of byte
+i div 8, least significant bit first, and is codeword bit i. The dataword
+therefore fills blocks 0 to 131 exactly. A bit value of 1 is the hard decision
+for a negative LLR.
+
+The CRC is CRC-32 with polynomial 0x04C11DB7 in reflected form (0xEDB88320),
+initial value 0xFFFFFFFF, reflected input and output and a final XOR with
+0xFFFFFFFF, computed over bytes 0 to 4,219. The 32-bit result is stored least
+significant byte first in bytes 4,220 to 4,223. The check value of the ASCII
+string ``123456789`` is 0xCBF43926. A received dataword passes its CRC when
+the CRC of bytes 0 to 4,219 equals the stored value.
+
+Detector
+--------
+
+Trellis
+~~~~~~~
+
+Bits a_k are mapped to symbols x_k = 1 - 2 a_k. The target has five signed
+6-bit taps h_0 to h_4, so the noiseless sample is
+y_k = h_0 x_k + h_1 x_{k-1} + h_2 x_{k-2} + h_3 x_{k-3} + h_4 x_{k-4}.
+
+The state at time k holds a_{k-1} to a_{k-4}, as the number
+s = a_{k-1} + 2 a_{k-2} + 4 a_{k-3} + 8 a_{k-4}. A branch at time k is the
+5-bit number b = a_k + 2 s, and it leads to state b mod 16. There are 16
+states and 32 branches.
+
+Branch metric
+~~~~~~~~~~~~~
+
+Let r_k be the received 6-bit sample and E_k its erasure flag. For each
+branch, three noise terms are formed from the bits of the branch alone:
+
+- e_0 = r_k - (h_0 x_k + h_1 x_{k-1} + h_2 x_{k-2} + h_3 x_{k-3} + h_4 x_{k-4})
+- e_1 = r_{k-1} - (h_0 x_{k-1} + h_1 x_{k-2} + h_2 x_{k-3} + h_3 x_{k-4})
+- e_2 = r_{k-2} - (h_0 x_{k-2} + h_1 x_{k-3} + h_2 x_{k-4})
+
+The older terms drop the taps whose bits lie outside the branch, which keeps
+the trellis at 16 states. e_1 is 0 when k - 1 < 0 or E_{k-1} is set, and e_2
+is 0 when k - 2 < 0 or E_{k-2} is set.
+
+The noise predictor set is j = b mod 8 (bits a_k, a_{k-1}, a_{k-2}). Each set
+has two signed 5-bit coefficients p1_j and p2_j in units of 1/16. Then:
+
+- w = e_0 - ((p1_j e_1 + p2_j e_2 + 8) >>> 4)
+- w_c = sat(w, 63)
+- D = (w_c * w_c) >>> DSHIFT, or D = 0 when E_k is set
+
+The a-priori LLR La_k (6 bits, positive for bit 0) enters as
+A = La_k * 2^ASHIFT on branches with a_k = 1. The branch metric is
+gamma_k(b) = D + (a_k ? A : 0). DSHIFT (0 to 7), ASHIFT (0 to 7) and OSHIFT
+(0 to 15) are fields of the parameter set. On pass 1 every La_k is 0.
+
+Recursions
+~~~~~~~~~~
+
+State metrics are minima of path sums:
+
+- alpha_{k+1}(s') = min over branches b into s' of alpha_k(b div 2) + gamma_k(b)
+- beta_k(s) = min over branches b = (a, s) of beta_{k+1}(b mod 16) + gamma_k(b)
+
+The values are exact integers. An implementation can keep them modulo
+2^18 and compare differences, because the spread of any metric vector is
+below 2^17 for all register values.
+
+For each bit, M_a = min over branches b with a_k = a of
+alpha_k(b div 2) + gamma_k(b) + beta_{k+1}(b mod 16), and
+Lambda_k = M_1 - M_0. The extrinsic value is Le_k = Lambda_k - A, and the
+channel LLR written for the decoder is
+
+- Lc_k = sat((Le_k + 2^(OSHIFT-1)) >>> OSHIFT, 31) for OSHIFT > 0
+- Lc_k = sat(Le_k, 31) for OSHIFT = 0
+
+Windows
+~~~~~~~
+
+The results depend on the window schedule, which is part of the definition.
+The sector is split into 16 windows of 2,304 bits. Engine e owns bits
+2,304 e to 2,304 e + 2,303. Each window is split into 36 sub-windows of 64
+bits.
+
+- Forward: engine 0 starts with all alpha equal to 0 at k = 0. Engine e > 0
+  starts with all alpha equal to 0 at k = 2,304 e - 64 and runs over the 64
+  bits before its window (forward warm-up) and then its window.
+- Backward: sub-window j of engine e covers bits t to t + 63 with
+  t = 2,304 e + 64 j. Its beta recursion starts with all beta equal to 0 at
+  k = t + 128 and runs back over the 64 bits t + 64 to t + 127 (backward
+  warm-up) and then over the sub-window, which produces Lc. The last
+  sub-window of engine 15 instead starts with all beta equal to 0 at
+  k = 36,864 and has no warm-up.
+
+For j = 35 and e < 15 the warm-up covers the first 64 bits of window e + 1.
+Every a-priori value used in a pass, including those of the warm-ups, is the
+value that the LLR array held before the pass began. Because engine e + 1
+writes its first sub-window early in the pass, engine e must run that
+right-edge warm-up first, during its forward warm-up, and hold its 16 beta
+values until its last sub-window.
+
+A pass writes Lc for all 36,864 bits of the slot. A pass must finish within
+2,560 cycles of its go.
+
+Decoder
+-------
+
+Quantities
+~~~~~~~~~~
+
+The posterior P is 8 bits and is kept in [-127, 127]. A check message R has
+a sign and a 5-bit magnitude. The compressed check state of a layer and lane
+is min1, min2 (5 bits each), the index of the min1 column within the layer's
+column order, and the parity of the signs. The sign of each message is kept
+per circulant. OFFSET (0 to 7) is a field of the parameter set.
+
+An invocation starts with P = Lc for every bit and every message equal to
+zero.
+
+Layer update
+~~~~~~~~~~~~
+
+A layer visits its columns in the column order of the code tables. For each
+column c at position i and each lane:
+
+1. R_old is the layer's message to this lane from its previous visit (zero on
+   the first visit of the invocation), rebuilt from the stored compressed
+   state exactly as in step 4.
+2. Q_i = sat(P - R_old, 127), where P is the posterior as read.
+3. m_i = min(|Q_i|, 31), sign_i = 1 when Q_i < 0. min1 and min2 start at 31
+   and the index at 0 for every layer visit. In column order, if m_i < min1
+   then min2 = min1, min1 = m_i and index = i, else if m_i < min2 then
+   min2 = m_i. parity is the XOR of all sign_i.
+4. After the last column, for each position i:
+   mag = (i = index) ? min2 : min1, mag' = max(mag - OFFSET, 0),
+   sign of R_new = parity XOR sign_i, R_new = sign ? -mag' : mag'.
+5. P_new = sat(Q_i + R_new, 127) is written back for column c.
+
+Layers are processed in the layer order of the code tables. An iteration is
+one visit of all 12 layers. Writes land in column order, and a read of a
+column always sees every earlier write to it in processing order. The decoder
+may overlap layers only where this holds.
+
+Convergence and counting
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hard decision of a bit is 1 when its posterior is negative. During
+iteration i, each layer computes the parity of every check on the hard
+decisions as read in step 2, and the iteration records whether any write in
+step 5 changed a hard decision (the sign of P_new against the sign of P as
+read). When every check of all 12 layers was satisfied and no write changed
+a hard decision, the decisions held at the start of iteration i form a
+codeword. The invocation then stops after iteration i, and i - 1 iterations
+are counted. A detector output that is already a codeword therefore costs
+zero counted iterations.
+
+An invocation has a budget B = min(BUDGET, ITER_CAP - iterations used by
+earlier invocations of the sector) and runs iterations 1 to B unless it stops
+earlier. An invocation that runs B iterations without stopping counts B
+iterations. It is *final* when its pass is the sector's PASS_CAP-th pass or
+when BUDGET is at least ITER_CAP minus the iterations used by earlier
+invocations.
+
+Read-only sweep
+~~~~~~~~~~~~~~~
+
+A final invocation that does not stop runs one more visit of all layers that
+only reads. It computes every check's parity on the final hard decisions and
+counts the unsatisfied checks (0 to 3,072). A count of zero means the final
+decisions form a codeword, and the invocation is treated as converged with
+B counted iterations.
+
+Results
+~~~~~~~
+
+- Converged (stopped, or a sweep count of zero): the sector is done. The
+  hard decisions of blocks 0 to 131 form the dataword, and its CRC decides
+  between GOOD and MISCORRECTED. The unsatisfied count is 0.
+- Not converged and final: the sector is done as FAILED with the sweep's
+  unsatisfied count, and the final hard decisions are delivered.
+- Not converged and not final: the decoder writes the extrinsic value
+  Le = sat(P - Lc, 31) of every bit into the LLR array, where the next
+  detector pass reads it as La.
+
+Turbo schedule
+~~~~~~~~~~~~~~
+
+Pass p of a sector (p = 1 to PASS_CAP) runs the detector with a-priori
+values La from the previous invocation's extrinsic output (zero on pass 1),
+then one decoder invocation on the new channel LLRs. The sector ends at the
+first converged invocation or at the first final one. Reported counts are the
+number of passes run and the sum of counted iterations.
+
+Encoder
+-------
+
+The encoder takes the 4,220 bytes of user data and metadata, appends the
+CRC-32 defined above to form the 4,224-byte dataword u (blocks 0 to 131), and
+computes the parity blocks p_0 to p_11 (blocks 132 to 143) so that every
+check is satisfied. With lambda_r the XOR over the information circulants of
+row r of each block u_c rotated by its shift, p_0 is the XOR of all
+lambda_r, because the two s_p terms of column 132 cancel. The remaining
+parity blocks follow down the dual diagonal: p_1 = lambda_0 + rot(p_0, s_p),
+and p_{j+1} = lambda_j + p_j for j = 1 to 10, where p_0 is added as well when
+row j is the middle row. Here rot(v, s) is the block whose bit j is bit (j + s) mod 256 of
+v, so a circulant applied to a block is a rotation. The codeword is
+u followed by p_0 to p_11 in channel order.

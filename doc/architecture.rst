@@ -1,0 +1,178 @@
+Micro-architecture
+==================
+
+The block is built from the units below, connected only by elastic channels
+(valid/stop protocol of Synchronous Elastic Systems, the elastic channel
+protocol section). Every unit output channel leaves through ``mt_eb``, a
+capacity-two elastic buffer with registered stop, so no combinational path
+crosses a unit boundary. A receiver may drive the stop of an incoming
+channel from its own logic and the channel's registered valid. Field layouts
+of every channel are in ``rtl/include/mt_params.vh`` (``*_LSB`` and ``*_W``
+localparams).
+
+.. code-block:: text
+
+    s_axis ──► mt_sbuf ──(sample words)──► mt_rec ──► mt_det ──┐
+               slot arrays ◄──────────(LLR accesses)───────────┘
+               │  ▲  ▲
+               │  │  └──(LLR blocks, hard decisions)── mt_lseq, mt_shf, mt_cnu, mt_synd
+               │  └──(hard-decision reads)── mt_out ──► m_axis
+    APB ──► mt_reg ──► mt_sched (slot table, dispatch, kill) ◄──► det, decoder, out, rec
+    s_axis_enc ──► mt_enc ──► m_axis_enc
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - mt_reg
+     - APB registers, parameter sets, job queue with lookup by tag, tag
+       bookkeeping (queued, bound, held, reserved), abort search, completion
+       record FIFO, counters, interrupt
+   * - mt_sbuf
+     - sample input and framing, slot arrays, port arbitration
+   * - mt_rec
+     - erasure-window gating of sample words per slot, recovery job build
+   * - mt_det
+     - 16 windowed max-log-MAP engines
+   * - mt_sched
+     - slot table, dispatch, caps, completion, kill
+   * - mt_lseq, mt_shf, mt_cnu, mt_synd
+     - decoder: control and scoreboard, posterior and check memories with
+       the cyclic shifter, check node array, syndrome and CRC
+   * - mt_out
+     - per-slot completion table, delivery order, output stream, records
+   * - mt_enc
+     - write-path encoder
+   * - mt_top
+     - connections only
+
+Control channels
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - from, to
+     - payload and rule
+   * - grant
+     - sched, sbuf
+     - a FREE slot that the next sector will fill. sched keeps at most one
+       grant outstanding and marks the slot FILLING when it sends it.
+   * - sector event
+     - sbuf, sched
+     - kind START with slot, tag and the active normal parameter set sampled
+       at the start beat, then kind FILLED with the length status and a
+       killed flag. Every START is followed by exactly one FILLED.
+   * - lookup
+     - sched, reg
+     - tag and slot of a START
+   * - command
+     - reg, sched
+     - one ordered stream of lookup answers (JOB with flags, or UNKNOWN) and
+       aborts of bound tags, so an abort is always behind the job of its tag
+   * - kill
+     - sched, sbuf, det, lseq, out
+     - slot whose work is abandoned. A unit holding the slot's token answers
+       once with killed set; a unit without it drops the kill.
+   * - det go, det done
+     - sched, det
+     - slot, pass, detector parameters; done with slot and killed
+   * - dec go, dec done
+     - sched, lseq
+     - slot, pass, budget, final, offset; done with converged, counted
+       iterations, unsatisfied count, CRC result, killed
+   * - completion
+     - sched, out
+     - slot, tag, sequence number, status, counts, in-order, held, has data
+   * - released
+     - out, sched
+     - slot whose packet has left, or whose status-only packet has left
+   * - record
+     - out, reg
+     - one per packet that leaves, also used by reg to free the tag
+   * - queued abort
+     - reg, out
+     - tag of a job aborted in the queue, sent as a slotless status-only
+       packet
+   * - recovery command, recovery job
+     - reg, rec, sched
+     - held tag, new tag, erasure windows and recovery set; job to sched
+
+Slot table
+----------
+
+mt_sched owns one entry per slot: state (FREE, FILLING, WAIT_DET, IN_DET,
+WAIT_DEC, IN_DEC, DONE, HELD), tag, sequence number, pass, iterations used,
+killed bit, in-order and hold flags, recovery flag and the parameter shadow.
+Exactly one unit owns a slot at a time, and a slot returns to FREE only
+after every unit that worked on it has answered. A killed slot that is
+waiting completes as ABORTED at once, and any answer for a killed slot
+completes it as ABORTED.
+
+Slot arrays
+-----------
+
+mt_sbuf holds three arrays per slot. The sample and LLR arrays have 8 banks
+of one-port macros. Lane group g (32 lanes) of block c of slot s is the word
+at address s * 144 + c of bank (g + c) mod 8. The hard-decision array has one
+256-bit word per information block at address s * 132 + c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - requester
+     - request, response
+   * - sample read
+     - det
+     - slot, bank enables, one block index per bank; response with one
+       224-bit word per bank (7 bits a sample: bit 6 erasure flag, bits 5:0
+       sample), in bank order
+   * - det LLR read
+     - det
+     - as sample read; 192-bit words (6 bits a lane)
+   * - det LLR write
+     - det
+     - slot, bank enables, block per bank, data per bank
+   * - dec LLR read
+     - lseq
+     - as det LLR read, all banks at one block
+   * - dec LLR write
+     - lseq
+     - as det LLR write
+   * - hard-decision write
+     - lseq
+     - slot, block, 256 bits
+   * - hard-decision read
+     - out
+     - slot, block; response 256 bits
+
+Reads return in request order, and a requester must never stop a response
+channel, because it issues a request only when it has room for the
+response. A write is in memory at the end of the cycle it is accepted, and a
+read accepted later sees it. The detector has priority, the sample input
+yields to it through a small buffer, the decoder takes the remaining cycles
+and mt_out reads the hard-decision array whenever the decoder does not write
+it.
+
+Word layouts: in a sample or LLR word, lane i of the group (bit 32g + i of
+the block) is at bits W i + W - 1 to W i for a field width W. In a
+hard-decision word, bit l is lane l of the block.
+
+Decoder cluster
+---------------
+
+mt_lseq issues one circulant a cycle from the code tables. mt_shf reads the
+posterior of the column, rotates it by the relative shift into the layer's
+orientation and hands it with R_old to mt_cnu, which forms Q, pushes it into
+the Q buffer and updates the running minima. After a layer's last column the
+state is finalized and the write phase forms R_new and P_new, which mt_shf
+writes back in the layer's orientation. Reads of the next layer overlap the
+writes of the current one. A pending-write bit per block stalls a read until
+the block's write has landed, and the bit is cleared when a write lands or is
+dropped. Sweep reads set no bits, and the scoreboard is empty at every load.

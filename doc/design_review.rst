@@ -1,0 +1,177 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and later cases were found by a second reading of
+the plan. Each row gives the failing case, its severity, the fix that the
+design carries, and the test or run that covers it. The status column says
+whether that test exists and passes in the current tree.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - R1
+     - A sector converges while the next iteration has already read blocks.
+       Their pending-write bits are never cleared because the writes are
+       dropped, and sweep reads also set bits. The next sector's first read
+       of such a block stalls forever.
+     - high, deadlock
+     - A dropped write clears its bit, sweep reads set none, and the
+       scoreboard is checked empty at every load by an assertion.
+     - decoder cluster tests of converging and failing sectors back to back,
+       scoreboard assertion in the decoder checker
+     - see below
+   * - R2
+     - On pass 2 and later, the right-edge warm-up of engine e reads a-priori
+       values that engine e + 1 has already replaced with channel LLRs.
+     - high, wrong LLRs
+     - Each engine runs its right-edge warm-up first and holds the 16 state
+       metrics until its last sub-window.
+     - detector test on pass 2 with nonzero a-priori values, bit exact at
+       every seam
+     - see below
+   * - R3
+     - The read-only sweep writes nothing, so relative shifts rotate a
+       column's second and third reads wrongly and the parities and the
+       unsatisfied count are wrong.
+     - high, wrong status
+     - A sweep shift per circulant in the code tables.
+     - decoder tests of failed sectors (unsatisfied count) and of a sector
+       reaching a codeword exactly at the cap
+     - see below
+   * - R4
+     - In in-order mode an easy sector completes ahead of a hard older one
+       and blocks the queue that the hard one must enter.
+     - high, deadlock
+     - mt_out takes every completion into a per-slot table and starts each
+       packet from the oldest eligible entry.
+     - control-cluster in-order test with a slow sector, top-level use case
+       2 in in-order mode
+     - see below
+   * - R5
+     - A sector without TLAST, a reset in mid-sector or an aborted queued job
+       shifts the binding of every later sector to the wrong job.
+     - high, wrong data marked good
+     - Start bit in TUSER, tag on TID, binding by tag, explicit framing
+       rules.
+     - sample-buffer framing tests, top-level framing test followed by good
+       sectors checked by tag
+     - see below
+   * - R6
+     - A kill removes a completion token, so its tag never leaves, or a late
+       kill cancels the next go of a reused slot.
+     - high, lost tag, slot leak
+     - Passive anti-token: every go and completion is answered once, a unit
+       without the token drops the kill.
+     - control-cluster abort tests in every slot state and in the same cycle
+       as each done, release and completion
+     - see below
+   * - R7
+     - An abort of a filling slot frees it while it is still written, and an
+       abort of a held tag sends a second packet.
+     - high, tag twice, slot reuse
+     - Killed bit, a filling slot completes on its filled event, a held tag
+       is released without a packet.
+     - control-cluster abort tests, top-level abort in mid-fill
+     - see below
+   * - R8
+     - A pushed tag that is held, or a recovery tag that is queued, gives two
+       sectors one tag.
+     - high, wrong data marked good
+     - Reject any pushed or recovery tag that is in use.
+     - control-cluster and top-level duplicate tag tests
+     - see below
+   * - R9
+     - A sector that starts between two parameter writes runs with half of
+       an update.
+     - medium, wrong result
+     - Staging registers and one APPLY, shadows sampled at the start beat.
+     - top-level and control-cluster APPLY straddling a start beat
+     - see below
+   * - R10
+     - The posterior memory takes a read and a write every cycle, which a
+       one-port macro cannot give.
+     - medium
+     - 1R1W register-file macros for every memory read and written in one
+       cycle.
+     - synthesis with the macros, cycles per iteration measurement
+     - not run
+   * - R11
+     - In in-order mode a hard sector at its caps fills the six slots and
+       the input waits about one sector.
+     - medium
+     - None needed: backpressure is allowed with six slots full. The README
+       sizing states the stall.
+     - top-level use case 2 in in-order mode
+     - not run
+   * - R12
+     - The decoder budget left out the detecting iteration and the
+       extrinsic unload.
+     - low
+     - Budget per invocation corrected.
+     - use case 1 throughput measurement
+     - not run
+   * - R13
+     - The encoder payload of 4,220 bytes is 527.5 beats of 64 bits.
+     - low
+     - 527 beats and a last beat with TKEEP 0x0F.
+     - encoder tests with correct and wrong lengths
+     - see below
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - S1
+     - An abort that searched the job channel's output buffer removed a job
+       already taken for a started sector, leaving a filling slot without a
+       job or binding it to the next job.
+     - high, wrong data marked good
+     - Only jobs still in the queue are removed. Lookup answers and aborts
+       share one ordered command stream to mt_sched, so an abort of a bound
+       tag always follows its job and the filling rule completes it.
+     - top-level abort racing the binding of its tag
+     - see below
+   * - S2
+     - An abort of a filling sector waited for the filled event, which never
+       comes when the sample stream stops in mid-sector.
+     - high, hang
+     - mt_sched kills the slot in mt_sbuf, which ends the sector at once,
+       returns the filled event and discards beats up to the next start beat.
+     - top-level abort of a sector whose stream stops
+     - see below
+   * - S3
+     - After an abort in the queue the tag looked free, so a new job with it
+       bound the old sector still on its way.
+     - high, wrong data marked good
+     - A tag aborted in the queue stays reserved until a sector with it is
+       discarded or firmware writes TAG_UNRESERVE.
+     - top-level reuse of an aborted tag
+     - see below
+   * - S4
+     - Erasure windows were live configuration, so a second recovery changed
+       the windows of one in progress.
+     - medium, wrong result
+     - Windows are captured per job when RECOVER is accepted and travel with
+       the slot.
+     - recovery test with two jobs in flight
+     - not built

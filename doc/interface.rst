@@ -1,0 +1,564 @@
+Interface specification
+=======================
+
+Muscatine-LDPC is one synchronous block on ``clk`` with one active-low
+asynchronous reset ``rst_n``. Samples of a sector enter on ``s_axis``, are
+decoded in one of six sector slots, and leave on ``m_axis`` as a packet with
+the sector's tag and status. Firmware queues a read job for every sector,
+programs the parameters, and reads completion records over APB. The write
+path encoder has its own pair of streams. The arithmetic is defined in the
+algorithm specification.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 480 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, ignored (every write is a full word)
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, high when any enabled bit of IRQ_STATUS is set
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - sample stream handshake
+   * - ``s_axis_tdata``
+     - in
+     - 48
+     - eight signed 6-bit samples, sample i in bits 6i+5 to 6i
+   * - ``s_axis_tuser``
+     - in
+     - 9
+     - bits 7 to 0 erasure flag of sample i, bit 8 start of sector
+   * - ``s_axis_tid``
+     - in
+     - 8
+     - sector tag, read on the start beat only
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of the sector
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - output stream handshake
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - sixteen dataword bytes, byte i in bits 8i+7 to 8i
+   * - ``m_axis_tkeep``
+     - out
+     - 16
+     - always 0xFFFF
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a packet
+   * - ``m_axis_tuser``
+     - out
+     - 36
+     - packet sideband, see below
+   * - ``s_axis_enc_tvalid``, ``s_axis_enc_tready``
+     - in, out
+     - 1
+     - encoder input handshake
+   * - ``s_axis_enc_tdata``
+     - in
+     - 64
+     - eight payload bytes, byte i in bits 8i+7 to 8i
+   * - ``s_axis_enc_tkeep``
+     - in
+     - 8
+     - byte enables
+   * - ``s_axis_enc_tlast``
+     - in
+     - 1
+     - last beat of a payload
+   * - ``m_axis_enc_tvalid``, ``m_axis_enc_tready``
+     - out, in
+     - 1
+     - encoder output handshake
+   * - ``m_axis_enc_tdata``
+     - out
+     - 64
+     - eight codeword bytes, byte i in bits 8i+7 to 8i
+   * - ``m_axis_enc_tkeep``
+     - out
+     - 8
+     - always 0xFF
+   * - ``m_axis_enc_tlast``
+     - out
+     - 1
+     - last beat of a codeword
+
+Every stream follows AXI4-Stream rules: a beat transfers on a rising edge
+with TVALID and TREADY high, and a source holds TVALID and its payload until
+the transfer.
+
+Reset
+-----
+
+``rst_n`` resets every control register, queue, slot and counter, and the
+registers take their reset values. It is synchronized internally, so the
+block leaves reset on the second rising edge of ``clk`` at which ``rst_n`` is
+sampled high. Before that edge ``pready``, ``s_axis_tready`` and
+``s_axis_enc_tready`` are low, ``m_axis_tvalid`` and ``m_axis_enc_tvalid``
+are low, and ``irq`` is low. An APB access or a stream beat presented in the
+first cycle after reset completes normally. A packet in progress on
+``m_axis`` or ``m_axis_enc`` when reset is asserted is cut off without
+TLAST, and the receiver must drop its partial packet. A sector in progress on
+``s_axis`` is lost, and its beats after reset are discarded up to the next
+start beat. Memory contents survive reset and are never read before they are
+written.
+
+Sample input
+------------
+
+A sector is 4,608 beats (36,864 samples). Its first beat has the start bit
+(``s_axis_tuser[8]``) set and carries the sector's tag on ``s_axis_tid``. Its
+last beat, beat 4,608, has ``s_axis_tlast`` set. Sample 8b + i of the sector
+is sample i of beat b, and its erasure flag is ``s_axis_tuser[i]``.
+
+``s_axis_tready`` is high while a slot is granted to the input and the
+sample buffer can take the beat, and it is low while no slot is free. Once a
+sector has started, a new slot is granted ahead of the next start beat
+whenever one is free, so the stream does not stall between sectors. A beat
+arrives every cycle at most; the line rate is 5 samples per cycle on
+average, so the input never stalls while a slot is free.
+
+Framing rules
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - beat without the start bit while no sector is open (after reset, an
+       error, or a finished sector)
+     - accepted and discarded
+   * - start beat while a sector is open
+     - the open sector ends with FORMAT_ERROR, the beat starts a new sector
+   * - TLAST on a beat other than beat 4,608
+     - the sector ends with FORMAT_ERROR at that beat
+   * - beat 4,608 without TLAST
+     - the sector ends with FORMAT_ERROR at that beat, later beats without the
+       start bit are discarded
+   * - start beat whose tag matches no queued job, or a reserved tag
+     - the whole sector is accepted and discarded, with no completion.
+       An unknown tag sets IRQ_STATUS.UNKNOWN_TAG and increments UNKNOWN.
+       A reserved tag is released instead (see Abort)
+
+A sector that ends with FORMAT_ERROR completes at once as a status-only
+packet with status FORMAT_ERROR under its tag.
+
+Jobs and tags
+-------------
+
+Firmware pushes a read job (tag, in-order flag, hold-on-fail flag) to the
+16-entry job queue before the sector's start beat arrives. A sector binds to
+the queued job with its tag, whatever its place in the queue. A push
+completes before a start beat if its APB access ends at least 16 cycles
+before the start beat is accepted. For a push closer to the start beat the
+binding order is free: the sector may bind, or be discarded as unknown.
+
+A tag is in use while it is queued, bound to a sector that has not finished
+leaving ``m_axis``, held, or reserved after a queued abort. A push with a tag
+in use, or to a full queue, is rejected with PSLVERR, sets
+IRQ_STATUS.JOB_REJECT, and has no other effect. A tag becomes free within 8
+cycles after the last beat of its packet, and a push in that window may be
+accepted or rejected.
+
+Each bound sector receives a sequence number in the order its start beat was
+accepted. Its parameter shadow is the active normal parameter set as it
+stands before the clock edge that accepts the start beat. An APPLY write
+changes the active set on the clock edge that ends its access phase, so a
+start beat accepted on that edge still gets the old set, and one accepted on
+any later edge gets the new set.
+
+Processing
+~~~~~~~~~~
+
+Each sector runs the turbo schedule of the algorithm specification with its
+shadow's parameters. The detector and the decoder each take the waiting
+sector with the oldest sequence number. The results of a sector (status,
+data, pass and iteration counts, unsatisfied count) do not depend on
+scheduling, traffic or backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - status
+     - code
+     - packet
+   * - converged, CRC passes
+     - GOOD
+     - 0
+     - 264 data beats, the decoded dataword
+   * - final invocation not converged
+     - FAILED
+     - 1
+     - 264 data beats, the final hard decisions
+   * - converged, CRC fails
+     - MISCORRECTED
+     - 2
+     - 264 data beats, the hard decisions, never marked good
+   * - aborted
+     - ABORTED
+     - 3
+     - one status-only beat
+   * - wrong sector length
+     - FORMAT_ERROR
+     - 4
+     - one status-only beat
+
+A sector whose job asked for hold-on-fail and that ends FAILED or
+MISCORRECTED is delivered as usual, and its slot is then held with its
+samples until firmware recovers or releases it.
+
+Output packets
+--------------
+
+A data packet carries the 4,224-byte dataword in 264 beats, bytes 16b to
+16b + 15 in beat b, with TLAST on beat 264. A status-only packet is one beat
+with TDATA zero and TLAST set. ``m_axis_tuser`` is the same on every beat of
+a packet, except the status of a packet cut short by an abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - tag
+   * - 10:8
+     - status
+   * - 11
+     - status only
+   * - 14:12
+     - detector passes run (0 for status-only packets without decoding)
+   * - 15
+     - zero
+   * - 21:16
+     - counted LDPC iterations, summed over the passes
+   * - 23:22
+     - zero
+   * - 35:24
+     - unsatisfied checks (FAILED only, else zero)
+
+Aborted and format-error packets report the passes and iterations run up to
+that point, or zero. Every tag accepted by a push leaves ``m_axis`` exactly
+once, except a tag released from HELD, whose packet has already left.
+
+Delivery order
+~~~~~~~~~~~~~~
+
+A job in completion mode (in-order flag clear) is delivered as soon as the
+output is free. A job in in-order mode is delivered only when its sequence
+number is the oldest among bound sectors whose packets have not left.
+Slotless aborted jobs and recovery jobs have no sequence number, are always
+delivered in completion order, and never hold back an in-order sector. The
+output takes the oldest eligible completion first. Backpressure on
+``m_axis`` never blocks the completion of other sectors.
+
+Abort
+-----
+
+An ABORT write names a tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state of the tag
+     - outcome
+   * - queued, not yet bound
+     - removed from the queue, one status-only ABORTED packet, the tag is
+       reserved
+   * - bound to a sector that is still arriving
+     - the sector ends at once, later beats are discarded up to the next start
+       beat, one status-only ABORTED packet
+   * - bound, waiting for or inside the detector or decoder
+     - work is abandoned, one status-only ABORTED packet
+   * - completed, packet not started
+     - the packet becomes one status-only ABORTED beat
+   * - packet in progress
+     - the packet ends at its next beat, which has TLAST and status ABORTED
+   * - held
+     - the slot is released, no packet
+   * - not in use
+     - IRQ_STATUS.ABORT_UNKNOWN, nothing else
+
+A reserved tag stays in use, so a push with it is rejected, until a sector
+with that tag arrives (the sector is discarded and the reservation ends) or
+firmware writes the tag to TAG_UNRESERVE. An abort that meets the binding of
+the same tag may end in either of the first two rows, and the tag leaves
+exactly once as ABORTED in both. An abort that meets the completion or the
+last beat of its sector may end in any row that matches a state the tag
+passes through, and the tag leaves exactly once.
+
+Recovery
+--------
+
+A held sector can be decoded again from its slot. A RECOVER write names the
+held tag and a new tag. It is rejected with PSLVERR, and has no effect, when
+the held tag is not held or the new tag is in use. Otherwise the held tag is
+freed, the slot starts again at pass 1 under the new tag with the active
+recovery parameter set as it stands before the write's last edge, and the
+two erasure windows of EW0, EW1 and EW_CTRL as they stand then. Samples
+inside an enabled window (first to last sample, inclusive) are treated as
+erased in every pass of that job, in addition to their own flags. A recovery
+job is delivered in completion order, and it is held again if it fails. A
+RELEASE write frees a held slot and its tag, and a RELEASE of a tag that is
+not held is rejected with PSLVERR.
+
+Encoder
+-------
+
+A payload is 4,220 bytes: 527 beats with TKEEP 0xFF and a last beat with
+TKEEP 0x0F and TLAST. The encoder appends the CRC-32 and the parity of the
+algorithm specification and sends the 4,608-byte codeword in 576 beats with
+TLAST on the last. A payload of any other length or TKEEP pattern produces no
+codeword. Its beats are discarded up to and including TLAST, and
+IRQ_STATUS.ENC_ERROR is set. The encoder takes the next payload while it
+sends the previous codeword.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. PREADY is high
+in every access phase after reset, so accesses take two cycles. An access to
+an address not in the table, a write to a read-only register, and a read of
+a write-only register end with PSLVERR and have no effect (reads return
+zero). Fields not listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D540100
+   * - 0x004
+     - STATUS
+     - RO
+     - 4:0 queued jobs, 15:8 slot busy bitmap, 23:16 held bitmap, 24 record
+       available
+   * - 0x008
+     - IRQ_STATUS
+     - RW1C
+     - 0 RECORD, 1 JOB_REJECT, 2 UNKNOWN_TAG, 3 ABORT_UNKNOWN,
+       4 RECORD_OVERFLOW, 5 ENC_ERROR
+   * - 0x00C
+     - IRQ_ENABLE
+     - RW
+     - one enable per IRQ_STATUS bit, reset 0
+   * - 0x040 to 0x05C
+     - staging normal set
+     - RW
+     - the eight parameter registers below
+   * - 0x060 to 0x07C
+     - staging recovery set
+     - RW
+     - the eight parameter registers below
+   * - 0x080 to 0x09C
+     - active normal set
+     - RO
+     - as staged
+   * - 0x0A0 to 0x0BC
+     - active recovery set
+     - RO
+     - as staged
+   * - 0x0C0
+     - APPLY
+     - WO
+     - 0 copy staging normal to active normal, 1 copy staging recovery to
+       active recovery, both in one cycle
+   * - 0x100
+     - JOB_PUSH
+     - WO
+     - 7:0 tag, 8 in-order, 9 hold-on-fail
+   * - 0x104
+     - ABORT
+     - WO
+     - 7:0 tag
+   * - 0x108
+     - RECOVER
+     - WO
+     - 7:0 held tag, 15:8 new tag
+   * - 0x10C
+     - RELEASE
+     - WO
+     - 7:0 held tag
+   * - 0x110
+     - TAG_UNRESERVE
+     - WO
+     - 7:0 tag, no effect unless reserved
+   * - 0x114
+     - EW0
+     - RW
+     - 15:0 first sample, 31:16 last sample
+   * - 0x118
+     - EW1
+     - RW
+     - 15:0 first sample, 31:16 last sample
+   * - 0x11C
+     - EW_CTRL
+     - RW
+     - 0 EW0 enable, 1 EW1 enable
+   * - 0x120
+     - REC0
+     - RO
+     - 31 valid, 7:0 tag, 10:8 status, 14:12 passes, 21:16 iterations,
+       24 held
+   * - 0x124
+     - REC1
+     - RO
+     - 11:0 unsatisfied checks
+   * - 0x128
+     - REC_POP
+     - WO
+     - any write removes the oldest record
+   * - 0x140 to 0x164
+     - counters
+     - RO
+     - SECTORS, GOOD, FAILED, MISCORRECTED, ABORTED, FORMAT_ERROR, UNKNOWN,
+       RECORD_DROPS, ITERATIONS, PASSES
+   * - 0x17C
+     - COUNT_CLEAR
+     - WO
+     - any write clears every counter
+
+Parameter registers
+~~~~~~~~~~~~~~~~~~~
+
+Each set is eight registers at offsets 0x00 to 0x1C from its base.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - fields
+     - reset
+   * - 0x00
+     - TARGET0
+     - 5:0 h_0, 13:8 h_1, 21:16 h_2, 29:24 h_3, signed
+     - 0x00020C0A
+   * - 0x04
+     - TARGET1
+     - 5:0 h_4, signed
+     - 0
+   * - 0x08 to 0x14
+     - NP0 to NP3
+     - NPn holds set 2n in 4:0 (p1) and 12:8 (p2), and set 2n + 1 in 20:16
+       (p1) and 28:24 (p2), signed, in units of 1/16
+     - 0
+   * - 0x18
+     - DET_SCALE
+     - 2:0 DSHIFT, 10:8 ASHIFT, 19:16 OSHIFT
+     - 0x00040302
+   * - 0x1C
+     - DEC_CTRL
+     - 2:0 OFFSET, 10:8 PASS_CAP, 21:16 ITER_CAP, 29:24 BUDGET
+     - 0x0A280601
+
+PASS_CAP is 1 to 7, ITER_CAP 1 to 63 and BUDGET 1 to 63. A value of zero in
+one of them is treated as one. The reset values give a target of
+(10, 12, 2, 0, 0), offset 1, six passes, 40 iterations and a budget of 10.
+
+Completion records
+~~~~~~~~~~~~~~~~~~
+
+Every packet that leaves ``m_axis`` pushes one record (tag, status, passes,
+iterations, unsatisfied count, held flag) into a 16-entry FIFO and sets
+IRQ_STATUS.RECORD. When the FIFO is full the record is dropped,
+IRQ_STATUS.RECORD_OVERFLOW is set and RECORD_DROPS is incremented. Data
+delivery never waits for firmware. REC0 and REC1 show the oldest record,
+and REC0.valid is clear when the FIFO is empty.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and wrap. SECTORS counts bound sectors, GOOD to
+FORMAT_ERROR count packets by status, UNKNOWN counts discarded sectors with
+unknown tags, ITERATIONS and PASSES add the counts of every packet.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - APPLY and a start beat on one edge
+     - the sector gets the old set
+   * - push and the start beat of its tag within 16 cycles
+     - order free, see Jobs and tags
+   * - abort and the binding of its tag
+     - order free, one ABORTED packet either way
+   * - abort and the completion, release or last beat of its sector
+     - order free, the tag leaves once
+   * - push of a tag and the last beat of its previous packet within 8
+       cycles
+     - order free, accepted or rejected
+   * - record push and REC_POP on one edge
+     - both take effect, the popped record is the oldest
+   * - two sectors waiting for the detector or the decoder
+     - the older sequence number goes first
+   * - two completions ready for the output
+     - the older eligible one goes first, by sequence number, with slotless
+       aborts and recovery jobs ordered by completion time
+   * - RECOVER or RELEASE and ABORT of the same held tag
+     - APB serializes them, the first to complete wins and the second is
+       rejected or finds the tag not in use

@@ -1,0 +1,213 @@
+// every unit reads only a few of these, so unused ones are waived
+// verilator lint_off UNUSEDPARAM
+
+// sizes
+localparam NUM_SLOTS_MAX = 8;
+localparam SLOT_W = 3;
+localparam TAG_W = 8;
+localparam SEQ_W = 8;
+localparam NUM_ENGINES = 16;
+localparam NUM_BANKS = 8;
+localparam BANK_W = 3;
+localparam BLOCK_W = 8;
+localparam BLOCKS = 144;
+localparam INFO_BLOCKS = 132;
+localparam LANES = 256;
+localparam LANE_W = 8;
+localparam GROUP_LANES = 32;
+localparam SECTOR_BITS = 36864;
+localparam SECTOR_BEATS = 4608;
+localparam OUT_BEATS = 264;
+localparam QUEUE_DEPTH = 16;
+localparam RECORD_DEPTH = 16;
+
+// number formats
+localparam SAMPLE_W = 6;
+localparam SAMPLE_ERASED_W = 7;
+localparam LLR_W = 6;
+localparam LLR_MAX = 31;
+localparam POST_W = 8;
+localparam POST_MAX = 127;
+localparam MAG_W = 5;
+localparam MAG_MAX = 31;
+localparam TAP_W = 6;
+localparam TAPS = 5;
+localparam COEF_W = 5;
+localparam NP_SETS = 8;
+localparam METRIC_W = 18;
+
+// counts
+localparam PASS_W = 3;
+localparam ITER_W = 6;
+localparam UNSAT_W = 12;
+
+// memory words
+localparam SMP_WORD_W = GROUP_LANES * SAMPLE_ERASED_W;
+localparam LLR_WORD_W = GROUP_LANES * LLR_W;
+localparam HD_WORD_W = LANES;
+localparam SMP_BANKS_W = NUM_BANKS * SMP_WORD_W;
+localparam LLR_BANKS_W = NUM_BANKS * LLR_WORD_W;
+localparam BANK_BLOCKS_W = NUM_BANKS * BLOCK_W;
+
+// completion status
+localparam STATUS_W = 3;
+localparam [STATUS_W-1:0] ST_GOOD = 3'd0;
+localparam [STATUS_W-1:0] ST_FAILED = 3'd1;
+localparam [STATUS_W-1:0] ST_MISCORRECTED = 3'd2;
+localparam [STATUS_W-1:0] ST_ABORTED = 3'd3;
+localparam [STATUS_W-1:0] ST_FORMAT_ERROR = 3'd4;
+
+// parameter set bus
+localparam PS_TAPS_LSB = 0;
+localparam PS_NP_LSB = 30;
+localparam PS_DSHIFT_LSB = 110;
+localparam PS_ASHIFT_LSB = 113;
+localparam PS_OSHIFT_LSB = 116;
+localparam PS_OFFSET_LSB = 120;
+localparam PS_PASS_CAP_LSB = 123;
+localparam PS_ITER_CAP_LSB = 126;
+localparam PS_BUDGET_LSB = 132;
+localparam SHIFT_W = 3;
+localparam OSHIFT_W = 4;
+localparam OFFSET_W = 3;
+localparam DET_PARAM_W = 120;
+localparam PSET_W = 138;
+
+// erasure windows, two per recovery job
+localparam POS_W = 16;
+localparam EWIN_W = 2 * (1 + 2 * POS_W);
+
+// slot grant, sched to sbuf
+localparam GRANT_W = SLOT_W;
+
+// sector event, sbuf to sched
+localparam SEV_KIND_START = 1'b0;
+localparam SEV_KIND_FILLED = 1'b1;
+localparam SEV_KIND_LSB = 0;
+localparam SEV_SLOT_LSB = 1;
+localparam SEV_TAG_LSB = 4;
+localparam SEV_LEN_OK_LSB = 12;
+localparam SEV_KILLED_LSB = 13;
+localparam SEV_PSET_LSB = 14;
+localparam SEV_W = 14 + PSET_W;
+
+// tag lookup, sched to reg
+localparam LKP_TAG_LSB = 0;
+localparam LKP_SLOT_LSB = 8;
+localparam LKP_W = 11;
+
+// command, reg to sched: lookup answers and aborts in one ordered stream
+localparam [1:0] CMD_JOB = 2'd0;
+localparam [1:0] CMD_UNKNOWN = 2'd1;
+localparam [1:0] CMD_ABORT = 2'd2;
+localparam [1:0] CMD_RELEASE = 2'd3;
+localparam CMD_KIND_LSB = 0;
+localparam CMD_TAG_LSB = 2;
+localparam CMD_SLOT_LSB = 10;
+localparam CMD_IN_ORDER_LSB = 13;
+localparam CMD_HOLD_LSB = 14;
+localparam CMD_W = 15;
+
+// recovery job, rec to sched
+localparam RJ_SLOT_LSB = 0;
+localparam RJ_TAG_LSB = 3;
+localparam RJ_PSET_LSB = 11;
+localparam RJ_W = 11 + PSET_W;
+
+// recovery command, reg to rec
+localparam [1:0] RCMD_RECOVER = 2'd0;
+localparam [1:0] RCMD_RELEASE = 2'd1;
+localparam [1:0] RCMD_ABORT_HELD = 2'd2;
+localparam RC_KIND_LSB = 0;
+localparam RC_HELD_TAG_LSB = 2;
+localparam RC_NEW_TAG_LSB = 10;
+localparam RC_EWIN_LSB = 18;
+localparam RC_PSET_LSB = 18 + EWIN_W;
+localparam RC_W = 18 + EWIN_W + PSET_W;
+
+// detector go and done
+localparam DGO_SLOT_LSB = 0;
+localparam DGO_PASS_LSB = 3;
+localparam DGO_PARAM_LSB = 6;
+localparam DGO_W = 6 + DET_PARAM_W;
+localparam DDONE_SLOT_LSB = 0;
+localparam DDONE_KILLED_LSB = 3;
+localparam DDONE_W = 4;
+
+// decoder go and done
+localparam CGO_SLOT_LSB = 0;
+localparam CGO_PASS_LSB = 3;
+localparam CGO_BUDGET_LSB = 6;
+localparam CGO_FINAL_LSB = 12;
+localparam CGO_OFFSET_LSB = 13;
+localparam CGO_W = 16;
+localparam CDONE_SLOT_LSB = 0;
+localparam CDONE_CONVERGED_LSB = 3;
+localparam CDONE_ITERS_LSB = 4;
+localparam CDONE_UNSAT_LSB = 10;
+localparam CDONE_CRC_OK_LSB = 22;
+localparam CDONE_KILLED_LSB = 23;
+localparam CDONE_W = 24;
+
+// kill, sched to det, lseq, out, sbuf
+localparam KILL_W = SLOT_W;
+
+// completion, sched to out
+localparam CPL_SLOT_LSB = 0;
+localparam CPL_TAG_LSB = 3;
+localparam CPL_SEQ_LSB = 11;
+localparam CPL_STATUS_LSB = 19;
+localparam CPL_PASSES_LSB = 22;
+localparam CPL_ITERS_LSB = 25;
+localparam CPL_UNSAT_LSB = 31;
+localparam CPL_IN_ORDER_LSB = 43;
+localparam CPL_HELD_LSB = 44;
+localparam CPL_DATA_LSB = 45;
+localparam CPL_W = 46;
+
+// released, out to sched
+localparam REL_W = SLOT_W;
+
+// completion record, out to reg
+localparam REC_TAG_LSB = 0;
+localparam REC_STATUS_LSB = 8;
+localparam REC_PASSES_LSB = 11;
+localparam REC_ITERS_LSB = 14;
+localparam REC_UNSAT_LSB = 20;
+localparam REC_HELD_LSB = 32;
+localparam REC_SLOT_LSB = 33;
+localparam REC_W = 36;
+
+// queued abort, reg to out
+localparam QAB_W = TAG_W;
+
+// sample word, sbuf input side to storage
+localparam SW_SLOT_LSB = 0;
+localparam SW_BLOCK_LSB = 3;
+localparam SW_GROUP_LSB = 11;
+localparam SW_DATA_LSB = 14;
+localparam SW_W = 14 + SMP_WORD_W;
+
+// bank-parallel access: one block index per bank
+localparam BA_SLOT_LSB = 0;
+localparam BA_EN_LSB = 3;
+localparam BA_BLOCKS_LSB = 11;
+localparam BA_REQ_W = 11 + BANK_BLOCKS_W;
+localparam BA_LLR_WR_W = BA_REQ_W + LLR_BANKS_W;
+
+// hard-decision array access
+localparam HD_SLOT_LSB = 0;
+localparam HD_BLOCK_LSB = 3;
+localparam HD_REQ_W = 11;
+localparam HD_WR_W = HD_REQ_W + HD_WORD_W;
+
+// output stream sideband
+localparam OU_TAG_LSB = 0;
+localparam OU_STATUS_LSB = 8;
+localparam OU_STATUS_ONLY_LSB = 11;
+localparam OU_PASSES_LSB = 12;
+localparam OU_ITERS_LSB = 16;
+localparam OU_UNSAT_LSB = 24;
+localparam OUT_TUSER_W = 36;
+
+// verilator lint_on UNUSEDPARAM
