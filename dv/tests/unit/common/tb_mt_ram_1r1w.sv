@@ -1,0 +1,59 @@
+`default_nettype none
+`timescale 1ns / 1ps
+
+module tb_mt_ram_1r1w;
+
+  localparam int SHAPES = 6;
+  localparam int CYCLE_LIMIT = 100000;
+
+  // depth and width of each memory under test
+  localparam int DEPTHS[SHAPES] = '{16, 144, 421, 72, 64, 32};
+  localparam int WIDTHS[SHAPES] = '{8, 2048, 256, 2048, 256, 184};
+
+  logic clk;
+  int   cycles;
+  logic done      [SHAPES];
+  int   errors    [SHAPES];
+  int   compared  [SHAPES];
+  int   collisions[SHAPES];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  for (genvar i = 0; i < SHAPES; i++) begin : g_shape
+    mt_ram_1r1w_tester #(
+        .WIDTH(WIDTHS[i]),
+        .DEPTH(DEPTHS[i])
+    ) u_tester (
+        .clk(clk),
+        .done(done[i]),
+        .errors(errors[i]),
+        .compared(compared[i]),
+        .collisions(collisions[i])
+    );
+  end
+
+  initial begin
+    cycles = 0;
+    while (cycles < CYCLE_LIMIT && done.and() !== 1'b1) begin
+      @(posedge clk);
+      cycles++;
+    end
+
+    if (done.and() === 1'b1) begin
+      for (int i = 0; i < SHAPES; i++) begin
+        $display(
+            "tb_mt_ram_1r1w: %0d x %0d: %0d reads compared, %0d of them beside a write, %0d errors",
+            DEPTHS[i], WIDTHS[i], compared[i], collisions[i], errors[i]);
+      end
+    end else begin
+      $error("watchdog: no finish after %0d cycles", cycles);
+    end
+    $finish;
+  end
+
+endmodule
+
+`default_nettype wire
