@@ -20,7 +20,7 @@ RTL_LISTS := $(if $(wildcard rtl/mt_top.f),rtl/mt_top.f,$(wildcard rtl/*.f))
 TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync
 
 # memories of the design (WIDTHxDEPTH), checked in their macro tiling
-RAM_SP_SHAPES := 224x864 192x864 256x792 4352x12
+RAM_SP_SHAPES := 224x864 192x864 256x792 4352x12 64x576
 RAM_1R1W_SHAPES := 2048x144 256x421 2048x72 256x64
 
 # A build is named list__top__shape__config, with shape "default" for the
@@ -116,6 +116,14 @@ unit-test: $(UNIT_RESULTS)
 
 top-test: $(TOP_RESULTS) $(EXTRA_TEST_RESULTS)
 	@$(call summarize,top-test,$^)
+
+# one unit's tests, for mutant runs: its testbenches under dv/tests/unit/<unit>/
+# and the result files of its own runners, whose paths hold /<unit>/
+unit_results = $(call sv_results,$(filter dv/tests/unit/$(1)/%,$(UNIT_TESTS)),$(UNIT_SEEDS)) \
+	$(filter %/$(1)/%,$(EXTRA_TEST_RESULTS))
+
+test-%: $$(call unit_results,$$*)
+	@$(call summarize,test-$*,$^)
 
 model-test: $(MODEL_RESULT)
 	@$(call summarize,model-test,$^)

@@ -1,0 +1,14 @@
+# The encoder testbench is cocotb on Verilator with a runner of its own. It
+# builds once and runs every unit seed. ENC_TEST_ARGS=--long runs 200 payloads
+# back to back in the first test.
+ENC_TEST_ARGS ?=
+ENC_RESULT := $(BUILD)/enc/unit.result
+EXTRA_TEST_RESULTS += $(ENC_RESULT)
+
+$(ENC_RESULT): FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(PYTHON) dv/tests/unit/enc/run_enc.py --build-dir $(BUILD)/enc --seeds "$(UNIT_SEEDS)" \
+		--result $@ $(ENC_TEST_ARGS) > $(@D)/unit.log 2>&1 || true
+	@[ -s $@ ] || echo "0 1" > $@
+	@tail -n 1 $(@D)/unit.log

@@ -1,0 +1,150 @@
+`default_nettype none
+
+module mt_enc #(
+    parameter DATA_W = 64,
+    parameter KEEP_W = 8
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              s_axis_enc_tvalid,
+    output wire              s_axis_enc_tready,
+    input  wire [DATA_W-1:0] s_axis_enc_tdata,
+    input  wire [KEEP_W-1:0] s_axis_enc_tkeep,
+    input  wire              s_axis_enc_tlast,
+    output wire              m_axis_enc_tvalid,
+    input  wire              m_axis_enc_tready,
+    output wire [DATA_W-1:0] m_axis_enc_tdata,
+    output wire [KEEP_W-1:0] m_axis_enc_tkeep,
+    output wire              m_axis_enc_tlast,
+    output wire              enc_error
+);
+
+  localparam INDEX_W = 10;
+  localparam BUFFERS = 2;
+  localparam BUFFER_DEPTH = 576;
+
+  // buffer ownership
+  reg  [BUFFERS-1:0] full_q;
+  reg                write_buffer_q;
+  reg                read_buffer_q;
+  reg                data_buffer_q;
+
+  wire               beat_valid;
+  wire [INDEX_W-1:0] beat_index;
+  wire [ DATA_W-1:0] beat_word;
+  wire               write_valid;
+  wire [INDEX_W-1:0] write_addr;
+  wire [ DATA_W-1:0] write_data;
+  wire               frame_done;
+  wire               read_enable;
+  wire [INDEX_W-1:0] read_addr;
+  wire               read_last;
+  wire [ DATA_W-1:0] read_data;
+  wire [ DATA_W-1:0] ram_rdata      [0:BUFFERS-1];
+
+  mt_enc_in #(
+      .DATA_W (DATA_W),
+      .KEEP_W (KEEP_W),
+      .INDEX_W(INDEX_W)
+  ) u_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_enc_tvalid(s_axis_enc_tvalid),
+      .s_axis_enc_tready(s_axis_enc_tready),
+      .s_axis_enc_tdata(s_axis_enc_tdata),
+      .s_axis_enc_tkeep(s_axis_enc_tkeep),
+      .s_axis_enc_tlast(s_axis_enc_tlast),
+      .buffer_free(!full_q[write_buffer_q]),
+      .frame_done(frame_done),
+      .beat_valid(beat_valid),
+      .beat_index(beat_index),
+      .beat_word(beat_word),
+      .enc_error(enc_error)
+  );
+
+  mt_enc_acc #(
+      .DATA_W (DATA_W),
+      .INDEX_W(INDEX_W)
+  ) u_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(beat_valid),
+      .beat_index(beat_index),
+      .beat_word(beat_word),
+      .write_valid(write_valid),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .frame_done(frame_done)
+  );
+
+  mt_enc_out #(
+      .DATA_W (DATA_W),
+      .KEEP_W (KEEP_W),
+      .INDEX_W(INDEX_W)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .codeword_ready(full_q[read_buffer_q]),
+      .read_enable(read_enable),
+      .read_addr(read_addr),
+      .read_last(read_last),
+      .read_data(read_data),
+      .m_axis_enc_tvalid(m_axis_enc_tvalid),
+      .m_axis_enc_tready(m_axis_enc_tready),
+      .m_axis_enc_tdata(m_axis_enc_tdata),
+      .m_axis_enc_tkeep(m_axis_enc_tkeep),
+      .m_axis_enc_tlast(m_axis_enc_tlast)
+  );
+
+  // A buffer fills while it is not full and drains once it is. The writer
+  // moves on when the parity is in, the reader when it has issued the last read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q         <= {BUFFERS{1'b0}};
+      write_buffer_q <= 1'b0;
+      read_buffer_q  <= 1'b0;
+    end else begin
+      if (frame_done) begin
+        full_q[write_buffer_q] <= 1'b1;
+        write_buffer_q         <= !write_buffer_q;
+      end
+      if (read_enable && read_last) begin
+        full_q[read_buffer_q] <= 1'b0;
+        read_buffer_q         <= !read_buffer_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_enable) begin
+      data_buffer_q <= read_buffer_q;
+    end
+  end
+
+  assign read_data = ram_rdata[data_buffer_q];
+
+  // codeword buffers, parity in words 528 to 575
+  genvar buffer;
+  generate
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_buffer
+      wire reading = full_q[buffer];
+      wire read_here = read_enable && (read_buffer_q == buffer);
+      wire write_here = write_valid && (write_buffer_q == buffer);
+
+      mt_ram_sp #(
+          .WIDTH(DATA_W),
+          .DEPTH(BUFFER_DEPTH)
+      ) u_ram (
+          .clk(clk),
+          .ce(reading ? read_here : write_here),
+          .we(!reading),
+          .addr(reading ? read_addr : write_addr),
+          .wdata(write_data),
+          .rdata(ram_rdata[buffer])
+      );
+    end
+  endgenerate
+
+endmodule
+
+`default_nettype wire

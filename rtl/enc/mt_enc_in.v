@@ -1,0 +1,185 @@
+`default_nettype none
+
+module mt_enc_in #(
+    parameter DATA_W  = 64,
+    parameter KEEP_W  = 8,
+    parameter INDEX_W = 10
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               s_axis_enc_tvalid,
+    output wire               s_axis_enc_tready,
+    input  wire [ DATA_W-1:0] s_axis_enc_tdata,
+    input  wire [ KEEP_W-1:0] s_axis_enc_tkeep,
+    input  wire               s_axis_enc_tlast,
+    input  wire               buffer_free,
+    input  wire               frame_done,
+    output wire               beat_valid,
+    output wire [INDEX_W-1:0] beat_index,
+    output wire [ DATA_W-1:0] beat_word,
+    output wire               enc_error
+);
+
+  localparam CRC_W = 32;
+  localparam [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
+  localparam [INDEX_W-1:0] LAST_INDEX = 10'd527;
+  localparam [KEEP_W-1:0] KEEP_FULL = 8'hFF;
+  localparam [KEEP_W-1:0] KEEP_LAST = 8'h0F;
+
+  // crc-32 over the low bits of a word, least significant bit first
+  function [CRC_W-1:0] crc_step;
+    input [CRC_W-1:0] crc_in;
+    input [DATA_W-1:0] data;
+    input integer bits;
+    integer i;
+    reg feedback;
+    begin
+      crc_step = crc_in;
+      for (i = 0; i < bits; i = i + 1) begin
+        feedback = crc_step[0] ^ data[i];
+        crc_step = (crc_step >> 1) ^ (CRC_POLY & {CRC_W{feedback}});
+      end
+    end
+  endfunction
+
+  // input register pair
+  reg                main_valid_q;
+  reg  [ DATA_W-1:0] main_data_q;
+  reg                main_full_q;
+  reg                main_half_q;
+  reg                main_last_q;
+  reg                skid_valid_q;
+  reg  [ DATA_W-1:0] skid_data_q;
+  reg                skid_full_q;
+  reg                skid_half_q;
+  reg                skid_last_q;
+  reg                ready_q;
+
+  // framing
+  reg  [INDEX_W-1:0] index_q;
+  reg                discard_q;
+  reg                hold_q;
+  reg  [  CRC_W-1:0] crc_q;
+  reg                error_q;
+
+  // beat to the accumulator
+  reg                out_valid_q;
+  reg  [INDEX_W-1:0] out_index_q;
+  reg  [ DATA_W-1:0] out_word_q;
+
+  wire               accept;
+  wire               take;
+  wire               main_free;
+  wire               skid_valid_next;
+  wire               at_first;
+  wire               at_last;
+  wire               beat_good;
+  wire [  CRC_W-1:0] crc_base;
+  wire [  CRC_W-1:0] crc_full;
+  wire [  CRC_W-1:0] crc_final;
+
+  assign s_axis_enc_tready = ready_q;
+  assign beat_valid = out_valid_q;
+  assign beat_index = out_index_q;
+  assign beat_word = out_word_q;
+  assign enc_error = error_q;
+
+  assign accept = s_axis_enc_tvalid && ready_q;
+
+  // A payload starts only when the accumulators are free and a buffer is
+  // empty. Discarded beats and later beats of a payload never wait.
+  assign at_first = (index_q == {INDEX_W{1'b0}});
+  assign at_last = (index_q == LAST_INDEX);
+  assign take = main_valid_q && (discard_q || !at_first || (!hold_q && buffer_free));
+  assign main_free = !main_valid_q || take;
+  assign skid_valid_next = !main_free && (skid_valid_q || accept);
+
+  assign beat_good = at_last ? (main_half_q && main_last_q) : (main_full_q && !main_last_q);
+
+  assign crc_base = at_first ? {CRC_W{1'b1}} : crc_q;
+  assign crc_full = crc_step(crc_base, main_data_q, DATA_W);
+  assign crc_final = crc_step(crc_base, main_data_q, CRC_W);
+
+  // ready and valid bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q      <= 1'b0;
+      main_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      ready_q      <= !skid_valid_next;
+      skid_valid_q <= skid_valid_next;
+      if (main_free) begin
+        main_valid_q <= skid_valid_q || accept;
+      end
+    end
+  end
+
+  // beat registers
+  always @(posedge clk) begin
+    if (main_free) begin
+      if (skid_valid_q) begin
+        main_data_q <= skid_data_q;
+        main_full_q <= skid_full_q;
+        main_half_q <= skid_half_q;
+        main_last_q <= skid_last_q;
+      end else if (accept) begin
+        main_data_q <= s_axis_enc_tdata;
+        main_full_q <= (s_axis_enc_tkeep == KEEP_FULL);
+        main_half_q <= (s_axis_enc_tkeep == KEEP_LAST);
+        main_last_q <= s_axis_enc_tlast;
+      end
+    end else if (accept) begin
+      skid_data_q <= s_axis_enc_tdata;
+      skid_full_q <= (s_axis_enc_tkeep == KEEP_FULL);
+      skid_half_q <= (s_axis_enc_tkeep == KEEP_LAST);
+      skid_last_q <= s_axis_enc_tlast;
+    end
+  end
+
+  // framing and length check
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_q     <= {INDEX_W{1'b0}};
+      discard_q   <= 1'b0;
+      hold_q      <= 1'b0;
+      error_q     <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      error_q     <= 1'b0;
+      out_valid_q <= 1'b0;
+      if (frame_done) begin
+        hold_q <= 1'b0;
+      end
+      if (take) begin
+        if (discard_q) begin
+          discard_q <= !main_last_q;
+        end else if (beat_good) begin
+          out_valid_q <= 1'b1;
+          if (at_last) begin
+            index_q <= {INDEX_W{1'b0}};
+            hold_q  <= 1'b1;
+          end else begin
+            index_q <= index_q + 1'b1;
+          end
+        end else begin
+          error_q   <= 1'b1;
+          index_q   <= {INDEX_W{1'b0}};
+          discard_q <= !main_last_q;
+        end
+      end
+    end
+  end
+
+  // crc and the outgoing word, with the crc in the upper half of the last beat
+  always @(posedge clk) begin
+    if (take && !discard_q) begin
+      crc_q       <= crc_full;
+      out_index_q <= index_q;
+      out_word_q  <= at_last ? {~crc_final, main_data_q[CRC_W-1:0]} : main_data_q;
+    end
+  end
+
+endmodule
+
+`default_nettype wire
