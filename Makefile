@@ -120,7 +120,7 @@ top-test: $(TOP_RESULTS) $(EXTRA_TEST_RESULTS)
 # one unit's tests, for mutant runs: its testbenches under dv/tests/unit/<unit>/
 # and the result files of its own runners, whose paths hold /<unit>/
 unit_results = $(call sv_results,$(filter dv/tests/unit/$(1)/%,$(UNIT_TESTS)),$(UNIT_SEEDS)) \
-	$(filter %/$(1)/%,$(EXTRA_TEST_RESULTS))
+	$(foreach r,$(EXTRA_TEST_RESULTS),$(if $(findstring /$(1)/,$(r)),$(r)))
 
 test-%: $$(call unit_results,$$*)
 	@$(call summarize,test-$*,$^)
