@@ -1,0 +1,422 @@
+`default_nettype none
+
+module mt_sbuf_chk (
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tuser,
+    s_axis_tid,
+    s_axis_tlast,
+    sch_grant_valid,
+    sch_grant_stop,
+    sch_grant_data,
+    sbf_sev_valid,
+    sbf_sev_stop,
+    sbf_sev_data,
+    sch_kill_sbf_valid,
+    sch_kill_sbf_stop,
+    sch_kill_sbf_data,
+    det_srd_req_valid,
+    det_srd_req_stop,
+    det_srd_req_data,
+    sbf_srd_rsp_valid,
+    sbf_srd_rsp_stop,
+    sbf_srd_rsp_data,
+    det_lrd_req_valid,
+    det_lrd_req_stop,
+    det_lrd_req_data,
+    sbf_dlrd_rsp_valid,
+    sbf_dlrd_rsp_stop,
+    sbf_dlrd_rsp_data,
+    det_lwr_valid,
+    det_lwr_stop,
+    det_lwr_data,
+    dec_lrd_req_valid,
+    dec_lrd_req_stop,
+    dec_lrd_req_data,
+    sbf_clrd_rsp_valid,
+    sbf_clrd_rsp_stop,
+    sbf_clrd_rsp_data,
+    dec_lwr_valid,
+    dec_lwr_stop,
+    dec_lwr_data,
+    dec_hwr_valid,
+    dec_hwr_stop,
+    dec_hwr_data,
+    out_hrd_req_valid,
+    out_hrd_req_stop,
+    out_hrd_req_data,
+    sbf_hrd_rsp_valid,
+    sbf_hrd_rsp_stop,
+    sbf_hrd_rsp_data,
+    queue_count,
+    queue_first_valid,
+    queue_second_valid,
+    smp_rsp_overrun,
+    llr_rsp_overrun,
+    hd_rsp_overrun
+);
+
+  parameter int NUM_SLOTS = 6;
+  parameter int QUEUE_DEPTH_SBUF = 8;
+
+  `include "mt_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_axis_tvalid;
+  input wire s_axis_tready;
+  input wire [47:0] s_axis_tdata;
+  input wire [8:0] s_axis_tuser;
+  input wire [TAG_W-1:0] s_axis_tid;
+  input wire s_axis_tlast;
+  input wire sch_grant_valid;
+  input wire sch_grant_stop;
+  input wire [GRANT_W-1:0] sch_grant_data;
+  input wire sbf_sev_valid;
+  input wire sbf_sev_stop;
+  input wire [SEV_W-1:0] sbf_sev_data;
+  input wire sch_kill_sbf_valid;
+  input wire sch_kill_sbf_stop;
+  input wire [KILL_W-1:0] sch_kill_sbf_data;
+  input wire det_srd_req_valid;
+  input wire det_srd_req_stop;
+  input wire [BA_REQ_W-1:0] det_srd_req_data;
+  input wire sbf_srd_rsp_valid;
+  input wire sbf_srd_rsp_stop;
+  input wire [SMP_BANKS_W-1:0] sbf_srd_rsp_data;
+  input wire det_lrd_req_valid;
+  input wire det_lrd_req_stop;
+  input wire [BA_REQ_W-1:0] det_lrd_req_data;
+  input wire sbf_dlrd_rsp_valid;
+  input wire sbf_dlrd_rsp_stop;
+  input wire [LLR_BANKS_W-1:0] sbf_dlrd_rsp_data;
+  input wire det_lwr_valid;
+  input wire det_lwr_stop;
+  input wire [BA_LLR_WR_W-1:0] det_lwr_data;
+  input wire dec_lrd_req_valid;
+  input wire dec_lrd_req_stop;
+  input wire [BA_REQ_W-1:0] dec_lrd_req_data;
+  input wire sbf_clrd_rsp_valid;
+  input wire sbf_clrd_rsp_stop;
+  input wire [LLR_BANKS_W-1:0] sbf_clrd_rsp_data;
+  input wire dec_lwr_valid;
+  input wire dec_lwr_stop;
+  input wire [BA_LLR_WR_W-1:0] dec_lwr_data;
+  input wire dec_hwr_valid;
+  input wire dec_hwr_stop;
+  input wire [HD_WR_W-1:0] dec_hwr_data;
+  input wire out_hrd_req_valid;
+  input wire out_hrd_req_stop;
+  input wire [HD_REQ_W-1:0] out_hrd_req_data;
+  input wire sbf_hrd_rsp_valid;
+  input wire sbf_hrd_rsp_stop;
+  input wire [HD_WORD_W-1:0] sbf_hrd_rsp_data;
+  input wire [$clog2(QUEUE_DEPTH_SBUF):0] queue_count;
+  input wire queue_first_valid;
+  input wire queue_second_valid;
+  input wire smp_rsp_overrun;
+  input wire llr_rsp_overrun;
+  input wire hd_rsp_overrun;
+
+  logic [NUM_SLOTS_MAX-1:0] filling_q;
+  logic                     sev_transfer;
+  logic [       SLOT_W-1:0] sev_slot;
+
+  function automatic bit slot_ok(input logic [SLOT_W-1:0] slot);
+    return int'(slot) < NUM_SLOTS;
+  endfunction
+
+  function automatic bit blocks_ok(input logic [BA_REQ_W-1:0] request);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (request[BA_EN_LSB+bank] &&
+          int'(request[BA_BLOCKS_LSB+bank*BLOCK_W+:BLOCK_W]) >= BLOCKS) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // channel rules
+  mt_chan_chk #(
+      .WIDTH(GRANT_W)
+  ) u_grant_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sch_grant_valid),
+      .stop (sch_grant_stop),
+      .data (sch_grant_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(SEV_W)
+  ) u_sev_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sbf_sev_valid),
+      .stop (sbf_sev_stop),
+      .data (sbf_sev_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(KILL_W)
+  ) u_kill_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sch_kill_sbf_valid),
+      .stop (sch_kill_sbf_stop),
+      .data (sch_kill_sbf_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(BA_REQ_W)
+  ) u_srd_req_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(det_srd_req_valid),
+      .stop (det_srd_req_stop),
+      .data (det_srd_req_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(SMP_BANKS_W),
+      .DATA_KNOWN(1'b0)
+  ) u_srd_rsp_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sbf_srd_rsp_valid),
+      .stop (sbf_srd_rsp_stop),
+      .data (sbf_srd_rsp_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(BA_REQ_W)
+  ) u_dlrd_req_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(det_lrd_req_valid),
+      .stop (det_lrd_req_stop),
+      .data (det_lrd_req_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(LLR_BANKS_W),
+      .DATA_KNOWN(1'b0)
+  ) u_dlrd_rsp_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sbf_dlrd_rsp_valid),
+      .stop (sbf_dlrd_rsp_stop),
+      .data (sbf_dlrd_rsp_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(BA_LLR_WR_W)
+  ) u_dlwr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(det_lwr_valid),
+      .stop (det_lwr_stop),
+      .data (det_lwr_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(BA_REQ_W)
+  ) u_clrd_req_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dec_lrd_req_valid),
+      .stop (dec_lrd_req_stop),
+      .data (dec_lrd_req_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(LLR_BANKS_W),
+      .DATA_KNOWN(1'b0)
+  ) u_clrd_rsp_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sbf_clrd_rsp_valid),
+      .stop (sbf_clrd_rsp_stop),
+      .data (sbf_clrd_rsp_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(BA_LLR_WR_W)
+  ) u_clwr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dec_lwr_valid),
+      .stop (dec_lwr_stop),
+      .data (dec_lwr_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(HD_WR_W)
+  ) u_hwr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dec_hwr_valid),
+      .stop (dec_hwr_stop),
+      .data (dec_hwr_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(HD_REQ_W)
+  ) u_hrd_req_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(out_hrd_req_valid),
+      .stop (out_hrd_req_stop),
+      .data (out_hrd_req_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(HD_WORD_W),
+      .DATA_KNOWN(1'b0)
+  ) u_hrd_rsp_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sbf_hrd_rsp_valid),
+      .stop (sbf_hrd_rsp_stop),
+      .data (sbf_hrd_rsp_data)
+  );
+
+  // requesters hold room for every response
+  a_srd_rsp_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sbf_srd_rsp_valid |-> !sbf_srd_rsp_stop)
+  else $error("%m: sample read response stopped");
+
+  a_dlrd_rsp_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sbf_dlrd_rsp_valid |-> !sbf_dlrd_rsp_stop)
+  else $error("%m: detector LLR response stopped");
+
+  a_clrd_rsp_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sbf_clrd_rsp_valid |-> !sbf_clrd_rsp_stop)
+  else $error("%m: decoder LLR response stopped");
+
+  a_hrd_rsp_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sbf_hrd_rsp_valid |-> !sbf_hrd_rsp_stop)
+  else $error("%m: hard-decision response stopped");
+
+  a_rsp_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(smp_rsp_overrun || llr_rsp_overrun || hd_rsp_overrun))
+  else $error("%m: a read response met a full buffer");
+
+  // slots in range
+  a_grant_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_grant_valid |-> slot_ok(sch_grant_data))
+  else $error("%m: grant of slot %0d", sch_grant_data);
+
+  a_request_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) (!det_srd_req_valid || slot_ok(
+      det_srd_req_data[BA_SLOT_LSB+:SLOT_W]
+  )) && (!det_lrd_req_valid || slot_ok(
+      det_lrd_req_data[BA_SLOT_LSB+:SLOT_W]
+  )) && (!det_lwr_valid || slot_ok(
+      det_lwr_data[BA_SLOT_LSB+:SLOT_W]
+  )) && (!dec_lrd_req_valid || slot_ok(
+      dec_lrd_req_data[BA_SLOT_LSB+:SLOT_W]
+  )) && (!dec_lwr_valid || slot_ok(
+      dec_lwr_data[BA_SLOT_LSB+:SLOT_W]
+  )) && (!dec_hwr_valid || slot_ok(
+      dec_hwr_data[HD_SLOT_LSB+:SLOT_W]
+  )) && (!out_hrd_req_valid || slot_ok(
+      out_hrd_req_data[HD_SLOT_LSB+:SLOT_W]
+  )))
+  else $error("%m: request for a slot past NUM_SLOTS");
+
+  a_bank_block_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (!det_srd_req_valid || blocks_ok(
+      det_srd_req_data
+  )) && (!det_lrd_req_valid || blocks_ok(
+      det_lrd_req_data
+  )) && (!det_lwr_valid || blocks_ok(
+      det_lwr_data[BA_REQ_W-1:0]
+  )) && (!dec_lrd_req_valid || blocks_ok(
+      dec_lrd_req_data
+  )) && (!dec_lwr_valid || blocks_ok(
+      dec_lwr_data[BA_REQ_W-1:0]
+  )))
+  else $error("%m: bank access to a block past the sector");
+
+  a_block_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!dec_hwr_valid || int'(dec_hwr_data[HD_BLOCK_LSB+:BLOCK_W]) < INFO_BLOCKS) &&
+      (!out_hrd_req_valid || int'(out_hrd_req_data[HD_BLOCK_LSB+:BLOCK_W]) < INFO_BLOCKS))
+  else $error("%m: hard-decision block past the information blocks");
+
+  // stream input
+  a_tready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  else $error("%m: s_axis_tready high in reset");
+
+  a_tready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axis_tready))
+  else $error("%m: s_axis_tready unknown");
+
+  a_source_holds_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid &&
+      $stable(
+      {s_axis_tdata, s_axis_tuser, s_axis_tid, s_axis_tlast}
+  ))
+  else $error("%m: stream source dropped or changed a waiting beat");
+
+  // input queue
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_first_valid |-> int'(queue_count) <= QUEUE_DEPTH_SBUF - (queue_second_valid ? 2 : 1))
+  else $error("%m: input queue overflow");
+
+  a_queue_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_second_valid |-> queue_first_valid)
+  else $error("%m: second push without a first");
+
+  // every START is followed by exactly one FILLED of its slot
+  assign sev_transfer = sbf_sev_valid && !sbf_sev_stop;
+  assign sev_slot = sbf_sev_data[SEV_SLOT_LSB+:SLOT_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filling_q <= '0;
+    end else if (sev_transfer) begin
+      filling_q[sev_slot] <= sbf_sev_data[SEV_KIND_LSB] == SEV_KIND_START;
+    end
+  end
+
+  a_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sev_transfer && sbf_sev_data[SEV_KIND_LSB] == SEV_KIND_START |-> !filling_q[sev_slot])
+  else $error("%m: START of slot %0d before its FILLED", sev_slot);
+
+  a_filled_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sev_transfer && sbf_sev_data[SEV_KIND_LSB] == SEV_KIND_FILLED |-> filling_q[sev_slot])
+  else $error("%m: FILLED of slot %0d without a START", sev_slot);
+
+  a_filled_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sev_transfer && sbf_sev_data[SEV_KIND_LSB] == SEV_KIND_FILLED |->
+      !(sbf_sev_data[SEV_LEN_OK_LSB] && sbf_sev_data[SEV_KILLED_LSB]))
+  else $error("%m: FILLED both length ok and killed");
+
+  a_event_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) sbf_sev_valid |-> slot_ok(sev_slot))
+  else $error("%m: sector event for slot %0d", sev_slot);
+
+  c_back_to_back_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sev_transfer && sbf_sev_data[SEV_KIND_LSB] == SEV_KIND_START && filling_q != '0);
+
+  c_killed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sev_transfer && sbf_sev_data[SEV_KIND_LSB] == SEV_KIND_FILLED &&
+      sbf_sev_data[SEV_KILLED_LSB]);
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,888 @@
+import random
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+# channel layouts of the interface and micro-architecture documents
+NUM_SLOTS = 6
+NUM_BANKS = 8
+BLOCKS = 144
+INFO_BLOCKS = 132
+LANES = 256
+GROUP_LANES = 32
+SECTOR_BEATS = 4608
+SECTOR_SAMPLES = 8 * SECTOR_BEATS
+LINE_RATE_CYCLES = 7373
+
+SMP_WORD_W = 224
+LLR_WORD_W = 192
+HD_WORD_W = 256
+PSET_W = 138
+
+BA_SLOT_LSB = 0
+BA_EN_LSB = 3
+BA_BLOCKS_LSB = 11
+BA_REQ_W = 75
+HD_SLOT_LSB = 0
+HD_BLOCK_LSB = 3
+HD_REQ_W = 11
+
+SEV_START = 0
+SEV_FILLED = 1
+
+CLOCK_NS = 2
+
+
+_driven = {}
+
+
+def put(handle, value):
+    """Drive a signal, skipping the write when it already holds the value."""
+    key = id(handle)
+    if _driven.get(key) != value:
+        handle.value = value
+        _driven[key] = value
+
+
+def ba_request(slot, enables, blocks):
+    value = (slot << BA_SLOT_LSB) | (enables << BA_EN_LSB)
+    for bank, block in enumerate(blocks):
+        value |= block << (BA_BLOCKS_LSB + 8 * bank)
+    return value
+
+
+def bank_words(value, width):
+    mask = (1 << width) - 1
+    return [(value >> (bank * width)) & mask for bank in range(NUM_BANKS)]
+
+
+def read_wide(handle, width):
+    """Words per bank of a response, None for a bank with unknown bits."""
+    text = str(handle.value)
+    if text.count("0") + text.count("1") == len(text):
+        return bank_words(int(text, 2), width)
+    words = []
+    for bank in range(NUM_BANKS):
+        chunk = text[len(text) - (bank + 1) * width:len(text) - bank * width]
+        words.append(int(chunk, 2) if chunk.count("0") + chunk.count("1") == width else None)
+    return words
+
+
+class Sector:
+    """Samples and erasure flags of one sector, with its packed forms."""
+
+    def __init__(self, rng, tag):
+        self.tag = tag
+        generator = np.random.default_rng(rng.getrandbits(32))
+        self.samples = generator.integers(0, 64, SECTOR_SAMPLES, dtype=np.int64)
+        self.erased = (generator.random(SECTOR_SAMPLES) < 0.05).astype(np.int64)
+        shifts = np.arange(8, dtype=np.int64)
+        per_beat_samples = self.samples.reshape(SECTOR_BEATS, 8)
+        per_beat_erased = self.erased.reshape(SECTOR_BEATS, 8)
+        self.data = [int(v) for v in (per_beat_samples << (6 * shifts)).sum(axis=1)]
+        self.flags = [int(v) for v in (per_beat_erased << shifts).sum(axis=1)]
+        self._lanes = [int(v) for v in (self.erased << 6) | self.samples]
+
+    def word(self, block, group):
+        first = block * LANES + group * GROUP_LANES
+        value = 0
+        for lane in range(GROUP_LANES):
+            value |= self._lanes[first + lane] << (7 * lane)
+        return value
+
+    def beats(self, count=SECTOR_BEATS, start=True, last_at=SECTOR_BEATS - 1, offset=0):
+        """Beats offset to offset + count - 1, start bit on beat 0 if asked."""
+        result = []
+        for index in range(offset, offset + count):
+            beat_index = index % SECTOR_BEATS
+            user = self.flags[beat_index]
+            if index == 0 and start:
+                user |= 1 << 8
+            result.append(
+                {
+                    "data": self.data[beat_index],
+                    "user": user,
+                    "tid": self.tag if index == 0 else 0,
+                    "last": int(index == last_at),
+                    "sector": self,
+                    "index": index,
+                }
+            )
+        return result
+
+
+class Stream:
+    """AXI4-Stream source with a beat rate in beats per cycle."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.dut = tb.dut
+        self.beats = deque()
+        self.rate = 1.0
+        self.gap_chance = 0.0
+        self.tokens = 0.0
+        self.current = None
+        self.stalls = 0
+        self.first_accept = None
+        self.accepted = 0
+        self.start_psets = []
+        self.on_accept = None
+
+    def reset(self):
+        self.tokens = 0.0
+
+    def drive(self):
+        dut = self.dut
+        self.tokens = min(self.tokens + self.rate, 64.0)
+        if self.current is None and self.beats and self.tokens >= 1.0:
+            if self.tb.rng.random() >= self.gap_chance:
+                self.current = self.beats.popleft()
+                self.tokens -= 1.0
+        if self.current is None:
+            put(dut.s_axis_tvalid, 0)
+            return
+        beat = self.current
+        put(dut.s_axis_tvalid, 1)
+        put(dut.s_axis_tdata, beat["data"])
+        put(dut.s_axis_tuser, beat["user"])
+        put(dut.s_axis_tid, beat["tid"])
+        put(dut.s_axis_tlast, beat["last"])
+
+    def sample(self):
+        if self.current is None:
+            return
+        if not self.tb.in_reset and int(self.dut.s_axis_tready.value):
+            beat = self.current
+            self.current = None
+            self.accepted += 1
+            if self.first_accept is None:
+                self.first_accept = self.tb.cycle
+            if beat["user"] >> 8:
+                self.start_psets.append((beat["tid"], self.tb.pset))
+            beat["cycle"] = self.tb.cycle
+            if self.on_accept:
+                self.on_accept(beat)
+        elif self.first_accept is not None and not self.tb.in_reset:
+            self.stalls += 1
+
+
+class Sched:
+    """Grant, sector event and kill sides of the scheduler."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.dut = tb.dut
+        self.stop_chance = 0.0
+        self.kill_tags = set()
+        self.late_kill_tags = set()
+        self.kill_delay = 40
+        self.events = []
+        self.reset()
+
+    def reset(self):
+        self.free = list(range(NUM_SLOTS))
+        self.granted = None
+        self.grant_pending = None
+        self.open = {}
+        self.kills = deque()
+        self.kill_pending = None
+
+    def release(self, slot):
+        assert slot not in self.free
+        self.free.append(slot)
+
+    def drive(self):
+        dut = self.dut
+        rng = self.tb.rng
+        if self.grant_pending is None and self.granted is None and self.free:
+            self.grant_pending = rng.choice(self.free)
+        put(dut.sch_grant_valid, int(self.grant_pending is not None))
+        put(dut.sch_grant_data, self.grant_pending if self.grant_pending is not None else 0)
+
+        if self.kill_pending is None and self.kills and self.kills[0][0] <= self.tb.cycle:
+            self.kill_pending = self.kills.popleft()[1]
+        put(dut.sch_kill_sbf_valid, int(self.kill_pending is not None))
+        put(dut.sch_kill_sbf_data, self.kill_pending if self.kill_pending is not None else 0)
+
+        put(dut.sbf_sev_stop, int(rng.random() < self.stop_chance))
+
+    def sample(self):
+        dut = self.dut
+        if self.grant_pending is not None and not int(dut.sch_grant_stop.value):
+            self.free.remove(self.grant_pending)
+            self.tb.stable.pop(self.grant_pending, None)
+            self.granted = self.grant_pending
+            self.grant_pending = None
+
+        if self.kill_pending is not None and not int(dut.sch_kill_sbf_stop.value):
+            self.kill_pending = None
+
+        if int(dut.sbf_sev_valid.value) and not int(dut.sbf_sev_stop.value):
+            value = int(str(dut.sbf_sev_data.value), 2)
+            kind = value & 1
+            slot = (value >> 1) & 7
+            if kind == SEV_START:
+                tag = (value >> 4) & 0xFF
+                pset = value >> 14
+                assert slot == self.granted, f"START in slot {slot}, granted {self.granted}"
+                assert slot not in self.open, f"second START in slot {slot}"
+                self.granted = None
+                self.open[slot] = tag
+                self.events.append(("start", tag, pset))
+                if tag in self.kill_tags:
+                    self.kills.append((self.tb.cycle + self.kill_delay, slot))
+            else:
+                assert slot in self.open, f"FILLED in slot {slot} without a START"
+                tag = self.open.pop(slot)
+                length_ok = (value >> 12) & 1
+                killed = (value >> 13) & 1
+                self.events.append(("filled", tag, length_ok, killed))
+                # a kill for a slot that is no longer filling must be dropped
+                if tag in self.late_kill_tags:
+                    self.kills.append((self.tb.cycle + 1, slot))
+                self.tb.sector_filled(slot, tag, length_ok, killed)
+
+
+class SampleReader:
+    """Detector sample reads: at most six a 32-cycle frame."""
+
+    FRAME = 32
+    PER_FRAME = 6
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.dut = tb.dut
+        self.requests = deque()
+        self.random_source = None
+        self.reset()
+        self.compared = 0
+
+    def reset(self):
+        self.requests.clear()
+        self.pending = None
+        self.expected = deque()
+        self.frame = -1
+        self.issued = 0
+        self.frame_cycles = set()
+
+    def readback(self, slot, sector, done):
+        for block in range(BLOCKS):
+            expected = [sector.word(block, (bank - block) % NUM_BANKS) for bank in range(NUM_BANKS)]
+            last = done if block == BLOCKS - 1 else None
+            self.requests.append((ba_request(slot, 0xFF, [block] * NUM_BANKS), expected, last))
+
+    def drive(self):
+        rng = self.tb.rng
+        frame = self.tb.cycle // self.FRAME
+        if frame != self.frame:
+            self.frame = frame
+            self.issued = 0
+            self.frame_cycles = set(rng.sample(range(self.FRAME), self.PER_FRAME))
+        if self.pending is None and (self.tb.cycle % self.FRAME) in self.frame_cycles:
+            if self.requests:
+                self.pending = self.requests.popleft()
+            elif self.random_source:
+                self.pending = self.random_source()
+        put(self.dut.det_srd_req_valid, int(self.pending is not None))
+        put(self.dut.det_srd_req_data, self.pending[0] if self.pending else 0)
+        put(self.dut.sbf_srd_rsp_stop, 0)
+
+    def sample(self):
+        dut = self.dut
+        if self.pending is not None and not int(dut.det_srd_req_stop.value):
+            self.expected.append(self.pending)
+            self.pending = None
+        if int(dut.sbf_srd_rsp_valid.value):
+            assert self.expected, "sample response without a request"
+            request, expected, done = self.expected.popleft()
+            words = read_wide(dut.sbf_srd_rsp_data, SMP_WORD_W)
+            enables = (request >> BA_EN_LSB) & 0xFF
+            for bank in range(NUM_BANKS):
+                if (enables >> bank) & 1 and expected[bank] is not None:
+                    assert words[bank] == expected[bank], (
+                        f"sample read slot {request & 7} bank {bank}: "
+                        f"expected {expected[bank]:#x}, seen {words[bank]}"
+                    )
+                    self.compared += 1
+            if done:
+                done()
+
+    @property
+    def idle(self):
+        return not self.requests and self.pending is None and not self.expected
+
+
+class Memory:
+    """Reference contents of the LLR and hard-decision arrays."""
+
+    def __init__(self):
+        self.llr = {}
+        self.llr_keys = []
+        self.hd = {}
+        self.hd_keys = []
+
+    def write_llr(self, key, data):
+        if key not in self.llr:
+            self.llr_keys.append(key)
+        self.llr[key] = data
+
+    def write_hd(self, key, data):
+        if key not in self.hd:
+            self.hd_keys.append(key)
+        self.hd[key] = data
+
+
+class LlrPort:
+    """One LLR requester, reads and writes with a share of the cycles."""
+
+    def __init__(self, tb, name, memory, chance, frame_limit, whole_block):
+        self.tb = tb
+        self.dut = tb.dut
+        self.memory = memory
+        self.chance = chance
+        self.frame_limit = frame_limit
+        self.whole_block = whole_block
+        if name == "det":
+            self.read_valid, self.read_stop, self.read_data = (
+                tb.dut.det_lrd_req_valid, tb.dut.det_lrd_req_stop, tb.dut.det_lrd_req_data)
+            self.write_valid, self.write_stop, self.write_data = (
+                tb.dut.det_lwr_valid, tb.dut.det_lwr_stop, tb.dut.det_lwr_data)
+            self.rsp_valid, self.rsp_stop, self.rsp_data = (
+                tb.dut.sbf_dlrd_rsp_valid, tb.dut.sbf_dlrd_rsp_stop, tb.dut.sbf_dlrd_rsp_data)
+        else:
+            self.read_valid, self.read_stop, self.read_data = (
+                tb.dut.dec_lrd_req_valid, tb.dut.dec_lrd_req_stop, tb.dut.dec_lrd_req_data)
+            self.write_valid, self.write_stop, self.write_data = (
+                tb.dut.dec_lwr_valid, tb.dut.dec_lwr_stop, tb.dut.dec_lwr_data)
+            self.rsp_valid, self.rsp_stop, self.rsp_data = (
+                tb.dut.sbf_clrd_rsp_valid, tb.dut.sbf_clrd_rsp_stop, tb.dut.sbf_clrd_rsp_data)
+        self.enabled = False
+        self.compared = 0
+        self.reads = 0
+        self.writes = 0
+        self.reset()
+
+    def reset(self):
+        self.read = None
+        self.write = None
+        self.expected = deque()
+        self.frame = -1
+        self.issued = 0
+
+    def _address(self):
+        rng = self.tb.rng
+        slot = rng.randrange(NUM_SLOTS)
+        if self.whole_block:
+            return slot, 0xFF, [rng.randrange(BLOCKS)] * NUM_BANKS
+        enables = rng.randrange(1, 256)
+        return slot, enables, [rng.randrange(BLOCKS) for _ in range(NUM_BANKS)]
+
+    def _new_read(self):
+        rng = self.tb.rng
+        written = self.memory.llr_keys
+        if written and rng.random() < 0.8:
+            slot, bank, block = rng.choice(written)
+            if self.whole_block:
+                blocks = [block] * NUM_BANKS
+                enables = 0xFF
+            else:
+                blocks = [rng.randrange(BLOCKS) for _ in range(NUM_BANKS)]
+                blocks[bank] = block
+                enables = rng.randrange(1, 256) | (1 << bank)
+            return slot, enables, blocks
+        return self._address()
+
+    def drive(self):
+        rng = self.tb.rng
+        frame = self.tb.cycle // 32
+        if frame != self.frame:
+            self.frame = frame
+            self.issued = 0
+        room = self.frame_limit is None or self.issued < self.frame_limit
+        if self.enabled and room and rng.random() < self.chance:
+            if self.read is None and self.write is None:
+                if rng.random() < 0.5:
+                    self.read = self._new_read()
+                else:
+                    slot, enables, blocks = self._address()
+                    data = [rng.getrandbits(LLR_WORD_W) for _ in range(NUM_BANKS)]
+                    self.write = (slot, enables, blocks, data)
+                self.issued += 1
+        put(self.read_valid, int(self.read is not None))
+        if self.read is not None:
+            put(self.read_data, ba_request(*self.read))
+        put(self.write_valid, int(self.write is not None))
+        if self.write is not None:
+            slot, enables, blocks, data = self.write
+            value = ba_request(slot, enables, blocks)
+            for bank in range(NUM_BANKS):
+                value |= data[bank] << (BA_REQ_W + LLR_WORD_W * bank)
+            put(self.write_data, value)
+        put(self.rsp_stop, 0)
+
+    def accept_read(self):
+        slot, enables, blocks = self.read
+        expected = [
+            self.memory.llr.get((slot, bank, blocks[bank])) if (enables >> bank) & 1 else None
+            for bank in range(NUM_BANKS)
+        ]
+        self.expected.append((slot, expected))
+        self.read = None
+        self.reads += 1
+
+    def accept_write(self):
+        slot, enables, blocks, data = self.write
+        for bank in range(NUM_BANKS):
+            if (enables >> bank) & 1:
+                self.memory.write_llr((slot, bank, blocks[bank]), data[bank])
+        self.write = None
+        self.writes += 1
+
+    def check_response(self):
+        if int(self.rsp_valid.value):
+            assert self.expected, "LLR response without a request"
+            slot, expected = self.expected.popleft()
+            words = read_wide(self.rsp_data, LLR_WORD_W)
+            for bank in range(NUM_BANKS):
+                if expected[bank] is not None:
+                    assert words[bank] == expected[bank], (
+                        f"LLR read slot {slot} bank {bank}: expected {expected[bank]:#x}, "
+                        f"seen {words[bank]}"
+                    )
+                    self.compared += 1
+
+    @property
+    def idle(self):
+        return self.read is None and self.write is None and not self.expected
+
+
+class HdPorts:
+    """Decoder hard-decision writes and delivery reads."""
+
+    def __init__(self, tb, memory):
+        self.tb = tb
+        self.dut = tb.dut
+        self.memory = memory
+        self.enabled = False
+        self.write_chance = 0.3
+        self.read_chance = 0.6
+        self.compared = 0
+        self.reset()
+
+    def reset(self):
+        self.write = None
+        self.read = None
+        self.expected = deque()
+
+    def drive(self):
+        rng = self.tb.rng
+        dut = self.dut
+        if self.enabled and self.write is None and rng.random() < self.write_chance:
+            self.write = (rng.randrange(NUM_SLOTS), rng.randrange(INFO_BLOCKS),
+                          rng.getrandbits(HD_WORD_W))
+        if self.enabled and self.read is None and self.memory.hd and rng.random() < self.read_chance:
+            self.read = rng.choice(self.memory.hd_keys)
+        put(dut.dec_hwr_valid, int(self.write is not None))
+        if self.write is not None:
+            slot, block, data = self.write
+            put(dut.dec_hwr_data, slot | (block << HD_BLOCK_LSB) | (data << HD_REQ_W))
+        put(dut.out_hrd_req_valid, int(self.read is not None))
+        if self.read is not None:
+            slot, block = self.read
+            put(dut.out_hrd_req_data, slot | (block << HD_BLOCK_LSB))
+        put(dut.sbf_hrd_rsp_stop, 0)
+
+    def sample(self):
+        dut = self.dut
+        # a read accepted in the cycle of a write sees the old word
+        if self.read is not None and not int(dut.out_hrd_req_stop.value):
+            self.expected.append((self.read, self.memory.hd[self.read]))
+            self.read = None
+        if self.write is not None and not int(dut.dec_hwr_stop.value):
+            slot, block, data = self.write
+            self.memory.write_hd((slot, block), data)
+            self.write = None
+        if int(dut.sbf_hrd_rsp_valid.value):
+            assert self.expected, "hard-decision response without a request"
+            (slot, block), data = self.expected.popleft()
+            text = str(dut.sbf_hrd_rsp_data.value)
+            seen = int(text, 2) if text.count("0") + text.count("1") == len(text) else text
+            assert seen == data, f"hard-decision read slot {slot} block {block}: expected {data:#x}, seen {seen}"
+            self.compared += 1
+
+    @property
+    def idle(self):
+        return self.write is None and self.read is None and not self.expected
+
+
+class LlrArbiterView:
+    """Handshakes of both LLR requesters, with their order in one cycle."""
+
+    def __init__(self, det, dec):
+        self.det = det
+        self.dec = dec
+
+    def drive(self):
+        self.det.drive()
+        self.dec.drive()
+
+    def sample(self):
+        ports = (self.det, self.dec)
+        reads = [p for p in ports if p.read is not None and not int(p.read_stop.value)]
+        writes = [p for p in ports if p.write is not None and not int(p.write_stop.value)]
+        # reads accepted in the cycle of a write see the old contents
+        for port in reads:
+            port.accept_read()
+        for port in writes:
+            port.accept_write()
+        for port in ports:
+            port.check_response()
+
+    @property
+    def idle(self):
+        return self.det.idle and self.dec.idle
+
+
+class Tb:
+    def __init__(self, dut, seed, watchdog):
+        _driven.clear()
+        self.dut = dut
+        self.rng = random.Random(cocotb.RANDOM_SEED * 1000 + seed)
+        dut._log.info("stimulus seed %d", cocotb.RANDOM_SEED * 1000 + seed)
+        self.watchdog = watchdog
+        self.cycle = 0
+        self.in_reset = True
+        self.reset_cycles = 0
+        self.pset = 0
+        self.stream = Stream(self)
+        self.sched = Sched(self)
+        self.reader = SampleReader(self)
+        self.memory = Memory()
+        self.det_llr = LlrPort(self, "det", self.memory, 0.5, 8, whole_block=False)
+        self.dec_llr = LlrPort(self, "dec", self.memory, 0.8, None, whole_block=True)
+        self.llr = LlrArbiterView(self.det_llr, self.dec_llr)
+        self.hd = HdPorts(self, self.memory)
+        self.agents = [self.stream, self.sched, self.reader, self.llr, self.hd]
+        self.filled = []
+        self.verified = []
+        self.stable = {}
+        self.expected_good = {}
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.idle_inputs()
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("s_axis_tvalid", "sch_grant_valid", "sch_kill_sbf_valid", "det_srd_req_valid",
+                     "det_lrd_req_valid", "det_lwr_valid", "dec_lrd_req_valid", "dec_lwr_valid",
+                     "dec_hwr_valid", "out_hrd_req_valid", "sbf_sev_stop", "sbf_srd_rsp_stop",
+                     "sbf_dlrd_rsp_stop", "sbf_clrd_rsp_stop", "sbf_hrd_rsp_stop"):
+            put(getattr(dut, name), 0)
+        for name in ("s_axis_tdata", "s_axis_tuser", "s_axis_tid", "s_axis_tlast", "sch_grant_data",
+                     "sch_kill_sbf_data", "det_srd_req_data", "det_lrd_req_data", "det_lwr_data",
+                     "dec_lrd_req_data", "dec_lwr_data", "dec_hwr_data", "out_hrd_req_data",
+                     "cfg_pset_normal"):
+            put(getattr(dut, name), 0)
+        put(dut.rst_n, 0)
+
+    def reset(self, cycles):
+        """Assert reset from the next falling edge for this many cycles."""
+        self.reset_cycles = cycles
+        self.sched.events.append(("reset",))
+
+    def sector_filled(self, slot, tag, length_ok, killed):
+        self.filled.append((slot, tag, length_ok, killed))
+        sector = self.expected_good.get(tag)
+        if length_ok and not killed and sector is not None:
+            def done(slot=slot, sector=sector):
+                self.verified.append(sector.tag)
+                self.stable[slot] = sector
+                self.sched.release(slot)
+            self.reader.readback(slot, sector, done)
+        else:
+            self.sched.release(slot)
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        assert self.cycle <= self.watchdog, f"watchdog: {self.watchdog} cycles passed"
+        if self.reset_cycles:
+            self.reset_cycles -= 1
+            put(self.dut.rst_n, 0)
+            if not self.in_reset:
+                self.in_reset = True
+                for agent in (self.sched, self.reader, self.det_llr, self.dec_llr, self.hd,
+                              self.stream):
+                    agent.reset()
+        else:
+            put(self.dut.rst_n, 1)
+            self.in_reset = False
+        self.pset = self.rng.getrandbits(PSET_W)
+        put(self.dut.cfg_pset_normal, self.pset)
+        if self.in_reset:
+            self.stream.drive()
+            for name in ("sch_grant_valid", "sch_kill_sbf_valid", "det_srd_req_valid",
+                         "det_lrd_req_valid", "det_lwr_valid", "dec_lrd_req_valid",
+                         "dec_lwr_valid", "dec_hwr_valid", "out_hrd_req_valid"):
+                put(getattr(self.dut, name), 0)
+        else:
+            for agent in self.agents:
+                agent.drive()
+        await ReadOnly()
+        if self.in_reset:
+            assert not int(self.dut.s_axis_tready.value), "s_axis_tready high in reset"
+            self.stream.sample()
+        else:
+            for agent in self.agents:
+                agent.sample()
+
+    async def start(self, reset_cycles=4):
+        self.reset_cycles = reset_cycles
+        await self.step()
+
+    async def run_until(self, predicate, extra=20):
+        while not predicate():
+            await self.step()
+        for _ in range(extra):
+            await self.step()
+
+    def quiet(self):
+        return (not self.stream.beats and self.stream.current is None and self.reader.idle
+                and self.llr.idle and self.hd.idle and not self.sched.kills
+                and self.sched.kill_pending is None and not self.sched.open)
+
+    def check_events(self, expected):
+        seen = []
+        for event in self.sched.events:
+            if event[0] == "start":
+                seen.append(("start", event[1]))
+            else:
+                seen.append(event)
+        assert seen == expected, f"sector events\nexpected {expected}\nseen     {seen}"
+
+    def check_psets(self):
+        starts = [event for event in self.sched.events if event[0] == "start"]
+        assert len(starts) == len(self.stream.start_psets), (
+            f"{len(starts)} START events for {len(self.stream.start_psets)} start beats")
+        for event, (tag, pset) in zip(starts, self.stream.start_psets):
+            assert event[1] == tag, f"START tag {event[1]:#x}, start beat tag {tag:#x}"
+            assert event[2] == pset, f"START of tag {tag:#x} carries another parameter set"
+
+
+def good(expected, tb, tag):
+    sector = Sector(tb.rng, tag)
+    tb.expected_good[tag] = sector
+    expected += [("start", tag), ("filled", tag, 1, 0)]
+    return sector.beats()
+
+
+async def run_framing(dut, seed, build, gap_chance=0.1, watchdog=60000):
+    tb = Tb(dut, seed, watchdog)
+    await tb.start()
+    expected = []
+    beats = build(tb, expected)
+    tb.stream.gap_chance = gap_chance
+    tb.sched.stop_chance = 0.2
+    tb.stream.beats.extend(beats)
+    await tb.run_until(tb.quiet)
+    tb.check_events(expected)
+    tb.check_psets()
+    goods = [tag for tag in tb.expected_good]
+    assert tb.verified == goods, f"verified sectors {tb.verified}, expected {goods}"
+    assert tb.reader.compared == len(goods) * BLOCKS * NUM_BANKS
+    return tb
+
+
+@cocotb.test()
+async def test_short_sector(dut):
+    def build(tb, expected):
+        short = Sector(tb.rng, 0x11)
+        beats = short.beats(count=700, last_at=699)
+        expected += [("start", 0x11), ("filled", 0x11, 0, 0)]
+        beats += good(expected, tb, 0x12)
+        single = Sector(tb.rng, 0x14)
+        beats += single.beats(count=1, last_at=0)
+        expected += [("start", 0x14), ("filled", 0x14, 0, 0)]
+        beats += good(expected, tb, 0x13)
+        return beats
+
+    await run_framing(dut, 1, build)
+
+
+@cocotb.test()
+async def test_long_sector(dut):
+    def build(tb, expected):
+        long = Sector(tb.rng, 0x21)
+        beats = long.beats(last_at=-1)
+        extra = Sector(tb.rng, 0)
+        beats += extra.beats(count=300, start=False, last_at=299)
+        expected += [("start", 0x21), ("filled", 0x21, 0, 0)]
+        beats += good(expected, tb, 0x22)
+        beats += good(expected, tb, 0x23)
+        return beats
+
+    await run_framing(dut, 2, build)
+
+
+@cocotb.test()
+async def test_missing_start(dut):
+    def build(tb, expected):
+        stray = Sector(tb.rng, 0x31)
+        beats = stray.beats(count=500, start=False, last_at=499)
+        beats += good(expected, tb, 0x32)
+        beats += stray.beats(count=64, start=False, last_at=-1)
+        beats += good(expected, tb, 0x33)
+        return beats
+
+    await run_framing(dut, 3, build)
+
+
+@cocotb.test()
+async def test_extra_start(dut):
+    def build(tb, expected):
+        first = Sector(tb.rng, 0x41)
+        beats = first.beats(count=1500, last_at=-1)
+        expected += [("start", 0x41), ("filled", 0x41, 0, 0)]
+        closed = Sector(tb.rng, 0x45)
+        beats += closed.beats(count=1, last_at=0)
+        expected += [("start", 0x45), ("filled", 0x45, 0, 0)]
+        second = Sector(tb.rng, 0x46)
+        beats += second.beats(count=900, last_at=-1)
+        expected += [("start", 0x46), ("filled", 0x46, 0, 0)]
+        beats += good(expected, tb, 0x42)
+        single = Sector(tb.rng, 0x43)
+        beats += single.beats(count=1, last_at=-1)
+        expected += [("start", 0x43), ("filled", 0x43, 0, 0)]
+        beats += good(expected, tb, 0x44)
+        return beats
+
+    await run_framing(dut, 4, build)
+
+
+@cocotb.test()
+async def test_unknown_tag_killed(dut):
+    def build(tb, expected):
+        tb.sched.kill_tags = {0x51}
+        tb.sched.kill_delay = 300
+        tb.sched.late_kill_tags = {0x52}
+        unknown = Sector(tb.rng, 0x51)
+        beats = unknown.beats()
+        expected += [("start", 0x51), ("filled", 0x51, 0, 1)]
+        beats += good(expected, tb, 0x52)
+        beats += good(expected, tb, 0x53)
+        return beats
+
+    await run_framing(dut, 5, build)
+
+
+@cocotb.test()
+async def test_reset_mid_sector(dut):
+    def build(tb, expected):
+        cut = Sector(tb.rng, 0x61)
+        beats = cut.beats()
+        expected += [("start", 0x61), ("reset",)]
+
+        def on_accept(beat):
+            if beat["sector"] is cut and beat["index"] == 2000:
+                tb.reset(5)
+
+        tb.stream.on_accept = on_accept
+        beats += good(expected, tb, 0x62)
+        beats += good(expected, tb, 0x63)
+        return beats
+
+    tb = await run_framing(dut, 6, build)
+    assert tb.stream.accepted == 3 * SECTOR_BEATS, f"{tb.stream.accepted} beats accepted"
+
+
+@cocotb.test()
+async def test_line_rate_with_traffic(dut):
+    tb = Tb(dut, 7, watchdog=6 * LINE_RATE_CYCLES)
+    await tb.start()
+    expected = []
+    sectors = []
+    for tag in (0x71, 0x72, 0x73, 0x74):
+        sectors.append(good(expected, tb, tag))
+    starts = []
+
+    def on_accept(beat):
+        if beat["index"] == 0:
+            starts.append(beat["cycle"])
+        if beat["index"] == SECTOR_BEATS - 1:
+            span = beat["cycle"] - starts[-1] + 1
+            assert span <= LINE_RATE_CYCLES, f"sector {beat['sector'].tag:#x} took {span} cycles"
+
+    def random_read():
+        if not tb.stable:
+            return None
+        slot = tb.rng.choice(list(tb.stable))
+        sector = tb.stable[slot]
+        enables = tb.rng.randrange(1, 256)
+        blocks = [tb.rng.randrange(BLOCKS) for _ in range(NUM_BANKS)]
+        words = [sector.word(blocks[bank], (bank - blocks[bank]) % NUM_BANKS)
+                 for bank in range(NUM_BANKS)]
+        return ba_request(slot, enables, blocks), words, None
+
+    tb.stream.on_accept = on_accept
+    tb.stream.rate = 5 / 8
+    tb.sched.stop_chance = 0.2
+    tb.reader.random_source = random_read
+    tb.det_llr.enabled = True
+    tb.dec_llr.enabled = True
+    tb.hd.enabled = True
+    for beats in sectors:
+        tb.stream.beats.extend(beats)
+
+    def input_done():
+        return not tb.stream.beats and tb.stream.current is None and len(tb.verified) == 4
+
+    await tb.run_until(input_done, extra=0)
+    tb.det_llr.enabled = False
+    tb.dec_llr.enabled = False
+    tb.hd.enabled = False
+    tb.reader.random_source = None
+    await tb.run_until(tb.quiet)
+
+    tb.check_events(expected)
+    tb.check_psets()
+    assert tb.stream.stalls == 0, f"input stalled {tb.stream.stalls} cycles at line rate"
+    assert len(starts) == 4
+    dut._log.info(
+        "compared words: samples %d, det LLR %d, dec LLR %d, hard decisions %d; "
+        "LLR accesses det %d, dec %d",
+        tb.reader.compared, tb.det_llr.compared, tb.dec_llr.compared, tb.hd.compared,
+        tb.det_llr.reads + tb.det_llr.writes, tb.dec_llr.reads + tb.dec_llr.writes)
+    assert tb.det_llr.compared > 100 and tb.dec_llr.compared > 1000 and tb.hd.compared > 1000
+    assert tb.reader.compared > 4 * BLOCKS * NUM_BANKS
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    tb = Tb(dut, 8, watchdog=12000)
+    expected = []
+    beats = good(expected, tb, 0x81)
+    tb.stream.gap_chance = 0.0
+    tb.stream.beats.extend(beats)
+    tb.reset_cycles = 3
+    while tb.reset_cycles:
+        await tb.step()
+
+    # every request is presented in the first cycle out of reset
+    slot, block = 3, 17
+    data = [tb.rng.getrandbits(LLR_WORD_W) for _ in range(NUM_BANKS)]
+    hd_word = tb.rng.getrandbits(HD_WORD_W)
+    tb.det_llr.write = (slot, 0xFF, [block] * NUM_BANKS, data)
+    tb.hd.write = (slot, 5, hd_word)
+    await tb.step()
+    assert tb.det_llr.write is None, "LLR write not accepted in the first cycle after reset"
+    assert tb.hd.write is None, "hard-decision write not accepted in the first cycle after reset"
+    assert tb.sched.granted is not None, "grant not taken in the first cycle after reset"
+    tb.dec_llr.read = (slot, 0xFF, [block] * NUM_BANKS)
+    tb.hd.read = (slot, 5)
+    await tb.run_until(tb.quiet)
+    tb.check_events(expected)
+    tb.check_psets()
+    assert tb.dec_llr.compared == NUM_BANKS and tb.hd.compared == 1
+    assert tb.verified == [0x81]

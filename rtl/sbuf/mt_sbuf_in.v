@@ -1,0 +1,286 @@
+`default_nettype none
+
+module mt_sbuf_in (
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tuser,
+    s_axis_tid,
+    s_axis_tlast,
+    cfg_pset_normal,
+    sch_grant_valid,
+    sch_grant_stop,
+    sch_grant_data,
+    sbf_sev_valid,
+    sbf_sev_stop,
+    sbf_sev_data,
+    sch_kill_sbf_valid,
+    sch_kill_sbf_stop,
+    sch_kill_sbf_data,
+    word_valid,
+    word_data,
+    word_take
+);
+
+  `include "mt_params.vh"
+
+  localparam TDATA_W = 48;
+  localparam TUSER_W = 9;
+  localparam ERASE_W = 8;
+  localparam BEAT_SAMPLES = 8;
+  localparam CHUNK_W = BEAT_SAMPLES * SAMPLE_ERASED_W;
+  localparam ASSEMBLE_W = 3 * CHUNK_W;
+  localparam COUNT_W = 13;
+  localparam [COUNT_W-1:0] LAST_INDEX = SECTOR_BEATS - 1;
+  localparam ENTRIES = 8;
+
+  // captured beat
+  localparam BEAT_DATA_LSB = 0;
+  localparam BEAT_ERASE_LSB = BEAT_DATA_LSB + TDATA_W;
+  localparam BEAT_START_BIT = BEAT_ERASE_LSB + ERASE_W;
+  localparam BEAT_TAG_LSB = BEAT_START_BIT + 1;
+  localparam BEAT_LAST_BIT = BEAT_TAG_LSB + TAG_W;
+  localparam BEAT_PSET_LSB = BEAT_LAST_BIT + 1;
+  localparam BEAT_W = BEAT_PSET_LSB + PSET_W;
+
+  // queue entry, a sample word or a sector event
+  localparam ENTRY_EVENT_BIT = SW_W;
+  localparam ENTRY_W = SW_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [TDATA_W-1:0] s_axis_tdata;
+  input wire [TUSER_W-1:0] s_axis_tuser;
+  input wire [TAG_W-1:0] s_axis_tid;
+  input wire s_axis_tlast;
+  input wire [PSET_W-1:0] cfg_pset_normal;
+  input wire sch_grant_valid;
+  output wire sch_grant_stop;
+  input wire [GRANT_W-1:0] sch_grant_data;
+  output wire sbf_sev_valid;
+  input wire sbf_sev_stop;
+  output wire [SEV_W-1:0] sbf_sev_data;
+  input wire sch_kill_sbf_valid;
+  output wire sch_kill_sbf_stop;
+  input wire [KILL_W-1:0] sch_kill_sbf_data;
+  output wire word_valid;
+  output wire [SW_W-1:0] word_data;
+  input wire word_take;
+
+  reg                   next_valid_q;
+  reg  [    SLOT_W-1:0] next_slot_q;
+  reg                   open_q;
+  reg  [    SLOT_W-1:0] open_slot_q;
+  reg  [     TAG_W-1:0] open_tag_q;
+  reg  [   COUNT_W-1:0] beat_count_q;
+  reg  [ASSEMBLE_W-1:0] assemble_q;
+
+  wire                  accepting;
+  wire                  beat_in_stop;
+  wire                  beat_valid;
+  wire                  beat_stop;
+  wire [    BEAT_W-1:0] beat;
+  wire                  beat_start;
+  wire                  beat_last;
+  wire [     TAG_W-1:0] beat_tag;
+  wire [   CHUNK_W-1:0] chunk;
+
+  wire                  queue_room;
+  wire                  kill_hit;
+  wire                  act;
+  wire                  close_extra;
+  wire                  begin_sector;
+  wire                  take;
+  wire                  drop;
+  wire                  last_index;
+  wire                  end_take;
+  wire                  word_done;
+
+  wire [    SLOT_W-1:0] filled_slot;
+  wire [     TAG_W-1:0] filled_tag;
+  wire [     SEV_W-1:0] filled_event;
+  wire [     SEV_W-1:0] start_event;
+  wire [      SW_W-1:0] word;
+  wire [   ENTRY_W-1:0] filled_entry;
+  wire [   ENTRY_W-1:0] start_entry;
+  wire [   ENTRY_W-1:0] word_entry;
+  wire                  first_valid;
+  wire [   ENTRY_W-1:0] first_data;
+  wire                  second_valid;
+  wire                  head_valid;
+  wire [   ENTRY_W-1:0] head;
+  wire                  head_event;
+  wire                  sev_in_stop;
+  wire                  head_pop;
+
+  // stream input
+  // The beat and the parameter set are captured together, so the set is the
+  // one standing on the edge that accepts the start beat. The set changes
+  // under a waiting beat, so the buffer sees the beat only while it can take
+  // it.
+  assign accepting     = next_valid_q || open_q;
+  assign s_axis_tready = accepting && !beat_in_stop;
+
+  mt_eb #(
+      .WIDTH(BEAT_W)
+  ) u_beat_eb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_axis_tvalid && s_axis_tready),
+      .in_stop  (beat_in_stop),
+      .in_data  ({cfg_pset_normal, s_axis_tlast, s_axis_tid, s_axis_tuser, s_axis_tdata}),
+      .out_valid(beat_valid),
+      .out_stop (beat_stop),
+      .out_data (beat)
+  );
+
+  assign beat_start = beat[BEAT_START_BIT];
+  assign beat_last  = beat[BEAT_LAST_BIT];
+  assign beat_tag   = beat[BEAT_TAG_LSB+:TAG_W];
+
+  // samples with their erasure flags
+  genvar sample;
+  generate
+    for (sample = 0; sample < BEAT_SAMPLES; sample = sample + 1) begin : g_sample
+      assign chunk[sample*SAMPLE_ERASED_W+:SAMPLE_ERASED_W] = {
+        beat[BEAT_ERASE_LSB+sample], beat[BEAT_DATA_LSB+sample*SAMPLE_W+:SAMPLE_W]
+      };
+    end
+  endgenerate
+
+  // framing decisions
+  // A kill or a start beat inside a sector closes the sector on its own
+  // cycle and leaves the beat for the next one, so at most two entries are
+  // pushed a cycle.
+  assign sch_kill_sbf_stop = !queue_room;
+  assign kill_hit = sch_kill_sbf_valid && queue_room && open_q &&
+      (sch_kill_sbf_data[SLOT_W-1:0] == open_slot_q);
+
+  assign act = beat_valid && queue_room && !kill_hit;
+  assign close_extra = act && beat_start && open_q;
+  assign begin_sector = act && beat_start && !open_q && next_valid_q;
+  assign take = act && !beat_start && open_q;
+  assign drop = act && !beat_start && !open_q;
+  assign beat_stop = !(begin_sector || take || drop);
+
+  assign last_index = beat_count_q == LAST_INDEX;
+  assign end_take = take && (beat_last || last_index);
+  assign word_done = take && (beat_count_q[1:0] == 2'b11);
+
+  // sector events
+  assign filled_slot = begin_sector ? next_slot_q : open_slot_q;
+  assign filled_tag = begin_sector ? beat_tag : open_tag_q;
+
+  assign filled_event[SEV_KIND_LSB] = SEV_KIND_FILLED;
+  assign filled_event[SEV_SLOT_LSB+:SLOT_W] = filled_slot;
+  assign filled_event[SEV_TAG_LSB+:TAG_W] = filled_tag;
+  assign filled_event[SEV_LEN_OK_LSB] = take && last_index && beat_last;
+  assign filled_event[SEV_KILLED_LSB] = kill_hit;
+  assign filled_event[SEV_PSET_LSB+:PSET_W] = {PSET_W{1'b0}};
+
+  assign start_event[SEV_KIND_LSB] = SEV_KIND_START;
+  assign start_event[SEV_SLOT_LSB+:SLOT_W] = next_slot_q;
+  assign start_event[SEV_TAG_LSB+:TAG_W] = beat_tag;
+  assign start_event[SEV_LEN_OK_LSB] = 1'b0;
+  assign start_event[SEV_KILLED_LSB] = 1'b0;
+  assign start_event[SEV_PSET_LSB+:PSET_W] = beat[BEAT_PSET_LSB+:PSET_W];
+
+  // sample word of four beats
+  assign word[SW_SLOT_LSB+:SLOT_W] = open_slot_q;
+  assign word[SW_BLOCK_LSB+:BLOCK_W] = beat_count_q[COUNT_W-1:5];
+  assign word[SW_GROUP_LSB+:BANK_W] = beat_count_q[4:2];
+  assign word[SW_DATA_LSB+:SMP_WORD_W] = {chunk, assemble_q};
+
+  assign filled_entry = {1'b1, {(SW_W - SEV_W) {1'b0}}, filled_event};
+  assign start_entry = {1'b1, {(SW_W - SEV_W) {1'b0}}, start_event};
+  assign word_entry = {1'b0, word};
+
+  assign first_valid = kill_hit || close_extra || begin_sector || word_done || end_take;
+  assign first_data = begin_sector ? start_entry : (word_done ? word_entry : filled_entry);
+  assign second_valid = (begin_sector && beat_last) || (word_done && end_take);
+
+  // framing state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_slot_q  <= {SLOT_W{1'b0}};
+      open_q       <= 1'b0;
+      open_slot_q  <= {SLOT_W{1'b0}};
+      open_tag_q   <= {TAG_W{1'b0}};
+      beat_count_q <= {COUNT_W{1'b0}};
+    end else begin
+      if (sch_grant_valid && !next_valid_q) begin
+        next_valid_q <= 1'b1;
+        next_slot_q  <= sch_grant_data[SLOT_W-1:0];
+      end else if (begin_sector) begin
+        next_valid_q <= 1'b0;
+      end
+
+      if (kill_hit || close_extra || end_take) begin
+        open_q <= 1'b0;
+      end else if (begin_sector) begin
+        open_q <= !beat_last;
+      end
+
+      if (begin_sector) begin
+        open_slot_q  <= next_slot_q;
+        open_tag_q   <= beat_tag;
+        beat_count_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end else if (take) begin
+        beat_count_q <= beat_count_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (begin_sector || take) begin
+      assemble_q <= {chunk, assemble_q[ASSEMBLE_W-1:CHUNK_W]};
+    end
+  end
+
+  assign sch_grant_stop = next_valid_q;
+
+  // words and events in arrival order
+  // A sector's FILLED event leaves only after every word queued ahead of it
+  // has been written.
+  mt_sbuf_queue #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ENTRIES)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (first_valid),
+      .first_data  (first_data),
+      .second_valid(second_valid),
+      .second_data (filled_entry),
+      .room        (queue_room),
+      .out_valid   (head_valid),
+      .out_data    (head),
+      .out_pop     (head_pop)
+  );
+
+  assign head_event = head[ENTRY_EVENT_BIT];
+  assign head_pop   = head_event ? !sev_in_stop : word_take;
+  assign word_valid = head_valid && !head_event;
+  assign word_data  = head[SW_W-1:0];
+
+  mt_eb #(
+      .WIDTH(SEV_W)
+  ) u_sev_eb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_valid && head_event),
+      .in_stop  (sev_in_stop),
+      .in_data  (head[SEV_W-1:0]),
+      .out_valid(sbf_sev_valid),
+      .out_stop (sbf_sev_stop),
+      .out_data (sbf_sev_data)
+  );
+
+endmodule
+
+`default_nettype wire
