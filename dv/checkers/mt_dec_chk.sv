@@ -1,0 +1,174 @@
+`default_nettype none
+
+module mt_lseq_chk #(
+    parameter int BLOCKS  = 144,
+    parameter int BLOCK_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire cgo_take,
+    input wire [BLOCKS-1:0] pending_q,
+    input wire iter_issue,
+    input wire sweep_issue,
+    input wire [BLOCK_W-1:0] rd_col,
+    input wire w2_valid,
+    input wire w2_drop,
+    input wire [BLOCK_W-1:0] w2_col,
+    input wire finalize,
+    input wire finalize_slot,
+    input wire [1:0] wr_active_q,
+    input wire rsp_take,
+    input wire [3:0] outstanding_q,
+    input wire lc_push,
+    input wire lc_in_stop,
+    input wire lwr_push,
+    input wire lwr_in_stop,
+    input wire hwr_push,
+    input wire hwr_in_stop,
+    input wire post_we,
+    input wire post_re,
+    input wire done_push,
+    input wire done_in_stop,
+    input wire writer_waits
+);
+
+  // the scoreboard is empty at every load
+  a_scoreboard_empty_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) cgo_take |-> (pending_q == '0))
+  else $error("%m: pending-write bits %h set at a load", pending_q);
+
+  // no read of a block with a write pending
+  a_no_read_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (iter_issue || sweep_issue) |-> !pending_q[rd_col])
+  else $error("%m: read of block %0d with its write pending", rd_col);
+
+  // every layer write, landed or dropped, has its pending bit
+  a_write_was_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) w2_valid |-> pending_q[w2_col])
+  else $error("%m: write of block %0d without a pending bit", w2_col);
+
+  // a finalized layer never takes over a slot that is still writing
+  a_writer_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) finalize |-> !wr_active_q[finalize_slot])
+  else $error("%m: slot %0d finalized while its writer is active", finalize_slot);
+
+  // responses only for issued reads, and credits keep every queue from stopping
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> (outstanding_q != 0))
+  else $error("%m: llr response without a read in flight");
+
+  a_lc_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_push |-> !lc_in_stop)
+  else $error("%m: channel llr queue full");
+
+  a_lwr_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lwr_push |-> !lwr_in_stop)
+  else $error("%m: llr write queue full");
+
+  a_hwr_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hwr_push |-> !hwr_in_stop)
+  else $error("%m: hard-decision write queue full");
+
+  // the done offer holds until taken
+  a_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) done_push && done_in_stop |=> done_push)
+  else $error("%m: done offer withdrawn");
+
+  c_read_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) w2_valid && !w2_drop && iter_issue);
+
+  c_dropped_write :
+  cover property (@(posedge clk) disable iff (!rst_n) w2_valid && w2_drop);
+
+  c_held_write :
+  cover property (@(posedge clk) disable iff (!rst_n) writer_waits);
+
+  c_memory_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) post_we && post_re);
+
+endmodule
+
+`default_nettype wire
+
+bind mt_lseq mt_lseq_chk #(
+    .BLOCKS (BLOCKS),
+    .BLOCK_W(BLOCK_W)
+) u_mt_lseq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cgo_take(cgo_take),
+    .pending_q(pending_q),
+    .iter_issue(iter_issue),
+    .sweep_issue(sweep_issue),
+    .rd_col(rd_col),
+    .w2_valid(wp_valid_q[2]),
+    .w2_drop(wp_drop_q[2]),
+    .w2_col(w2_col_q),
+    .finalize(st_valid_q[4] && (st_kind_q[4] == KIND_ITER) && st_last_q[4]),
+    .finalize_slot(st_layer_q[4][0]),
+    .wr_active_q(wr_active_q),
+    .rsp_take(rsp_take),
+    .outstanding_q(outstanding_q),
+    .lc_push(rsp_take && (phase_q != PH_LOAD)),
+    .lc_in_stop(lc_in_stop),
+    .lwr_push(ul_valid_q && !hard_unload_q),
+    .lwr_in_stop(lwr_in_stop),
+    .hwr_push(ul_valid_q && hard_unload_q),
+    .hwr_in_stop(hwr_in_stop),
+    .post_we(post_we),
+    .post_re(post_re),
+    .done_push(done_push),
+    .done_in_stop(done_in_stop),
+    .writer_waits(wr_active_q[wr_slot_q] && writer_held && !w0_drop)
+);
+
+bind mt_dec mt_chan_chk #(
+    .WIDTH(CGO_W)
+) u_cgo_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(sch_cgo_valid),
+    .stop (sch_cgo_stop),
+    .data (sch_cgo_data)
+);
+
+bind mt_dec mt_chan_chk #(
+    .WIDTH(CDONE_W)
+) u_cdone_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(dec_cdone_valid),
+    .stop (dec_cdone_stop),
+    .data (dec_cdone_data)
+);
+
+bind mt_dec mt_chan_chk #(
+    .WIDTH(BA_REQ_W)
+) u_lrd_req_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(dec_lrd_req_valid),
+    .stop (dec_lrd_req_stop),
+    .data (dec_lrd_req_data)
+);
+
+bind mt_dec mt_chan_chk #(
+    .WIDTH(BA_LLR_WR_W)
+) u_lwr_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(dec_lwr_valid),
+    .stop (dec_lwr_stop),
+    .data (dec_lwr_data)
+);
+
+bind mt_dec mt_chan_chk #(
+    .WIDTH(HD_WR_W)
+) u_hwr_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(dec_hwr_valid),
+    .stop (dec_hwr_stop),
+    .data (dec_hwr_data)
+);

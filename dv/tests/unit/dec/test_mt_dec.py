@@ -1,0 +1,485 @@
+import os
+import random
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from mtmodel.code import INFO_COLS, N, Z, default_code
+from mtmodel.decoder import decode
+
+# channel layouts of the parameter include
+NUM_BANKS = 8
+BLOCKS = 144
+LLR_W = 6
+LLR_WORD_W = 192
+BLOCK_W = 8
+
+CGO_SLOT_LSB = 0
+CGO_PASS_LSB = 3
+CGO_BUDGET_LSB = 6
+CGO_FINAL_LSB = 12
+CGO_OFFSET_LSB = 13
+
+CDONE_SLOT_LSB = 0
+CDONE_CONVERGED_LSB = 3
+CDONE_ITERS_LSB = 4
+CDONE_UNSAT_LSB = 10
+CDONE_CRC_OK_LSB = 22
+CDONE_KILLED_LSB = 23
+
+BA_SLOT_LSB = 0
+BA_EN_LSB = 3
+BA_BLOCKS_LSB = 11
+BA_REQ_W = 75
+HD_SLOT_LSB = 0
+HD_BLOCK_LSB = 3
+HD_REQ_W = 11
+
+CLOCK_NS = 2
+LAYERS = 12
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def pack_lanes(values, width):
+    word = 0
+    mask = (1 << width) - 1
+    for lane, v in enumerate(values):
+        word |= (int(v) & mask) << (lane * width)
+    return word
+
+
+def unpack_lanes(word, width, count):
+    mask = (1 << width) - 1
+    return [signed((word >> (lane * width)) & mask, width) for lane in range(count)]
+
+
+def block_to_banks(lanes, block):
+    """Bank b of block c holds lane group (b - c) mod 8."""
+    word = 0
+    for bank in range(NUM_BANKS):
+        group = (bank - block) % NUM_BANKS
+        group_word = pack_lanes(lanes[group * 32:(group + 1) * 32], LLR_W)
+        word |= group_word << (bank * LLR_WORD_W)
+    return word
+
+
+def banks_to_block(word, block):
+    lanes = [0] * Z
+    for bank in range(NUM_BANKS):
+        group = (bank - block) % NUM_BANKS
+        group_word = (word >> (bank * LLR_WORD_W)) & ((1 << LLR_WORD_W) - 1)
+        lanes[group * 32:(group + 1) * 32] = unpack_lanes(group_word, LLR_W, 32)
+    return lanes
+
+
+class Harness:
+    """Drives go and kill, answers the LLR array and takes the writes, all at the falling edge."""
+
+    def __init__(self, dut, seed, stop_rate=0.25):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.stop_rate = stop_rate
+        self.llr = {}
+        self.hard = {}
+        self.llr_writes = {}
+        self.dones = deque()
+        self.read_queue = deque()
+        self.go_queue = deque()
+        self.kill_queue = deque()
+        self.cycle = 0
+        self.errors = []
+        self.trace = bool(os.environ.get("DEC_TRACE"))
+        self.phase = None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for name in ("sch_cgo_valid", "sch_kill_dec_valid", "sbf_clrd_rsp_valid",
+                     "dec_lrd_req_stop", "dec_lwr_stop", "dec_hwr_stop", "dec_cdone_stop"):
+            getattr(dut, name).value = 0
+        dut.sch_cgo_data.value = 0
+        dut.sch_kill_dec_data.value = 0
+        dut.sbf_clrd_rsp_data.value = 0
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.guarded_run())
+
+    def stop(self):
+        return 1 if self.rng.random() < self.stop_rate else 0
+
+    async def guarded_run(self):
+        try:
+            await self.run()
+        except Exception as error:
+            self.errors.append(f"harness: {error!r}")
+            raise
+
+    async def run(self):
+        dut = self.dut
+        rsp_valid = 0
+        go_valid = 0
+        kill_valid = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if self.trace:
+                phase = int(dut.u_lseq.phase_q.value)
+                if phase != self.phase:
+                    dut._log.info("cycle %d: phase %d", self.cycle, phase)
+                    self.phase = phase
+
+            # inputs driven last cycle were taken at the rising edge unless stopped
+            if go_valid and not self.go_stop_seen:
+                self.go_queue.popleft()
+            if kill_valid:
+                self.kill_queue.popleft()
+            if rsp_valid:
+                self.read_queue.popleft()
+
+            # output channels: the stop driven now and the valid held now meet at the next edge
+            self.req_stop = self.stop()
+            dut.dec_lrd_req_stop.value = self.req_stop
+            if int(dut.dec_lrd_req_valid.value) and not self.req_stop:
+                self.take_read(int(dut.dec_lrd_req_data.value))
+            self.lwr_stop = self.stop()
+            dut.dec_lwr_stop.value = self.lwr_stop
+            if int(dut.dec_lwr_valid.value) and not self.lwr_stop:
+                self.take_llr_write(int(dut.dec_lwr_data.value))
+            self.hwr_stop = self.stop()
+            dut.dec_hwr_stop.value = self.hwr_stop
+            if int(dut.dec_hwr_valid.value) and not self.hwr_stop:
+                self.take_hard_write(int(dut.dec_hwr_data.value))
+            self.done_stop = self.stop()
+            dut.dec_cdone_stop.value = self.done_stop
+            if int(dut.dec_cdone_valid.value) and not self.done_stop:
+                self.take_done(int(dut.dec_cdone_data.value))
+
+            # responses in order after a random delay, never stopped
+            rsp_valid = 0
+            if self.read_queue and self.read_queue[0][0] <= self.cycle:
+                rsp_valid = 1
+                dut.sbf_clrd_rsp_data.value = self.read_queue[0][1]
+            dut.sbf_clrd_rsp_valid.value = rsp_valid
+
+            # go
+            go_valid = 0
+            if self.go_queue and self.go_queue[0][0] <= self.cycle:
+                go_valid = 1
+                dut.sch_cgo_data.value = self.go_queue[0][1]
+            dut.sch_cgo_valid.value = go_valid
+            self.go_stop_seen = int(dut.sch_cgo_stop.value)
+
+            # kill
+            kill_valid = 0
+            if self.kill_queue and self.kill_queue[0][0] <= self.cycle:
+                kill_valid = 1
+                dut.sch_kill_dec_data.value = self.kill_queue[0][1]
+            dut.sch_kill_dec_valid.value = kill_valid
+            if kill_valid and int(dut.sch_kill_dec_stop.value):
+                self.errors.append("kill channel stopped")
+
+    req_stop = 0
+    lwr_stop = 0
+    hwr_stop = 0
+    done_stop = 0
+    go_stop_seen = 1
+
+    def check_banks(self, word, what):
+        slot = field(word, BA_SLOT_LSB, 3)
+        enables = field(word, BA_EN_LSB, 8)
+        blocks = [field(word, BA_BLOCKS_LSB + BLOCK_W * b, BLOCK_W) for b in range(NUM_BANKS)]
+        if enables != 0xFF or len(set(blocks)) != 1 or blocks[0] >= BLOCKS:
+            self.errors.append(f"{what}: bad request enables {enables:#x} blocks {blocks}")
+        return slot, blocks[0]
+
+    def take_read(self, word):
+        slot, block = self.check_banks(word, "llr read")
+        data = block_to_banks(self.llr[slot][block], block)
+        delay = self.rng.choice((1, 1, 2, 3, 6))
+        ready = max(self.cycle + delay, self.read_queue[-1][0] if self.read_queue else 0)
+        self.read_queue.append((ready, data))
+
+    def take_llr_write(self, word):
+        slot, block = self.check_banks(word, "llr write")
+        lanes = banks_to_block(word >> BA_REQ_W, block)
+        self.llr[slot][block] = lanes
+        self.llr_writes.setdefault(slot, []).append(block)
+
+    def take_hard_write(self, word):
+        slot = field(word, HD_SLOT_LSB, 3)
+        block = field(word, HD_BLOCK_LSB, BLOCK_W)
+        self.hard.setdefault(slot, {}).setdefault(block, []).append(word >> HD_REQ_W)
+
+    def take_done(self, word):
+        self.dones.append(dict(
+            slot=field(word, CDONE_SLOT_LSB, 3),
+            converged=field(word, CDONE_CONVERGED_LSB, 1),
+            iterations=field(word, CDONE_ITERS_LSB, 6),
+            unsat=field(word, CDONE_UNSAT_LSB, 12),
+            crc_ok=field(word, CDONE_CRC_OK_LSB, 1),
+            killed=field(word, CDONE_KILLED_LSB, 1),
+            cycle=self.cycle,
+        ))
+
+    def load(self, slot, lc):
+        lc = np.asarray(lc).reshape(BLOCKS, Z)
+        self.llr[slot] = [list(int(v) for v in row) for row in lc]
+        self.hard[slot] = {}
+        self.llr_writes[slot] = []
+
+    def go(self, slot, budget, final, offset, delay=0, sector_pass=1):
+        word = (slot << CGO_SLOT_LSB) | (sector_pass << CGO_PASS_LSB) | (budget << CGO_BUDGET_LSB)
+        word |= (int(final) << CGO_FINAL_LSB) | (offset << CGO_OFFSET_LSB)
+        self.go_queue.append((self.cycle + delay, word))
+
+    def kill(self, slot, delay=0):
+        self.kill_queue.append((self.cycle + delay, slot))
+
+    async def wait_done(self, limit):
+        start = self.cycle
+        while not self.dones:
+            if self.cycle - start > limit:
+                raise AssertionError(f"watchdog: no done within {limit} cycles")
+            if self.errors:
+                raise AssertionError("; ".join(self.errors))
+            await FallingEdge(self.dut.clk)
+        if self.errors:
+            raise AssertionError("; ".join(self.errors))
+        return self.dones.popleft()
+
+
+PH_LOAD = 1
+PH_ITER = 2
+PH_SWEEP = 3
+PH_UNLOAD = 4
+
+
+async def wait_phase(h, phase, limit):
+    for _ in range(limit):
+        if int(h.dut.u_lseq.phase_q.value) == phase:
+            return
+        await FallingEdge(h.dut.clk)
+    raise AssertionError(f"watchdog: phase {phase} not reached within {limit} cycles")
+
+
+def perf_counters(dut):
+    return int(dut.u_lseq.perf_layer_cycles_q.value), int(dut.u_lseq.perf_layers_q.value)
+
+
+def noisy_codeword(rng, amplitude, sigma, code=None):
+    code = code or default_code()
+    payload = rng.integers(0, 256, 4220, dtype=np.uint8).tobytes()
+    bits, _ = code.encode_payload(payload)
+    noise = rng.normal(0.0, sigma, N) if sigma > 0 else np.zeros(N)
+    lc = np.clip(np.round(amplitude * (1 - 2 * bits.astype(int)) + noise), -32, 31).astype(int)
+    return lc
+
+
+def cycle_limit(budget):
+    return 2000 + 900 * (budget + 2)
+
+
+async def run_sector(h, slot, lc, budget, final, offset, expect=None, log=None):
+    """Runs one invocation and checks it against the reference model."""
+    expect = expect or decode(lc, budget, final, offset)
+    h.load(slot, lc)
+    h.go(slot, budget, final, offset)
+    done = await h.wait_done(cycle_limit(budget))
+    check_done(h, slot, done, expect, log)
+    return done, expect
+
+
+def check_done(h, slot, done, expect, log=None):
+    errors = []
+    want_unsat = expect.unsat if expect.unsat is not None else 0
+    want_crc = int(bool(expect.crc_ok)) if expect.crc_ok is not None else 0
+    names = ("slot", "converged", "iterations", "unsat", "crc_ok", "killed")
+    got = tuple(done[name] for name in names)
+    want = (slot, int(expect.converged), expect.iterations, want_unsat, want_crc, 0)
+    if got != want:
+        errors.append(f"done {names} is {got}, expected {want}")
+
+    if expect.extrinsic is None:
+        errors += check_hard(h, slot, expect)
+    else:
+        errors += check_extrinsic(h, slot, expect)
+    if log:
+        log.info("slot %d: %s at cycle %d", slot, got, done["cycle"])
+    if errors:
+        raise AssertionError("; ".join(errors))
+
+
+def check_hard(h, slot, expect):
+    errors = []
+    hard = h.hard.get(slot, {})
+    writes = sum(len(words) for words in hard.values())
+    if sorted(hard) != list(range(INFO_COLS)) or writes != INFO_COLS:
+        return [f"{writes} hard-decision writes over {len(hard)} blocks"]
+    bad = [block for block in range(INFO_COLS)
+           if hard[block][0] != pack_lanes(expect.hard[block * Z:(block + 1) * Z], 1)]
+    if bad:
+        errors.append(f"hard decisions differ in {len(bad)} blocks, first {bad[:8]}")
+    if h.llr_writes.get(slot):
+        errors.append("llr writes in a hard-decision unload")
+    return errors
+
+
+def check_extrinsic(h, slot, expect):
+    errors = []
+    blocks = h.llr_writes.get(slot, [])
+    if sorted(blocks) != list(range(BLOCKS)):
+        return [f"{len(blocks)} extrinsic writes over {len(set(blocks))} blocks"]
+    got = np.array(h.llr[slot]).reshape(-1)
+    bad = np.flatnonzero(got != expect.extrinsic)
+    if bad.size:
+        first = bad[:4]
+        errors.append(f"extrinsic differs at {bad.size} bits, first {first.tolist()}: "
+                      f"{got[first].tolist()}, expected {expect.extrinsic[first].tolist()}")
+    if h.hard.get(slot):
+        errors.append("hard-decision writes in an extrinsic unload")
+    return errors
+
+
+def cycles_per_iteration(dut, before):
+    cycles, layers = perf_counters(dut)
+    layers -= before[1]
+    per_iteration = LAYERS * (cycles - before[0]) / max(layers, 1)
+    dut._log.info("average cycles per iteration %.1f over %d layers", per_iteration, layers)
+    return per_iteration, layers
+
+
+async def setup(dut, seed, stop_rate=0.25):
+    h = Harness(dut, seed, stop_rate)
+    await h.start()
+    return h
+
+
+@cocotb.test()
+async def test_codeword_zero_iterations(dut):
+    """A clean codeword stops after iteration 1 with zero counted iterations."""
+    h = await setup(dut, 11)
+    rng = np.random.default_rng(11)
+    lc = noisy_codeword(rng, 12, 0)
+    done, expect = await run_sector(h, 2, lc, 6, False, 1, log=dut._log)
+    assert expect.converged and expect.iterations == 0
+
+
+@cocotb.test()
+async def test_noisy_sectors(dut):
+    """Noisy codewords at several SNRs with both unload kinds, the gos queued back to back."""
+    h = await setup(dut, 12)
+    rng = np.random.default_rng(12)
+    cases = [(2.0, 8, False, 1), (3.0, 10, True, 1), (3.5, 12, False, 2), (3.2, 3, False, 0),
+             (2.5, 6, True, 3), (3.0, 5, False, 7)]
+    expects = []
+    before = perf_counters(dut)
+    for slot, (sigma, budget, final, offset) in enumerate(cases):
+        lc = noisy_codeword(rng, 8, sigma)
+        expects.append(decode(lc, budget, final, offset))
+        h.load(slot, lc)
+        h.go(slot, budget, final, offset)
+    for slot, (sigma, budget, final, offset) in enumerate(cases):
+        done = await h.wait_done(cycle_limit(budget))
+        check_done(h, slot, done, expects[slot], dut._log)
+    cycles_per_iteration(dut, before)
+
+
+@cocotb.test()
+async def test_cycles_per_iteration(dut):
+    """The layer schedule averages at most 480 cycles per iteration."""
+    h = await setup(dut, 13, stop_rate=0.0)
+    rng = np.random.default_rng(13)
+    lc = noisy_codeword(rng, 8, 4.5)
+    before = perf_counters(dut)
+    await run_sector(h, 0, lc, 6, False, 1, log=dut._log)
+    per_iteration, layers = cycles_per_iteration(dut, before)
+    assert layers >= 60, "too few layers measured"
+    assert per_iteration <= 480, f"{per_iteration:.1f} cycles per iteration"
+
+
+@cocotb.test()
+async def test_failed_sector(dut):
+    """A final invocation that does not converge reports the sweep's unsatisfied count."""
+    h = await setup(dut, 14)
+    rng = np.random.default_rng(14)
+    lc = noisy_codeword(rng, 8, 4.5)
+    done, expect = await run_sector(h, 5, lc, 3, True, 1, log=dut._log)
+    assert not expect.converged and expect.unsat > 0
+
+
+@cocotb.test()
+async def test_codeword_at_cap(dut):
+    """Decisions that become a codeword in the last budgeted iteration converge by the sweep."""
+    h = await setup(dut, 15)
+    rng = np.random.default_rng(15)
+    for _ in range(20):
+        lc = noisy_codeword(rng, 8, 3.2)
+        free = decode(lc, 20, False, 1)
+        if free.stopped and free.iterations >= 2:
+            break
+    else:
+        raise AssertionError("no sector found that stops after two or more iterations")
+    budget = free.iterations
+    expect = decode(lc, budget, True, 1)
+    assert expect.swept and expect.converged and expect.iterations == budget
+    await run_sector(h, 1, lc, budget, True, 1, expect=expect, log=dut._log)
+
+
+@cocotb.test()
+async def test_wrong_crc(dut):
+    """A codeword whose dataword CRC does not match converges and is reported as miscorrected."""
+    h = await setup(dut, 16)
+    rng = np.random.default_rng(16)
+    code = default_code()
+    info = rng.integers(0, 2, INFO_COLS * Z, dtype=np.uint8)
+    bits = code.encode_bits(info)
+    noise = rng.normal(0.0, 2.0, N)
+    lc = np.clip(np.round(8 * (1 - 2 * bits.astype(int)) + noise), -32, 31).astype(int)
+    done, expect = await run_sector(h, 3, lc, 8, False, 1, log=dut._log)
+    assert expect.converged and expect.crc_ok is False
+
+
+@cocotb.test()
+async def test_kill(dut):
+    """Kills in every phase and a kill for another slot, each followed by a clean sector."""
+    h = await setup(dut, 17)
+    rng = np.random.default_rng(17)
+    windows = ((PH_LOAD, 40, 8, False), (PH_ITER, 300, 8, False), (PH_SWEEP, 100, 2, True),
+               (PH_UNLOAD, 30, 2, False), (PH_UNLOAD, 60, 3, True))
+    for phase, delay, budget, final in windows:
+        lc = noisy_codeword(rng, 8, 4.5)
+        h.load(4, lc)
+        h.go(4, budget, final, 1)
+        await wait_phase(h, phase, cycle_limit(budget))
+        await ClockCycles(dut.clk, delay)
+        assert int(dut.u_lseq.phase_q.value) == phase, "kill window missed"
+        h.kill(4)
+        done = await h.wait_done(cycle_limit(budget))
+        assert done["killed"] == 1 and done["slot"] == 4, f"kill in phase {phase}: {done}"
+        assert not h.read_queue, "responses outstanding after a killed done"
+        assert int(dut.u_lseq.pending_q.value) == 0, "scoreboard not empty after a kill"
+        dut._log.info("kill in phase %d answered at cycle %d", phase, done["cycle"])
+        lc = noisy_codeword(rng, 8, 3.0)
+        await run_sector(h, 0, lc, 8, False, 1, log=dut._log)
+
+    # a kill for a slot the decoder does not hold is dropped
+    lc = noisy_codeword(rng, 8, 3.0)
+    h.load(1, lc)
+    h.go(1, 8, True, 1)
+    h.kill(3, delay=300)
+    done = await h.wait_done(cycle_limit(8))
+    check_done(h, 1, done, decode(lc, 8, True, 1), dut._log)
+    await ClockCycles(dut.clk, 20)
+    assert not h.dones, "a second done after a dropped kill"
