@@ -1,0 +1,6 @@
+-f rtl/mt_common.f
+-f rtl/mt_ctl.f
+dv/checkers/mt_chan_chk.sv
+dv/checkers/mt_ctl_chk.sv
+dv/tests/unit/ctl/tb_mt_ctl_bind.sv
+dv/tests/unit/ctl/tb_mt_ctl.sv

@@ -1,0 +1,761 @@
+"""Control cluster tests: mt_reg, mt_sched and mt_out with stand-ins for the
+sample buffer, the detector, the decoder and the hard-decision reads."""
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_RECOVERY, APPLY, COUNT_CLEAR, COUNTERS, EW0, EW1, EW_CTRL,
+                     FAILED, FORMAT_ERROR, GOOD, ID, IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR,
+                     IRQ_JOB_REJECT, IRQ_RECORD, IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG,
+                     JOB_PUSH, MISCORRECTED, ABORTED, REC0, REC1, REC_POP, RECOVER, RELEASE, STAGE_NORMAL,
+                     STAGE_RECOVERY, STATUS, TAG_UNRESERVE, CtlEnv, Sector, param_mask)
+from mtmodel.params import RESET_REGS, ParamSet
+
+
+def dec_ctrl(offset, pass_cap, iter_cap, budget):
+    return offset | pass_cap << 8 | iter_cap << 16 | budget << 24
+
+
+async def apply_set(env, regs):
+    for index, value in enumerate(regs):
+        await env.write(STAGE_NORMAL + 4 * index, value)
+    await env.write(APPLY, 1)
+
+
+async def expect_reg(env, addr, value, what=None):
+    rdata, slverr = await env.read(addr)
+    if slverr or rdata != value:
+        env.error(f"{what or hex(addr)}: read {rdata:#x} slverr {slverr}, expected {value:#x}")
+
+
+async def irq_bits(env):
+    rdata, _ = await env.read(IRQ_STATUS)
+    return rdata
+
+
+async def start_env(dut, poll=True, **kwargs):
+    env = CtlEnv(dut, **kwargs)
+    await env.start()
+    if poll:
+        cocotb.start_soon(env.record_poller())
+    return env
+
+
+@cocotb.test()
+async def test_registers(dut):
+    """Reset values, access rules, staging and APPLY, IRQ_STATUS and irq, counters."""
+    env = CtlEnv(dut, timeout=20000)
+    env.record_poll = False
+    await env.start()
+
+    await expect_reg(env, ID, 0x4D540100, "ID")
+    await expect_reg(env, STATUS, 0, "STATUS")
+    await expect_reg(env, IRQ_STATUS, 0, "IRQ_STATUS")
+    await expect_reg(env, IRQ_ENABLE, 0, "IRQ_ENABLE")
+    for base in (STAGE_NORMAL, STAGE_RECOVERY, ACTIVE_NORMAL, ACTIVE_RECOVERY):
+        for index, value in enumerate(RESET_REGS):
+            await expect_reg(env, base + 4 * index, value, f"set {base:#x} register {index}")
+    for addr in (EW0, EW1, EW_CTRL, REC0, REC1):
+        await expect_reg(env, addr, 0)
+    for index in range(10):
+        await expect_reg(env, COUNTERS + 4 * index, 0, f"counter {index}")
+
+    # staging takes only the listed fields, APPLY copies one set at a time
+    for index in range(8):
+        await env.write(STAGE_NORMAL + 4 * index, 0xFFFFFFFF)
+        await env.write(STAGE_RECOVERY + 4 * index, 0xA5A5A5A5)
+    for index in range(8):
+        await expect_reg(env, STAGE_NORMAL + 4 * index, param_mask(index))
+        await expect_reg(env, ACTIVE_NORMAL + 4 * index, RESET_REGS[index])
+    await env.write(APPLY, 1)
+    for index in range(8):
+        await expect_reg(env, ACTIVE_NORMAL + 4 * index, param_mask(index))
+        await expect_reg(env, ACTIVE_RECOVERY + 4 * index, RESET_REGS[index])
+    await env.write(APPLY, 2)
+    for index in range(8):
+        await expect_reg(env, ACTIVE_RECOVERY + 4 * index, 0xA5A5A5A5 & param_mask(index))
+    if int(dut.cfg_pset_normal.value) != ParamSet.from_regs([param_mask(i) for i in range(8)]).to_bus():
+        env.error("cfg_pset_normal does not follow the active normal set")
+
+    # read-only, write-only, unmapped and unaligned addresses
+    for addr in (ID, STATUS, ACTIVE_NORMAL, ACTIVE_RECOVERY + 0x1C, REC0, REC1, COUNTERS, COUNTERS + 0x24):
+        before, _ = await env.read(addr)
+        if not await env.write(addr, 0x12345678):
+            env.error(f"write to read-only {addr:#x} without PSLVERR")
+        await expect_reg(env, addr, before)
+    for addr in (APPLY, JOB_PUSH, ABORT, RECOVER, RELEASE, TAG_UNRESERVE, REC_POP, COUNT_CLEAR):
+        rdata, slverr = await env.read(addr)
+        if not slverr or rdata:
+            env.error(f"read of write-only {addr:#x}: data {rdata:#x} slverr {slverr}")
+    for addr in (0x010, 0x03C, 0x0C4, 0x0E0, 0x12C, 0x168, 0x178, 0x180, 0xFFC, 0x001, 0x042, 0x102):
+        rdata, slverr = await env.read(addr)
+        if not slverr or rdata:
+            env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
+        if not await env.write(addr, 0xFFFFFFFF):
+            env.error(f"write to unmapped {addr:#x} without PSLVERR")
+    await expect_reg(env, STATUS, 0, "STATUS after unmapped writes")
+
+    # erasure windows
+    await env.write(EW0, 0xDEADBEEF)
+    await env.write(EW1, 0x00FF1234)
+    await env.write(EW_CTRL, 0xFFFFFFFF)
+    await expect_reg(env, EW0, 0xDEADBEEF)
+    await expect_reg(env, EW1, 0x00FF1234)
+    await expect_reg(env, EW_CTRL, 0x3)
+
+    # recovery is not built: RECOVER ends with PSLVERR
+    if not await env.write(RECOVER, 0x0201):
+        env.error("RECOVER without PSLVERR")
+
+    # interrupts: status bits, enables, W1C and the irq level
+    await env.write(IRQ_ENABLE, 0xFFFFFFFF)
+    await expect_reg(env, IRQ_ENABLE, 0x3F)
+    await env.write(IRQ_ENABLE, 0)
+    await env.write(ABORT, 0x77)
+    await expect_reg(env, IRQ_STATUS, IRQ_ABORT_UNKNOWN)
+    if int(dut.irq.value):
+        env.error("irq high with no enable")
+    await env.write(IRQ_ENABLE, IRQ_ABORT_UNKNOWN)
+    await ReadOnly()
+    if not int(dut.irq.value):
+        env.error("irq low with an enabled status bit")
+    await env.write(IRQ_STATUS, IRQ_JOB_REJECT)
+    await expect_reg(env, IRQ_STATUS, IRQ_ABORT_UNKNOWN)
+    await env.write(IRQ_STATUS, IRQ_ABORT_UNKNOWN)
+    await expect_reg(env, IRQ_STATUS, 0)
+    await ReadOnly()
+    if int(dut.irq.value):
+        env.error("irq high after W1C")
+    await RisingEdge(dut.clk)
+    dut.enc_error.value = 1
+    await RisingEdge(dut.clk)
+    dut.enc_error.value = 0
+    await expect_reg(env, IRQ_STATUS, IRQ_ENC_ERROR)
+    await env.write(IRQ_STATUS, 0x3F)
+
+    # job push and reject, queued count
+    await env.push(5)
+    await env.push(5, expect_ok=False)
+    await expect_reg(env, IRQ_STATUS, IRQ_JOB_REJECT)
+    await expect_reg(env, STATUS, 1, "STATUS with one queued job")
+
+    # an unknown sector counts, COUNT_CLEAR clears
+    env.add_sector(Sector(tag=200, fill=10), known=False)
+    await env.settle()
+    await expect_reg(env, COUNTERS + 4 * 6, 1, "UNKNOWN")
+    await expect_reg(env, IRQ_STATUS, IRQ_JOB_REJECT | IRQ_UNKNOWN_TAG)
+    await env.write(COUNT_CLEAR, 0)
+    await expect_reg(env, COUNTERS + 4 * 6, 0, "UNKNOWN after COUNT_CLEAR")
+    if env.packets:
+        env.error("packet for an unknown tag")
+    env.finish()
+
+
+@cocotb.test()
+async def test_jobs_out_of_order(dut):
+    """Sectors bind to queued jobs by tag, whatever the queue order; schedule caps."""
+    env = await start_env(dut, timeout=60000)
+    scripts = [
+        [("conv", 4, True)],
+        [("conv", 0, True)],
+        [("fail", 0), ("conv", 7, False)],
+        [("fail", 0), ("fail", 0), ("conv", 3, True)],
+        [],
+        [("fail", 0), ("conv", 25, True)],
+    ]
+    tags = [10, 11, 12, 13, 14, 15]
+    for tag in tags:
+        await env.push(tag)
+    for index, tag in enumerate([13, 10, 15, 11, 14, 12]):
+        env.add_sector(Sector(tag=tag, script=scripts[index], fill=env.rng.randint(10, 80)))
+    await env.settle()
+
+    # small and zero caps: a zero field counts as one
+    await env.write(STAGE_NORMAL + 0x1C, dec_ctrl(2, 3, 12, 5))
+    await env.write(APPLY, 1)
+    for tag in (20, 21, 22):
+        await env.push(tag)
+    env.add_sector(Sector(tag=21, script=[("fail", 0), ("fail", 0), ("fail", 0), ("fail", 0)]))
+    env.add_sector(Sector(tag=22, script=[("fail", 0), ("conv", 9, True)]))
+    env.add_sector(Sector(tag=20, script=[("fail", 0), ("fail", 0), ("conv", 1, True)]))
+    await env.settle()
+    await env.write(STAGE_NORMAL + 0x1C, dec_ctrl(0, 0, 0, 0))
+    await env.write(APPLY, 1)
+    for tag in (30, 31):
+        await env.push(tag)
+    env.add_sector(Sector(tag=31, script=[("fail", 5)]))
+    env.add_sector(Sector(tag=30, script=[("conv", 4, True)]))
+    await env.settle()
+
+    # a sector of the wrong length
+    await env.push(40)
+    env.add_sector(Sector(tag=40, len_ok=False))
+    await env.settle()
+    env.record_poll = False
+    await env.drain_records()
+    env.check_all()
+    env.check_records()
+    await env.check_counters(sectors=len(env.sectors), unknown=0)
+    await expect_reg(env, STATUS, 0, "STATUS when idle")
+    statuses = {p.tag: p.status for p in env.packets}
+    for status in (GOOD, FAILED, MISCORRECTED, FORMAT_ERROR):
+        if status not in statuses.values():
+            env.error(f"no packet with status {status}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_unknown_tag(dut):
+    """A sector with no queued job is discarded and the slot is reused."""
+    env = await start_env(dut, timeout=30000)
+    await env.push(50)
+    env.add_sector(Sector(tag=99, fill=40), known=False)
+    env.add_sector(Sector(tag=50))
+    env.add_sector(Sector(tag=98, fill=5), known=False)
+    await env.push(51)
+    env.add_sector(Sector(tag=51))
+    await env.settle()
+    env.record_poll = False
+    await env.drain_records()
+    env.check_all()
+    env.check_records()
+    await env.check_counters(sectors=2, unknown=2)
+    if not await irq_bits(env) & IRQ_UNKNOWN_TAG:
+        env.error("IRQ_STATUS.UNKNOWN_TAG clear")
+    if env.events["kill_sbf"] == 0:
+        env.error("no kill to the sample buffer for a discarded sector")
+    env.finish()
+
+
+@cocotb.test()
+async def test_duplicate_tag(dut):
+    """A tag in use is rejected while queued, bound and held, and free after its packet."""
+    env = await start_env(dut, timeout=60000)
+    await env.push(60)
+    await env.push(60, expect_ok=False)
+    for tag in range(61, 76):
+        await env.push(tag)
+    await expect_reg(env, STATUS, 16, "STATUS with a full queue")
+    await env.push(90, expect_ok=False)
+    await env.write(IRQ_STATUS, 0x3F)
+    await env.push(61, expect_ok=False)
+    if not await irq_bits(env) & IRQ_JOB_REJECT:
+        env.error("IRQ_STATUS.JOB_REJECT clear after a rejected push")
+
+    # bound: rejected until the packet has left
+    env.add_sector(Sector(tag=60, fill=20, dec_latency=300))
+    await env.until(lambda: env.dec_job is not None and env.dec_job["tag"] == 60, what="tag 60 decoding")
+    await env.push(60, expect_ok=False)
+    await env.until(lambda: env.packets_of(60), what="packet of tag 60")
+    last_beat = env.packets_of(60)[0].cycle
+    while env.cycle < last_beat + 9:
+        await RisingEdge(dut.clk)
+    await env.push(60)
+    for tag in range(61, 76):
+        env.add_sector(Sector(tag=tag, fill=5, script=[("conv", 1, True)]))
+    await env.settle()
+
+    # held: rejected until released
+    await env.push(80, hold=True)
+    env.add_sector(Sector(tag=80, script=[("fail", 123)] * 6))
+    await env.settle()
+    status, _ = await env.read(STATUS)
+    if not status >> 16 & 0xFF:
+        env.error("no held slot in STATUS after a failed hold-on-fail sector")
+    await env.push(80, expect_ok=False)
+    if not await env.write(RELEASE, 81):
+        env.error("RELEASE of a tag that is not held without PSLVERR")
+    if await env.write(RELEASE, 80):
+        env.error("RELEASE of a held tag with PSLVERR")
+    await env.cycles(10)
+    status, _ = await env.read(STATUS)
+    if status >> 8 & 0xFFFF:
+        env.error(f"STATUS {status:#x} after release")
+    await env.push(80)
+    env.hold_tags.discard(80)
+    del env.sectors[80]
+    env.add_sector(Sector(tag=80))
+    await env.settle()
+    env.record_poll = False
+    await env.drain_records()
+    env.held_relaxed = True
+    if [p.tag for p in env.packets].count(80) != 2:
+        env.error("tag 80 should leave once per job")
+    held = [r["held"] for r in env.records if r["tag"] == 80]
+    if held != [1, 0]:
+        env.error(f"held flags of tag 80 records {held}")
+    env.packets = [p for p in env.packets if p.tag != 80 or p.status == GOOD]
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_delivery_order(dut):
+    """Completion order and in-order delivery around a slow sector."""
+    env = await start_env(dut, timeout=120000)
+    slow = [("fail", 0)] * 3 + [("conv", 5, True)]
+
+    async def run(specs):
+        first = len(env.packets)
+        for tag, in_order, script, latency in specs:
+            await env.push(tag, in_order=in_order)
+        for tag, in_order, script, latency in specs:
+            env.add_sector(Sector(tag=tag, script=script, fill=10, det_latency=latency))
+        await env.settle()
+        return [p.tag for p in env.packets[first:]]
+
+    order = await run([(100, True, slow, 200), (101, True, [("conv", 2, True)], 10),
+                       (102, True, [("conv", 1, True)], 10)])
+    if order != [100, 101, 102]:
+        env.error(f"in-order delivery {order}")
+    order = await run([(110, False, slow, 200), (111, False, [("conv", 2, True)], 10),
+                       (112, False, [("conv", 1, True)], 10)])
+    if order != [111, 112, 110]:
+        env.error(f"completion-order delivery {order}")
+    order = await run([(120, True, slow, 200), (121, False, [("conv", 2, True)], 10),
+                       (122, True, [("conv", 1, True)], 10)])
+    if order != [121, 120, 122]:
+        env.error(f"mixed delivery {order}")
+
+    # completions waiting behind a blocked output leave oldest first
+    env.tready_chance = 0.0
+    await env.push(125)
+    env.add_sector(Sector(tag=125, fill=5, det_latency=5))
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="tag 125 output")
+    waiting = [126, 127, 128, 129]
+    for index, tag in enumerate(waiting):
+        await env.push(tag)
+        env.add_sector(Sector(tag=tag, fill=5, det_latency=5, dec_latency=200 - 40 * index))
+    await env.until(lambda: all(env.sectors[t].done_cycle for t in waiting), what="completions")
+    await env.cycles(20)
+    env.tready_chance = 0.9
+    await env.settle()
+    order = [p.tag for p in env.packets[-5:]]
+    if order != [125] + waiting:
+        env.error(f"waiting completions left as {order}")
+
+    # more in-order sectors than slots behind a slow one, with backpressure
+    env.tready_chance = 0.5
+    specs = [(130, True, slow, 400)] + [(131 + i, True, [("conv", i % 4, True)], 8) for i in range(9)]
+    order = await run(specs)
+    if order != [tag for tag, *_ in specs]:
+        env.error(f"in-order delivery with full slots {order}")
+    env.record_poll = False
+    await env.drain_records()
+    env.check_all()
+    env.check_records()
+    env.finish()
+
+
+@cocotb.test()
+async def test_abort_states(dut):
+    """Abort in every slot state, and of a queued, held or unknown tag."""
+    env = await start_env(dut, timeout=120000)
+    aborted = set()
+
+    async def abort(tag):
+        if await env.write(ABORT, tag):
+            env.error(f"ABORT {tag} with PSLVERR")
+        aborted.add(tag)
+
+    # queued: slotless packet, the tag is reserved until its sector arrives
+    await env.push(140)
+    await abort(140)
+    await env.until(lambda: env.packets_of(140), what="slotless abort packet")
+    await env.push(140, expect_ok=False)
+    unknown_before, _ = await env.read(COUNTERS + 4 * 6)
+    await env.write(IRQ_STATUS, 0x3F)
+    reserved_sector = Sector(tag=140, fill=10)
+    env.pending.append(reserved_sector)
+    await env.settle()
+    if len(env.packets_of(140)) != 1:
+        env.error("the sector of a reserved tag left m_axis")
+    unknown_after, _ = await env.read(COUNTERS + 4 * 6)
+    if unknown_after != unknown_before or await irq_bits(env) & IRQ_UNKNOWN_TAG:
+        env.error("the sector of a reserved tag counted as unknown")
+    await env.push(140)
+    await abort(140)
+    await env.write(TAG_UNRESERVE, 140)
+    await env.push(141)
+    await abort(141)
+    await env.write(TAG_UNRESERVE, 141)
+    await env.push(141)
+    env.sectors[141] = env.add_sector(Sector(tag=141))
+    await env.settle()
+    tag140 = env.packets_of(140)
+    if len(tag140) != 2 or any(p.status != ABORTED or not p.status_only for p in tag140):
+        env.error("tag 140 should leave twice as a slotless abort")
+    env.packets = [p for p in env.packets if p.tag not in (140, 141) or p.status != ABORTED]
+    aborted -= {140, 141}
+
+    # filling: the sample buffer gets the kill
+    await env.push(142)
+    env.add_sector(Sector(tag=142, fill=600))
+    await env.until(lambda: env.sectors[142].started, what="tag 142 start")
+    await env.cycles(20)
+    await abort(142)
+
+    # waiting for and inside the detector
+    await env.push(143)
+    await env.push(144)
+    env.add_sector(Sector(tag=143, fill=5, det_latency=500))
+    env.add_sector(Sector(tag=144, fill=5, det_latency=10))
+    await env.until(lambda: env.sectors[144].filled and env.det_job and env.det_job["tag"] == 143,
+                    what="tag 144 waiting")
+    await env.cycles(10)
+    await abort(144)
+    await abort(143)
+
+    # waiting for and inside the decoder
+    await env.push(145)
+    await env.push(146)
+    env.add_sector(Sector(tag=145, fill=5, det_latency=5, dec_latency=500))
+    env.add_sector(Sector(tag=146, fill=5, det_latency=5))
+    await env.until(lambda: env.dec_job and env.dec_job["tag"] == 145 and env.det_job is None
+                    and getattr(env.sectors[146], "det_passes", 0) == 1, what="tag 146 waiting")
+    await env.cycles(20)
+    await abort(146)
+    await abort(145)
+    await env.settle()
+
+    # completed, packet not started: another packet holds the output
+    env.tready_chance = 0.0
+    await env.push(150)
+    await env.push(147)
+    env.add_sector(Sector(tag=150, fill=5))
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="tag 150 output")
+    env.add_sector(Sector(tag=147, fill=5))
+    await env.until(lambda: env.sectors[147].done_cycle is not None, what="tag 147 decoded")
+    await env.cycles(10)
+    await abort(147)
+    await env.cycles(20)
+    env.tready_chance = 0.9
+    await env.settle()
+    if len(env.packets_of(147)) != 1 or len(env.packets_of(147)[0].beats) != 1:
+        env.error("tag 147 should leave as one status-only beat")
+
+    # packet in progress
+    env.tready_chance = 0.3
+    await env.push(148)
+    env.add_sector(Sector(tag=148, fill=5))
+    await env.until(lambda: len(env.beats) > 20, what="tag 148 in progress")
+    await abort(148)
+    env.tready_chance = 0.9
+    await env.settle()
+    cut = env.packets_of(148)
+    if len(cut) != 1 or not 20 < len(cut[0].beats) < 264 or cut[0].first_status != GOOD:
+        env.error("tag 148 should be cut short")
+
+    # held: released, no packet
+    await env.push(149, hold=True)
+    env.add_sector(Sector(tag=149, script=[("conv", 3, False)]))
+    await env.settle()
+    await abort(149)
+    aborted.discard(149)
+    await env.cycles(20)
+    status, _ = await env.read(STATUS)
+    if status >> 8 & 0xFFFF:
+        env.error(f"STATUS {status:#x} after aborting a held tag")
+    await env.push(149)
+    await env.write(ABORT, 149)
+    await env.write(TAG_UNRESERVE, 149)
+    await env.settle()
+    if len(env.packets_of(149)) != 2:
+        env.error("tag 149 should leave once as MISCORRECTED and once as a slotless abort")
+    env.packets = [p for p in env.packets if not (p.tag == 149 and p.status == ABORTED)]
+
+    # not in use
+    await env.write(IRQ_STATUS, 0x3F)
+    await env.write(ABORT, 250)
+    if not await irq_bits(env) & IRQ_ABORT_UNKNOWN:
+        env.error("IRQ_STATUS.ABORT_UNKNOWN clear")
+
+    await env.settle()
+    for kind in ("kill_sbf", "kill_det", "kill_dec"):
+        if not env.events[kind]:
+            env.error(f"no {kind} seen")
+    env.check_all(aborted=aborted)
+    env.finish()
+
+
+@cocotb.test()
+async def test_abort_races(dut):
+    """Abort meeting each answer: filled, detector done, decoder done, completion, release."""
+    env = await start_env(dut, poll=False, timeout=400000)
+    env.tready_chance = 1.0
+    env.hrd_latency = (1, 1)
+    env.hrd_req.stop_chance = 0.0
+    env.watch_races = True
+    either = set()
+    tag = 0
+    for kind in ("filled", "ddone", "cdone", "rel"):
+        for offset in range(-6, 5):
+            tag += 1
+            await env.push(tag)
+            sector = env.add_sector(Sector(tag=tag, fill=40, det_latency=40, dec_latency=40,
+                                           script=[("conv", 2, True)]))
+            if kind == "filled":
+                await env.until(lambda: sector.started, what="start")
+                delay = 40 - 3 + offset
+            elif kind == "ddone":
+                await env.until(lambda: env.det_job and env.det_job["tag"] == sector.tag, what="det go")
+                delay = 40 - 3 + offset
+            elif kind == "cdone":
+                await env.until(lambda: env.dec_job and env.dec_job["tag"] == sector.tag, what="dec go")
+                delay = 40 - 3 + offset
+            else:
+                await env.until(lambda: env.beats and env.beats[0][1] & 0xFF == sector.tag, what="first beat")
+                delay = 263 + offset
+            await env.cycles(max(delay, 0))
+            await env.write(ABORT, tag)
+            either.add(tag)
+            await env.settle()
+    for kind in ("abort_with_filled", "abort_with_ddone", "abort_with_cdone", "abort_with_rel",
+                 "abort_with_cpl"):
+        if not env.events[kind]:
+            env.error(f"race {kind} never hit")
+    env.check_all(either=either)
+    if not any(p.status == ABORTED for p in env.packets) or all(p.status == ABORTED for p in env.packets):
+        env.error("races should end both ways")
+    env.finish()
+
+
+@cocotb.test()
+async def test_abort_lookup_race(dut):
+    """Abort against the lookup of its own tag: the tag leaves once, as ABORTED."""
+    env = await start_env(dut, timeout=200000)
+    for offset in range(-10, 6):
+        tag = 160 + offset
+        await env.push(tag)
+        await env.until(lambda: env.granted is not None and env.filling is None, what="grant")
+        await ReadOnly()
+        now = env.cycle
+        sector = env.add_sector(Sector(tag=tag, fill=30, start_at=now + 12))
+        await env.cycles(max(12 + offset - 1, 0))
+        await env.write(ABORT, tag)
+        await env.settle()
+        packets = env.packets_of(tag)
+        if len(packets) != 1 or packets[0].status != ABORTED:
+            env.error(f"offset {offset}: tag {tag} left as {[p.status for p in packets]}")
+        # the reservation ended with the sector, or the tag was never reserved
+        await env.push(tag)
+        await env.write(ABORT, tag)
+        await env.write(TAG_UNRESERVE, tag)
+        await env.settle()
+        if len(env.packets_of(tag)) != 2:
+            env.error(f"offset {offset}: tag {tag} after the second abort")
+        if sector.start_cycle is None:
+            env.error(f"offset {offset}: sector never started")
+    unknown, _ = await env.read(COUNTERS + 4 * 6)
+    if unknown:
+        env.error(f"UNKNOWN {unknown} after lookups of reserved tags")
+    env.finish()
+
+
+@cocotb.test()
+async def test_apply_straddle(dut):
+    """APPLY and a start beat on one edge: the sector keeps the old set."""
+    env = await start_env(dut, poll=False, timeout=100000)
+    sets = [list(RESET_REGS), list(RESET_REGS)]
+    sets[1][0] = 0x01020304
+    sets[1][7] = dec_ctrl(3, 2, 9, 4)
+    sets[0][7] = dec_ctrl(1, 4, 20, 6)
+    results = {}
+    tag = 170
+    for offset in (-2, -1, 0, 1, 2, 0, 1):
+        target = sets[tag % 2]
+        for index, value in enumerate(target):
+            await env.write(STAGE_NORMAL + 4 * index, value)
+        old = [r for _, r in env.apply_log][-1]
+        await env.push(tag)
+        await env.until(lambda: env.granted is not None and env.filling is None, what="grant")
+        await ReadOnly()
+        now = env.cycle
+        sector = env.add_sector(Sector(tag=tag, fill=20, script=[("fail", 0), ("fail", 0), ("conv", 30, True)],
+                                       start_at=now + 5 + offset))
+        await env.cycles(3)
+        _, _, access = await env.apb(APPLY, True, 1)
+        await env.until(lambda: sector.started, what="start")
+        if sector.start_cycle - access != offset:
+            env.error(f"offset {offset}: start {sector.start_cycle} against APPLY access {access}")
+        got = sector.pset.to_regs()
+        want = old if offset <= 0 else target
+        if got != [ParamSet.from_regs(want).to_regs()[i] for i in range(8)]:
+            env.error(f"offset {offset}: shadow {got}, expected {want}")
+        results[offset] = got
+        await env.settle()
+        tag += 1
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_record_overflow(dut):
+    """Records beyond the FIFO are dropped and counted; the tags are still freed."""
+    env = await start_env(dut, timeout=80000)
+    env.record_poll = False
+    tags = list(range(180, 199))
+    for tag in tags[:16]:
+        await env.push(tag)
+    for tag in tags[:16]:
+        env.add_sector(Sector(tag=tag, fill=5, len_ok=tag % 3 != 0, script=[("conv", 0, True)]))
+    await env.settle()
+    for tag in tags[16:]:
+        await env.push(tag)
+        env.add_sector(Sector(tag=tag, fill=5, len_ok=False))
+    await env.settle()
+    status, _ = await env.read(STATUS)
+    if not status >> 24 & 1:
+        env.error("STATUS.record clear with records waiting")
+    irq = await irq_bits(env)
+    if irq & (IRQ_RECORD | IRQ_RECORD_OVERFLOW) != IRQ_RECORD | IRQ_RECORD_OVERFLOW:
+        env.error(f"IRQ_STATUS {irq:#x} after an overflow")
+    drops, _ = await env.read(COUNTERS + 4 * 7)
+    if drops != len(tags) - 16:
+        env.error(f"RECORD_DROPS {drops}, expected {len(tags) - 16}")
+    # the dropped records still freed their tags
+    again = tags[16:] + tags[:5]
+    for tag in again:
+        await env.push(tag)
+    await env.drain_records()
+    if len(env.records) != 16:
+        env.error(f"{len(env.records)} records kept")
+    env.packets, kept = env.packets[:16], env.packets
+    env.check_records()
+    env.packets = kept
+
+    # a pop on the edge that brings a record into a full FIFO: both take effect
+    fill = again + list(range(1, 17 - len(again)))
+    for tag in fill[len(again):]:
+        await env.push(tag)
+    for tag in fill:
+        env.add_sector(Sector(tag=tag, fill=3, len_ok=False))
+    await env.settle()
+    fifo = [dict(tag=p.tag, status=p.status) for p in env.packets[-16:]]
+    env.watch_records = True
+    env.tready_chance = 1.0
+    env.hrd_req.stop_chance = 0.0
+    hits = 0
+    tag = 100
+    latency = None
+    drops_seen = 0
+    for offset in [None] + list(range(-3, 4)):
+        if len(fifo) < 16:
+            await env.push(tag)
+            env.add_sector(Sector(tag=tag, fill=3, len_ok=False))
+            await env.settle()
+            fifo.append(dict(tag=tag, status=FORMAT_ERROR))
+            tag += 1
+        await env.push(tag)
+        await env.until(lambda: env.granted is not None and env.filling is None, what="grant")
+        await ReadOnly()
+        now = env.cycle
+        sector = env.add_sector(Sector(tag=tag, fill=3, len_ok=False, start_at=now + 3))
+        env.record_cycles = []
+        access = None
+        if offset is not None:
+            # the pop's access phase lands latency + offset cycles after the start
+            await env.cycles(latency + offset - 2 + 3)
+            _, _, access = await env.apb(REC_POP, True, 0)
+        await env.settle()
+        if len(env.record_cycles) != 1:
+            env.error(f"offset {offset}: {len(env.record_cycles)} records arrived")
+            continue
+        arrival = env.record_cycles[0]
+        tag += 1
+        if offset is None:
+            latency = arrival - sector.start_cycle
+            drops_seen += 1
+            continue
+        hits += access == arrival
+        if access > arrival:
+            drops_seen += 1
+            fifo.pop(0)
+        else:
+            fifo.pop(0)
+            fifo.append(dict(tag=tag - 1, status=FORMAT_ERROR))
+    if not hits:
+        env.error("no pop met a record on its edge")
+    drops_end, _ = await env.read(COUNTERS + 4 * 7)
+    if drops_end - drops != drops_seen:
+        env.error(f"RECORD_DROPS rose by {drops_end - drops}, expected {drops_seen}")
+    env.records = []
+    await env.drain_records()
+    got = [dict(tag=r["tag"], status=r["status"]) for r in env.records]
+    if got != fifo:
+        env.error(f"records {got}, expected {fifo}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with sectors everywhere, then an access in the first cycle after reset."""
+    env = await start_env(dut, timeout=80000)
+    env.tready_chance = 0.4
+    for tag in range(210, 216):
+        await env.push(tag)
+        env.add_sector(Sector(tag=tag, fill=env.rng.randint(5, 60), script=[("fail", 0), ("conv", 2, True)]))
+    await env.until(lambda: len(env.beats) > 10, what="a packet in progress")
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await env.cycles(3)
+    env.pending.clear()
+    env.sectors.clear()
+    env.packets.clear()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    # the block leaves reset on the next edge: this access starts in the first cycle after it
+    if await env.write(IRQ_ENABLE, 0x15):
+        env.error("first access after reset ended with PSLVERR")
+    await expect_reg(env, IRQ_ENABLE, 0x15, "IRQ_ENABLE written in the first cycle after reset")
+    await expect_reg(env, STATUS, 0, "STATUS after reset")
+    for index in range(10):
+        await expect_reg(env, COUNTERS + 4 * index, 0, f"counter {index} after reset")
+    for index, value in enumerate(RESET_REGS):
+        await expect_reg(env, ACTIVE_NORMAL + 4 * index, value)
+    env.tready_chance = 0.9
+    for tag in range(210, 214):
+        await env.push(tag)
+        env.add_sector(Sector(tag=tag, fill=10))
+    await env.settle()
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random jobs, modes, outcomes, aborts and parameter changes."""
+    env = await start_env(dut, timeout=300000)
+    rng = env.rng
+    aborted = set()
+    either = set()
+    tags = rng.sample(range(1, 256), 60)
+    for count, tag in enumerate(tags):
+        if count % 15 == 7:
+            regs = list(RESET_REGS)
+            regs[7] = dec_ctrl(rng.randint(0, 7), rng.randint(0, 7), rng.randint(0, 63), rng.randint(0, 63))
+            await apply_set(env, regs)
+        while len(env.pending) > 3:
+            await env.cycles(20)
+        await env.push(tag, in_order=rng.random() < 0.5, hold=rng.random() < 0.1)
+        script = [("fail", rng.randrange(4096)) for _ in range(rng.randint(0, 6))]
+        script.append(("conv", rng.randint(0, 20), rng.random() < 0.8))
+        env.add_sector(Sector(tag=tag, script=script, fill=rng.randint(5, 200), len_ok=rng.random() > 0.05))
+        if rng.random() < 0.15:
+            cocotb.start_soon(late_abort(env, tag, rng.randint(0, 600)))
+            either.add(tag)
+    await env.settle(limit=200000)
+    for tag in list(env.hold_tags):
+        await env.write(RELEASE, tag)
+    env.record_poll = False
+    await env.drain_records()
+    env.held_relaxed = True
+    env.check_all(aborted=aborted, either=either)
+    env.check_records()
+    await env.check_counters()
+    env.finish()
+
+
+async def late_abort(env, tag, delay):
+    await env.cycles(delay)
+    await env.write(ABORT, tag)

@@ -1,0 +1,639 @@
+`default_nettype none
+
+module mt_sched #(
+    parameter NUM_SLOTS = 6
+) (
+    clk,
+    rst_n,
+    sch_grant_valid,
+    sch_grant_stop,
+    sch_grant_data,
+    sbf_sev_valid,
+    sbf_sev_stop,
+    sbf_sev_data,
+    sch_lkp_valid,
+    sch_lkp_stop,
+    sch_lkp_data,
+    reg_cmd_valid,
+    reg_cmd_stop,
+    reg_cmd_data,
+    sch_dgo_valid,
+    sch_dgo_stop,
+    sch_dgo_data,
+    det_ddone_valid,
+    det_ddone_stop,
+    det_ddone_data,
+    sch_cgo_valid,
+    sch_cgo_stop,
+    sch_cgo_data,
+    dec_cdone_valid,
+    dec_cdone_stop,
+    dec_cdone_data,
+    sch_kill_sbf_valid,
+    sch_kill_sbf_stop,
+    sch_kill_sbf_data,
+    sch_kill_det_valid,
+    sch_kill_det_stop,
+    sch_kill_det_data,
+    sch_kill_dec_valid,
+    sch_kill_dec_stop,
+    sch_kill_dec_data,
+    sch_kill_out_valid,
+    sch_kill_out_stop,
+    sch_kill_out_data,
+    sch_cpl_valid,
+    sch_cpl_stop,
+    sch_cpl_data,
+    out_rel_valid,
+    out_rel_stop,
+    out_rel_data,
+    sch_busy_map,
+    sch_held_map,
+    sch_live_valid,
+    sch_live_seq
+);
+
+  `include "mt_params.vh"
+  `include "mt_sched_states.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  output wire sch_grant_valid;
+  input wire sch_grant_stop;
+  output wire [GRANT_W-1:0] sch_grant_data;
+
+  input wire sbf_sev_valid;
+  output wire sbf_sev_stop;
+  input wire [SEV_W-1:0] sbf_sev_data;
+
+  output wire sch_lkp_valid;
+  input wire sch_lkp_stop;
+  output wire [LKP_W-1:0] sch_lkp_data;
+
+  input wire reg_cmd_valid;
+  output wire reg_cmd_stop;
+  input wire [CMD_W-1:0] reg_cmd_data;
+
+  output wire sch_dgo_valid;
+  input wire sch_dgo_stop;
+  output wire [DGO_W-1:0] sch_dgo_data;
+
+  input wire det_ddone_valid;
+  output wire det_ddone_stop;
+  // the killed flag is not needed, every answer for a killed slot aborts it
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [DDONE_W-1:0] det_ddone_data;
+  // verilator lint_on UNUSEDSIGNAL
+
+  output wire sch_cgo_valid;
+  input wire sch_cgo_stop;
+  output wire [CGO_W-1:0] sch_cgo_data;
+
+  input wire dec_cdone_valid;
+  output wire dec_cdone_stop;
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [CDONE_W-1:0] dec_cdone_data;
+  // verilator lint_on UNUSEDSIGNAL
+
+  output wire sch_kill_sbf_valid;
+  input wire sch_kill_sbf_stop;
+  output wire [KILL_W-1:0] sch_kill_sbf_data;
+  output wire sch_kill_det_valid;
+  input wire sch_kill_det_stop;
+  output wire [KILL_W-1:0] sch_kill_det_data;
+  output wire sch_kill_dec_valid;
+  input wire sch_kill_dec_stop;
+  output wire [KILL_W-1:0] sch_kill_dec_data;
+  output wire sch_kill_out_valid;
+  input wire sch_kill_out_stop;
+  output wire [KILL_W-1:0] sch_kill_out_data;
+
+  output wire sch_cpl_valid;
+  input wire sch_cpl_stop;
+  output wire [CPL_W-1:0] sch_cpl_data;
+
+  input wire out_rel_valid;
+  output wire out_rel_stop;
+  input wire [REL_W-1:0] out_rel_data;
+
+  output reg [NUM_SLOTS_MAX-1:0] sch_busy_map;
+  output reg [NUM_SLOTS_MAX-1:0] sch_held_map;
+  output reg sch_live_valid;
+  output reg [SEQ_W-1:0] sch_live_seq;
+
+  integer i;
+  integer j;
+  genvar s;
+
+  // slot table outputs
+  wire [SLOT_STATE_W-1:0] slot_state[0:NUM_SLOTS-1];
+  wire [TAG_W-1:0] slot_tag[0:NUM_SLOTS-1];
+  wire [SEQ_W-1:0] slot_seq[0:NUM_SLOTS-1];
+  wire [PSET_W-1:0] slot_pset[0:NUM_SLOTS-1];
+  wire [NUM_SLOTS-1:0] slot_bound;
+  wire [NUM_SLOTS-1:0] slot_killed;
+  wire [NUM_SLOTS-1:0] slot_in_order;
+  wire [NUM_SLOTS-1:0] slot_hold;
+  wire [PASS_W-1:0] slot_pass[0:NUM_SLOTS-1];
+  wire [ITER_W-1:0] slot_iters[0:NUM_SLOTS-1];
+  wire [STATUS_W-1:0] slot_status[0:NUM_SLOTS-1];
+  wire [UNSAT_W-1:0] slot_unsat[0:NUM_SLOTS-1];
+  wire [NUM_SLOTS-1:0] slot_cpl_pend;
+  wire [KILL_UNITS-1:0] slot_kill_pend[0:NUM_SLOTS-1];
+  // kills in flight are watched by the slot-table checker
+  // verilator lint_off UNUSEDSIGNAL
+  wire [KILL_UNITS-1:0] slot_kill_flight[0:NUM_SLOTS-1];
+  // verilator lint_on UNUSEDSIGNAL
+
+  // per-slot events
+  reg [NUM_SLOTS-1:0] ev_grant;
+  reg [NUM_SLOTS-1:0] ev_start;
+  reg [NUM_SLOTS-1:0] ev_filled;
+  reg [NUM_SLOTS-1:0] ev_job;
+  reg [NUM_SLOTS-1:0] ev_unknown;
+  reg [NUM_SLOTS-1:0] ev_abort;
+  reg [NUM_SLOTS-1:0] ev_release;
+  reg [NUM_SLOTS-1:0] ev_dgo;
+  reg [NUM_SLOTS-1:0] ev_ddone;
+  reg [NUM_SLOTS-1:0] ev_cgo;
+  reg [NUM_SLOTS-1:0] ev_cdone;
+  reg [NUM_SLOTS-1:0] ev_cpl_sent;
+  reg [NUM_SLOTS-1:0] ev_rel;
+  reg [KILL_UNITS-1:0] ev_kill_sent[0:NUM_SLOTS-1];
+  reg [KILL_UNITS-1:0] ev_kill_xfer[0:NUM_SLOTS-1];
+
+  // sequence age, a before b, over a window of half the number space
+  function older;
+    input [SEQ_W-1:0] a;
+    input [SEQ_W-1:0] b;
+    reg [SEQ_W-1:0] diff;
+    begin
+      diff  = a - b;
+      older = diff[SEQ_W-1];
+    end
+  endfunction
+
+  // a zero cap or budget field counts as one
+  function [ITER_W-1:0] at_least_one;
+    input [ITER_W-1:0] value;
+    begin
+      at_least_one = value == {ITER_W{1'b0}} ? {{(ITER_W - 1) {1'b0}}, 1'b1} : value;
+    end
+  endfunction
+
+  // sector events
+  wire sev_kind = sbf_sev_data[SEV_KIND_LSB];
+  wire [SLOT_W-1:0] sev_slot = sbf_sev_data[SEV_SLOT_LSB+:SLOT_W];
+  wire [TAG_W-1:0] sev_tag = sbf_sev_data[SEV_TAG_LSB+:TAG_W];
+  wire sev_len_ok = sbf_sev_data[SEV_LEN_OK_LSB];
+  wire [PSET_W-1:0] sev_pset = sbf_sev_data[SEV_PSET_LSB+:PSET_W];
+  wire lkp_in_stop;
+  wire sev_start = sbf_sev_valid && sev_kind == SEV_KIND_START;
+  assign sbf_sev_stop = sev_start && lkp_in_stop;
+  wire sev_take = sbf_sev_valid && !sbf_sev_stop;
+
+  mt_eb #(
+      .WIDTH(LKP_W)
+  ) u_lkp_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sev_take && sev_kind == SEV_KIND_START),
+      .in_stop(lkp_in_stop),
+      .in_data({sev_slot, sev_tag}),
+      .out_valid(sch_lkp_valid),
+      .out_stop(sch_lkp_stop),
+      .out_data(sch_lkp_data)
+  );
+
+  // commands, answers and releases take one cycle each, so they never stop
+  assign reg_cmd_stop   = 1'b0;
+  assign det_ddone_stop = 1'b0;
+  assign dec_cdone_stop = 1'b0;
+  assign out_rel_stop   = 1'b0;
+
+  wire [1:0] cmd_kind = reg_cmd_data[CMD_KIND_LSB+:2];
+  wire [TAG_W-1:0] cmd_tag = reg_cmd_data[CMD_TAG_LSB+:TAG_W];
+  wire [SLOT_W-1:0] cmd_slot = reg_cmd_data[CMD_SLOT_LSB+:SLOT_W];
+  wire cmd_in_order = reg_cmd_data[CMD_IN_ORDER_LSB];
+  wire cmd_hold = reg_cmd_data[CMD_HOLD_LSB];
+  wire cmd_job = reg_cmd_valid && cmd_kind == CMD_JOB;
+  wire [SLOT_W-1:0] ddone_slot = det_ddone_data[DDONE_SLOT_LSB+:SLOT_W];
+  wire [SLOT_W-1:0] cdone_slot = dec_cdone_data[CDONE_SLOT_LSB+:SLOT_W];
+
+  reg [SEQ_W-1:0] seq_next_q;
+
+  // grant
+  reg grant_out_q;
+  reg [SLOT_W-1:0] grant_held_q;
+  reg [SLOT_W-1:0] grant_slot;
+  reg grant_any;
+  wire grant_in_stop;
+  always @* begin
+    grant_any  = 1'b0;
+    grant_slot = {SLOT_W{1'b0}};
+    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (slot_state[i] == SS_FREE) begin
+        grant_any  = 1'b1;
+        grant_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+  wire grant_push = grant_any && !grant_out_q && !grant_in_stop;
+
+  mt_eb #(
+      .WIDTH(GRANT_W)
+  ) u_grant_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(grant_any && !grant_out_q),
+      .in_stop(grant_in_stop),
+      .in_data(grant_slot),
+      .out_valid(sch_grant_valid),
+      .out_stop(sch_grant_stop),
+      .out_data(sch_grant_data)
+  );
+
+  // oldest waiting slot for the detector and for the decoder
+  reg [NUM_SLOTS-1:0] wait_det;
+  reg [NUM_SLOTS-1:0] wait_dec;
+  reg [NUM_SLOTS-1:0] oldest_det;
+  reg [NUM_SLOTS-1:0] oldest_dec;
+  reg ahead;
+  always @* begin
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      wait_det[i] = slot_state[i] == SS_WAIT_DET && !slot_killed[i];
+      wait_dec[i] = slot_state[i] == SS_WAIT_DEC && !slot_killed[i];
+    end
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      oldest_det[i] = wait_det[i];
+      oldest_dec[i] = wait_dec[i];
+      for (j = 0; j < NUM_SLOTS; j = j + 1) begin
+        ahead = older(slot_seq[j], slot_seq[i]) || slot_seq[j] == slot_seq[i] && j < i;
+        if (j != i && wait_det[j] && ahead) begin
+          oldest_det[i] = 1'b0;
+        end
+        if (j != i && wait_dec[j] && ahead) begin
+          oldest_dec[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  reg [SLOT_W-1:0] oldest_det_slot;
+  reg [SLOT_W-1:0] oldest_dec_slot;
+  always @* begin
+    oldest_det_slot = {SLOT_W{1'b0}};
+    oldest_dec_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      if (oldest_det[i]) begin
+        oldest_det_slot = i[SLOT_W-1:0];
+      end
+      if (oldest_dec[i]) begin
+        oldest_dec_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // The pick is registered and checked again before the go, since the slot
+  // may have been aborted in between.
+  reg det_busy_q;
+  reg det_pick_q;
+  reg [SLOT_W-1:0] det_pick_slot_q;
+  reg dec_busy_q;
+  reg dec_pick_q;
+  reg [SLOT_W-1:0] dec_pick_slot_q;
+  wire dgo_in_stop;
+  wire cgo_in_stop;
+
+  wire det_pick_live = slot_state[det_pick_slot_q] == SS_WAIT_DET && !slot_killed[det_pick_slot_q];
+  wire dec_pick_live = slot_state[dec_pick_slot_q] == SS_WAIT_DEC && !slot_killed[dec_pick_slot_q];
+  wire dgo_push = det_pick_q && det_pick_live && !dgo_in_stop;
+  wire cgo_push = dec_pick_q && dec_pick_live && !cgo_in_stop;
+
+  // detector go
+  wire [DET_PARAM_W-1:0] det_param = slot_pset[det_pick_slot_q][DET_PARAM_W-1:0];
+  wire [PASS_W-1:0] det_pass = slot_pass[det_pick_slot_q] + 1'b1;
+
+  // normal jobs carry no erasure windows
+  reg [DGO_W-1:0] dgo_data;
+  always @* begin
+    dgo_data = {DGO_W{1'b0}};
+    dgo_data[DGO_SLOT_LSB+:SLOT_W] = det_pick_slot_q;
+    dgo_data[DGO_PASS_LSB+:PASS_W] = det_pass;
+    dgo_data[DGO_PARAM_LSB+:DET_PARAM_W] = det_param;
+  end
+
+  // decoder go
+  wire [PSET_W-DET_PARAM_W-1:0] dec_pset = slot_pset[dec_pick_slot_q][PSET_W-1:DET_PARAM_W];
+  wire [PASS_W-1:0] dec_pass = slot_pass[dec_pick_slot_q];
+  wire [PASS_W-1:0] pass_field = dec_pset[PS_PASS_CAP_LSB-DET_PARAM_W+:PASS_W];
+  wire [PASS_W-1:0] pass_cap = pass_field == {PASS_W{1'b0}} ? {{(PASS_W - 1) {1'b0}}, 1'b1} :
+      pass_field;
+  wire [ITER_W-1:0] iter_cap = at_least_one(dec_pset[PS_ITER_CAP_LSB-DET_PARAM_W+:ITER_W]);
+  wire [ITER_W-1:0] budget_cap = at_least_one(dec_pset[PS_BUDGET_LSB-DET_PARAM_W+:ITER_W]);
+  wire [ITER_W-1:0] iters_left = iter_cap - slot_iters[dec_pick_slot_q];
+  wire budget_covers = budget_cap >= iters_left;
+  wire [ITER_W-1:0] dec_budget = budget_covers ? iters_left : budget_cap;
+  wire dec_final = dec_pass == pass_cap || budget_covers;
+  wire [CGO_W-1:0] cgo_data = {
+    dec_pset[PS_OFFSET_LSB-DET_PARAM_W+:OFFSET_W], dec_final, dec_budget, dec_pass, dec_pick_slot_q
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_busy_q <= 1'b0;
+      det_pick_q <= 1'b0;
+      det_pick_slot_q <= {SLOT_W{1'b0}};
+      dec_busy_q <= 1'b0;
+      dec_pick_q <= 1'b0;
+      dec_pick_slot_q <= {SLOT_W{1'b0}};
+    end else begin
+      if (det_pick_q && (dgo_push || !det_pick_live)) begin
+        det_pick_q <= 1'b0;
+      end else if (!det_pick_q && !det_busy_q && |wait_det) begin
+        det_pick_q <= 1'b1;
+        det_pick_slot_q <= oldest_det_slot;
+      end
+      if (dgo_push) begin
+        det_busy_q <= 1'b1;
+      end else if (det_ddone_valid) begin
+        det_busy_q <= 1'b0;
+      end
+
+      if (dec_pick_q && (cgo_push || !dec_pick_live)) begin
+        dec_pick_q <= 1'b0;
+      end else if (!dec_pick_q && !dec_busy_q && |wait_dec) begin
+        dec_pick_q <= 1'b1;
+        dec_pick_slot_q <= oldest_dec_slot;
+      end
+      if (cgo_push) begin
+        dec_busy_q <= 1'b1;
+      end else if (dec_cdone_valid) begin
+        dec_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  mt_eb #(
+      .WIDTH(DGO_W)
+  ) u_dgo_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(det_pick_q && det_pick_live),
+      .in_stop(dgo_in_stop),
+      .in_data(dgo_data),
+      .out_valid(sch_dgo_valid),
+      .out_stop(sch_dgo_stop),
+      .out_data(sch_dgo_data)
+  );
+
+  mt_eb #(
+      .WIDTH(CGO_W)
+  ) u_cgo_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dec_pick_q && dec_pick_live),
+      .in_stop(cgo_in_stop),
+      .in_data(cgo_data),
+      .out_valid(sch_cgo_valid),
+      .out_stop(sch_cgo_stop),
+      .out_data(sch_cgo_data)
+  );
+
+  // completion
+  reg cpl_any;
+  reg [SLOT_W-1:0] cpl_slot;
+  always @* begin
+    cpl_any  = 1'b0;
+    cpl_slot = {SLOT_W{1'b0}};
+    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (slot_cpl_pend[i]) begin
+        cpl_any  = 1'b1;
+        cpl_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  wire cpl_in_stop;
+  wire cpl_push = cpl_any && !cpl_in_stop;
+  wire [STATUS_W-1:0] cpl_status = slot_status[cpl_slot];
+  wire cpl_has_data = cpl_status == ST_GOOD || cpl_status == ST_FAILED ||
+      cpl_status == ST_MISCORRECTED;
+  wire [UNSAT_W-1:0] cpl_unsat = cpl_status == ST_FAILED ? slot_unsat[cpl_slot] : {UNSAT_W{1'b0}};
+
+  reg [CPL_W-1:0] cpl_data;
+  always @* begin
+    cpl_data = {CPL_W{1'b0}};
+    cpl_data[CPL_SLOT_LSB+:SLOT_W] = cpl_slot;
+    cpl_data[CPL_TAG_LSB+:TAG_W] = slot_tag[cpl_slot];
+    cpl_data[CPL_SEQ_LSB+:SEQ_W] = slot_seq[cpl_slot];
+    cpl_data[CPL_STATUS_LSB+:STATUS_W] = cpl_status;
+    cpl_data[CPL_PASSES_LSB+:PASS_W] = slot_pass[cpl_slot];
+    cpl_data[CPL_ITERS_LSB+:ITER_W] = slot_iters[cpl_slot];
+    cpl_data[CPL_UNSAT_LSB+:UNSAT_W] = cpl_unsat;
+    cpl_data[CPL_IN_ORDER_LSB] = slot_in_order[cpl_slot];
+    cpl_data[CPL_HELD_LSB] = slot_hold[cpl_slot];
+    cpl_data[CPL_DATA_LSB] = cpl_has_data;
+  end
+
+  mt_eb #(
+      .WIDTH(CPL_W)
+  ) u_cpl_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cpl_any),
+      .in_stop(cpl_in_stop),
+      .in_data(cpl_data),
+      .out_valid(sch_cpl_valid),
+      .out_stop(sch_cpl_stop),
+      .out_data(sch_cpl_data)
+  );
+
+  // kills, one buffer per unit
+  reg [KILL_UNITS-1:0] kill_any;
+  reg [SLOT_W-1:0] kill_slot[0:KILL_UNITS-1];
+  wire [KILL_UNITS-1:0] kill_in_stop;
+  wire [KILL_UNITS-1:0] kill_out_valid;
+  wire [KILL_UNITS-1:0] kill_out_stop;
+  wire [KILL_W-1:0] kill_out_data[0:KILL_UNITS-1];
+  integer u;
+
+  always @* begin
+    for (u = 0; u < KILL_UNITS; u = u + 1) begin
+      kill_any[u]  = 1'b0;
+      kill_slot[u] = {SLOT_W{1'b0}};
+      for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
+        if (slot_kill_pend[i][u]) begin
+          kill_any[u]  = 1'b1;
+          kill_slot[u] = i[SLOT_W-1:0];
+        end
+      end
+    end
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < KILL_UNITS; k = k + 1) begin : g_kill
+      mt_eb #(
+          .WIDTH(KILL_W)
+      ) u_kill_eb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(kill_any[k]),
+          .in_stop(kill_in_stop[k]),
+          .in_data(kill_slot[k]),
+          .out_valid(kill_out_valid[k]),
+          .out_stop(kill_out_stop[k]),
+          .out_data(kill_out_data[k])
+      );
+    end
+  endgenerate
+
+  assign sch_kill_sbf_valid = kill_out_valid[KILL_SBF];
+  assign sch_kill_sbf_data = kill_out_data[KILL_SBF];
+  assign sch_kill_det_valid = kill_out_valid[KILL_DET];
+  assign sch_kill_det_data = kill_out_data[KILL_DET];
+  assign sch_kill_dec_valid = kill_out_valid[KILL_DEC];
+  assign sch_kill_dec_data = kill_out_data[KILL_DEC];
+  assign sch_kill_out_valid = kill_out_valid[KILL_OUT];
+  assign sch_kill_out_data = kill_out_data[KILL_OUT];
+  assign kill_out_stop[KILL_SBF] = sch_kill_sbf_stop;
+  assign kill_out_stop[KILL_DET] = sch_kill_det_stop;
+  assign kill_out_stop[KILL_DEC] = sch_kill_dec_stop;
+  assign kill_out_stop[KILL_OUT] = sch_kill_out_stop;
+
+  // event decode
+  always @* begin
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      ev_grant[i] = grant_push && grant_slot == i[SLOT_W-1:0];
+      ev_start[i] = sev_take && sev_kind == SEV_KIND_START && sev_slot == i[SLOT_W-1:0];
+      ev_filled[i] = sev_take && sev_kind == SEV_KIND_FILLED && sev_slot == i[SLOT_W-1:0];
+      ev_job[i] = cmd_job && cmd_slot == i[SLOT_W-1:0];
+      ev_unknown[i] = reg_cmd_valid && cmd_kind == CMD_UNKNOWN && cmd_slot == i[SLOT_W-1:0];
+      ev_release[i] = reg_cmd_valid && cmd_kind == CMD_RELEASE && cmd_slot == i[SLOT_W-1:0];
+      ev_abort[i] = reg_cmd_valid && cmd_kind == CMD_ABORT && slot_bound[i] &&
+          slot_tag[i] == cmd_tag && !slot_killed[i] && slot_state[i] != SS_FREE &&
+          slot_state[i] != SS_HELD;
+      ev_dgo[i] = dgo_push && det_pick_slot_q == i[SLOT_W-1:0];
+      ev_ddone[i] = det_ddone_valid && ddone_slot == i[SLOT_W-1:0];
+      ev_cgo[i] = cgo_push && dec_pick_slot_q == i[SLOT_W-1:0];
+      ev_cdone[i] = dec_cdone_valid && cdone_slot == i[SLOT_W-1:0];
+      ev_cpl_sent[i] = cpl_push && cpl_slot == i[SLOT_W-1:0];
+      ev_rel[i] = out_rel_valid && out_rel_data == i[SLOT_W-1:0];
+      for (u = 0; u < KILL_UNITS; u = u + 1) begin
+        ev_kill_sent[i][u] = kill_any[u] && !kill_in_stop[u] && kill_slot[u] == i[SLOT_W-1:0];
+        ev_kill_xfer[i][u] = kill_out_valid[u] && !kill_out_stop[u] && kill_out_data[u] == i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // slot table
+  generate
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
+      mt_sched_slot u_slot (
+          .clk(clk),
+          .rst_n(rst_n),
+          .ev_grant(ev_grant[s]),
+          .ev_start(ev_start[s]),
+          .start_tag(sev_tag),
+          .start_pset(sev_pset),
+          .ev_filled(ev_filled[s]),
+          .filled_len_ok(sev_len_ok),
+          .ev_job(ev_job[s]),
+          .job_seq(seq_next_q),
+          .job_in_order(cmd_in_order),
+          .job_hold(cmd_hold),
+          .ev_unknown(ev_unknown[s]),
+          .ev_abort(ev_abort[s]),
+          .ev_release(ev_release[s]),
+          .ev_dgo(ev_dgo[s]),
+          .ev_ddone(ev_ddone[s]),
+          .ev_cgo(ev_cgo[s]),
+          .cgo_final(dec_final),
+          .ev_cdone(ev_cdone[s]),
+          .cdone_converged(dec_cdone_data[CDONE_CONVERGED_LSB]),
+          .cdone_iters(dec_cdone_data[CDONE_ITERS_LSB+:ITER_W]),
+          .cdone_unsat(dec_cdone_data[CDONE_UNSAT_LSB+:UNSAT_W]),
+          .cdone_crc_ok(dec_cdone_data[CDONE_CRC_OK_LSB]),
+          .ev_cpl_sent(ev_cpl_sent[s]),
+          .ev_rel(ev_rel[s]),
+          .ev_kill_sent(ev_kill_sent[s]),
+          .ev_kill_xfer(ev_kill_xfer[s]),
+          .state(slot_state[s]),
+          .tag(slot_tag[s]),
+          .seq(slot_seq[s]),
+          .pset(slot_pset[s]),
+          .bound(slot_bound[s]),
+          .killed(slot_killed[s]),
+          .in_order(slot_in_order[s]),
+          .hold(slot_hold[s]),
+          .pass(slot_pass[s]),
+          .iters(slot_iters[s]),
+          .status(slot_status[s]),
+          .unsat(slot_unsat[s]),
+          .cpl_pend(slot_cpl_pend[s]),
+          .kill_pend(slot_kill_pend[s]),
+          .kill_flight(slot_kill_flight[s])
+      );
+    end
+  endgenerate
+
+  // oldest bound sector whose packet has not left
+  reg [NUM_SLOTS-1:0] live;
+  reg [NUM_SLOTS-1:0] live_oldest;
+  reg live_any;
+  reg [SEQ_W-1:0] live_seq;
+  always @* begin
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      live[i] = slot_bound[i] && slot_state[i] != SS_FREE && slot_state[i] != SS_HELD;
+    end
+    live_any = |live;
+    live_seq = {SEQ_W{1'b0}};
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      live_oldest[i] = live[i];
+      for (j = 0; j < NUM_SLOTS; j = j + 1) begin
+        if (j != i && live[j] && older(slot_seq[j], slot_seq[i])) begin
+          live_oldest[i] = 1'b0;
+        end
+      end
+      if (live_oldest[i]) begin
+        live_seq = slot_seq[i];
+      end
+    end
+  end
+
+  // sequence numbers, grant bookkeeping and status buses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_next_q <= {SEQ_W{1'b0}};
+      grant_out_q <= 1'b0;
+      grant_held_q <= {SLOT_W{1'b0}};
+      sch_busy_map <= {NUM_SLOTS_MAX{1'b0}};
+      sch_held_map <= {NUM_SLOTS_MAX{1'b0}};
+      sch_live_valid <= 1'b0;
+      sch_live_seq <= {SEQ_W{1'b0}};
+    end else begin
+      if (cmd_job) begin
+        seq_next_q <= seq_next_q + 1'b1;
+      end
+      if (grant_push) begin
+        grant_out_q  <= 1'b1;
+        grant_held_q <= grant_slot;
+      end else if (|ev_start) begin
+        grant_out_q <= 1'b0;
+      end
+
+      // a granted slot holds no sector until its start
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        sch_busy_map[i] <= slot_state[i] != SS_FREE && !(grant_out_q && grant_held_q == i[SLOT_W-1:0]);
+        sch_held_map[i] <= slot_state[i] == SS_HELD;
+      end
+      sch_live_valid <= live_any;
+      sch_live_seq   <= live_seq;
+    end
+  end
+
+endmodule
+
+`default_nettype wire

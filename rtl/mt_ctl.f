@@ -1,0 +1,6 @@
++incdir+rtl/include
++incdir+rtl/ctl
+rtl/ctl/mt_reg.v
+rtl/ctl/mt_sched_slot.v
+rtl/ctl/mt_sched.v
+rtl/ctl/mt_out.v
