@@ -73,9 +73,13 @@ localparam OFFSET_W = 3;
 localparam DET_PARAM_W = 120;
 localparam PSET_W = 138;
 
-// erasure windows, two per recovery job
+// erasure windows, two per recovery job, window w at w * EW_ONE_W
 localparam POS_W = 16;
-localparam EWIN_W = 2 * (1 + 2 * POS_W);
+localparam EW_EN_LSB = 0;
+localparam EW_FIRST_LSB = 1;
+localparam EW_LAST_LSB = 17;
+localparam EW_ONE_W = 1 + 2 * POS_W;
+localparam EWIN_W = 2 * EW_ONE_W;
 
 // slot grant, sched to sbuf
 localparam GRANT_W = SLOT_W;
@@ -111,25 +115,23 @@ localparam CMD_W = 15;
 // recovery job, rec to sched
 localparam RJ_SLOT_LSB = 0;
 localparam RJ_TAG_LSB = 3;
-localparam RJ_PSET_LSB = 11;
-localparam RJ_W = 11 + PSET_W;
+localparam RJ_EWIN_LSB = 11;
+localparam RJ_PSET_LSB = 11 + EWIN_W;
+localparam RJ_W = 11 + EWIN_W + PSET_W;
 
-// recovery command, reg to rec
-localparam [1:0] RCMD_RECOVER = 2'd0;
-localparam [1:0] RCMD_RELEASE = 2'd1;
-localparam [1:0] RCMD_ABORT_HELD = 2'd2;
-localparam RC_KIND_LSB = 0;
-localparam RC_HELD_TAG_LSB = 2;
-localparam RC_NEW_TAG_LSB = 10;
-localparam RC_EWIN_LSB = 18;
-localparam RC_PSET_LSB = 18 + EWIN_W;
-localparam RC_W = 18 + EWIN_W + PSET_W;
+// recovery command, reg to rec: the held slot restarts under a new tag
+localparam RC_SLOT_LSB = 0;
+localparam RC_TAG_LSB = 3;
+localparam RC_EWIN_LSB = 11;
+localparam RC_PSET_LSB = 11 + EWIN_W;
+localparam RC_W = 11 + EWIN_W + PSET_W;
 
 // detector go and done
 localparam DGO_SLOT_LSB = 0;
 localparam DGO_PASS_LSB = 3;
 localparam DGO_PARAM_LSB = 6;
-localparam DGO_W = 6 + DET_PARAM_W;
+localparam DGO_EWIN_LSB = 6 + DET_PARAM_W;
+localparam DGO_W = 6 + DET_PARAM_W + EWIN_W;
 localparam DDONE_SLOT_LSB = 0;
 localparam DDONE_KILLED_LSB = 3;
 localparam DDONE_W = 4;

@@ -1,0 +1,309 @@
+bind mt_top mt_chan_chk #(
+    .WIDTH(GRANT_W)
+) u_chk_sch_grant (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_grant_valid),
+    .stop (sch_grant_stop),
+    .data (sch_grant_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(SEV_W)
+) u_chk_sbf_sev (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_sev_valid),
+    .stop (sbf_sev_stop),
+    .data (sbf_sev_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LKP_W)
+) u_chk_sch_lkp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_lkp_valid),
+    .stop (sch_lkp_stop),
+    .data (sch_lkp_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(CMD_W)
+) u_chk_reg_cmd (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(reg_cmd_valid),
+    .stop (reg_cmd_stop),
+    .data (reg_cmd_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(QAB_W)
+) u_chk_reg_qab (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(reg_qab_valid),
+    .stop (reg_qab_stop),
+    .data (reg_qab_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(DGO_W)
+) u_chk_sch_dgo (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_dgo_valid),
+    .stop (sch_dgo_stop),
+    .data (sch_dgo_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(DDONE_W)
+) u_chk_det_ddone (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(det_ddone_valid),
+    .stop (det_ddone_stop),
+    .data (det_ddone_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(CGO_W)
+) u_chk_sch_cgo (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_cgo_valid),
+    .stop (sch_cgo_stop),
+    .data (sch_cgo_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(CDONE_W)
+) u_chk_dec_cdone (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(dec_cdone_valid),
+    .stop (dec_cdone_stop),
+    .data (dec_cdone_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(KILL_W)
+) u_chk_sch_kill_sbf (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_kill_sbf_valid),
+    .stop (sch_kill_sbf_stop),
+    .data (sch_kill_sbf_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(KILL_W)
+) u_chk_sch_kill_det (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_kill_det_valid),
+    .stop (sch_kill_det_stop),
+    .data (sch_kill_det_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(KILL_W)
+) u_chk_sch_kill_dec (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_kill_dec_valid),
+    .stop (sch_kill_dec_stop),
+    .data (sch_kill_dec_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(KILL_W)
+) u_chk_sch_kill_out (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_kill_out_valid),
+    .stop (sch_kill_out_stop),
+    .data (sch_kill_out_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(CPL_W)
+) u_chk_sch_cpl (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_cpl_valid),
+    .stop (sch_cpl_stop),
+    .data (sch_cpl_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(REL_W)
+) u_chk_out_rel (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(out_rel_valid),
+    .stop (out_rel_stop),
+    .data (out_rel_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(REC_W)
+) u_chk_out_rec (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(out_rec_valid),
+    .stop (out_rec_stop),
+    .data (out_rec_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(BA_REQ_W)
+) u_chk_det_srd_req (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(det_srd_req_valid),
+    .stop (det_srd_req_stop),
+    .data (det_srd_req_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(SMP_BANKS_W),
+    .DATA_KNOWN(1'b0)
+) u_chk_sbf_srd_rsp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_srd_rsp_valid),
+    .stop (sbf_srd_rsp_stop),
+    .data (sbf_srd_rsp_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(BA_REQ_W)
+) u_chk_det_lrd_req (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(det_lrd_req_valid),
+    .stop (det_lrd_req_stop),
+    .data (det_lrd_req_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LLR_BANKS_W),
+    .DATA_KNOWN(1'b0)
+) u_chk_sbf_dlrd_rsp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_dlrd_rsp_valid),
+    .stop (sbf_dlrd_rsp_stop),
+    .data (sbf_dlrd_rsp_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(BA_LLR_WR_W)
+) u_chk_det_lwr (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(det_lwr_valid),
+    .stop (det_lwr_stop),
+    .data (det_lwr_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(BA_REQ_W)
+) u_chk_dec_lrd_req (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(dec_lrd_req_valid),
+    .stop (dec_lrd_req_stop),
+    .data (dec_lrd_req_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LLR_BANKS_W),
+    .DATA_KNOWN(1'b0)
+) u_chk_sbf_clrd_rsp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_clrd_rsp_valid),
+    .stop (sbf_clrd_rsp_stop),
+    .data (sbf_clrd_rsp_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(BA_LLR_WR_W)
+) u_chk_dec_lwr (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(dec_lwr_valid),
+    .stop (dec_lwr_stop),
+    .data (dec_lwr_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(HD_WR_W)
+) u_chk_dec_hwr (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(dec_hwr_valid),
+    .stop (dec_hwr_stop),
+    .data (dec_hwr_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(HD_REQ_W)
+) u_chk_out_hrd_req (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(out_hrd_req_valid),
+    .stop (out_hrd_req_stop),
+    .data (out_hrd_req_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(HD_WORD_W),
+    .DATA_KNOWN(1'b0)
+) u_chk_sbf_hrd_rsp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_hrd_rsp_valid),
+    .stop (sbf_hrd_rsp_stop),
+    .data (sbf_hrd_rsp_data)
+);
+
+bind mt_sched mt_ctl_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_ctl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_state(slot_state),
+    .slot_tag(slot_tag),
+    .slot_bound(slot_bound),
+    .slot_kill_flight(slot_kill_flight),
+    .grant_valid(sch_grant_valid),
+    .grant_stop(sch_grant_stop),
+    .grant_slot(sch_grant_data),
+    .sev_valid(sbf_sev_valid),
+    .sev_stop(sbf_sev_stop),
+    .sev_kind(sbf_sev_data[SEV_KIND_LSB]),
+    .sev_slot(sbf_sev_data[SEV_SLOT_LSB+:SLOT_W]),
+    .dgo_valid(sch_dgo_valid),
+    .dgo_stop(sch_dgo_stop),
+    .dgo_slot(sch_dgo_data[DGO_SLOT_LSB+:SLOT_W]),
+    .ddone_valid(det_ddone_valid),
+    .ddone_stop(det_ddone_stop),
+    .ddone_slot(det_ddone_data[DDONE_SLOT_LSB+:SLOT_W]),
+    .cgo_valid(sch_cgo_valid),
+    .cgo_stop(sch_cgo_stop),
+    .cgo_slot(sch_cgo_data[CGO_SLOT_LSB+:SLOT_W]),
+    .cdone_valid(dec_cdone_valid),
+    .cdone_stop(dec_cdone_stop),
+    .cdone_slot(dec_cdone_data[CDONE_SLOT_LSB+:SLOT_W]),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_stop(sch_cpl_stop),
+    .cpl_slot(sch_cpl_data[CPL_SLOT_LSB+:SLOT_W]),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_slot(out_rel_data)
+);

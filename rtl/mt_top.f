@@ -1,0 +1,35 @@
++incdir+rtl/include
++incdir+rtl/ctl
+rtl/common/mt_rst_sync.v
+rtl/common/mt_eb.v
+rtl/common/mt_ram_sp.v
+rtl/common/mt_ram_1r1w.v
+rtl/sbuf/mt_sbuf_queue.v
+rtl/sbuf/mt_sbuf_in.v
+rtl/sbuf/mt_sbuf_smp.v
+rtl/sbuf/mt_sbuf_llr.v
+rtl/sbuf/mt_sbuf_hd.v
+rtl/sbuf/mt_sbuf.v
+rtl/det/mt_det_delay.v
+rtl/det/mt_det_bm.v
+rtl/det/mt_det_acs.v
+rtl/det/mt_det_llr.v
+rtl/det/mt_det_engine.v
+rtl/det/mt_det_fetch.v
+rtl/det/mt_det_write.v
+rtl/det/mt_det.v
+rtl/dec/mt_dec_queue.v
+rtl/dec/mt_shf.v
+rtl/dec/mt_cnu.v
+rtl/dec/mt_synd.v
+rtl/dec/mt_lseq.v
+rtl/dec/mt_dec.v
+rtl/enc/mt_enc_in.v
+rtl/enc/mt_enc_acc.v
+rtl/enc/mt_enc_out.v
+rtl/enc/mt_enc.v
+rtl/ctl/mt_reg.v
+rtl/ctl/mt_sched_slot.v
+rtl/ctl/mt_sched.v
+rtl/ctl/mt_out.v
+rtl/top/mt_top.v

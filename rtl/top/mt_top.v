@@ -1,0 +1,444 @@
+`default_nettype none
+
+module mt_top #(
+    parameter NUM_SLOTS = 6
+) (
+    clk,
+    rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tuser,
+    s_axis_tid,
+    s_axis_tlast,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tkeep,
+    m_axis_tlast,
+    m_axis_tuser,
+    s_axis_enc_tvalid,
+    s_axis_enc_tready,
+    s_axis_enc_tdata,
+    s_axis_enc_tkeep,
+    s_axis_enc_tlast,
+    m_axis_enc_tvalid,
+    m_axis_enc_tready,
+    m_axis_enc_tdata,
+    m_axis_enc_tkeep,
+    m_axis_enc_tlast
+);
+
+  `include "mt_params.vh"
+
+  localparam IN_DATA_W = 8 * SAMPLE_W;
+  localparam IN_USER_W = 9;
+  localparam OUT_DATA_W = 128;
+  localparam OUT_KEEP_W = OUT_DATA_W / 8;
+  localparam ENC_DATA_W = 64;
+  localparam ENC_KEEP_W = ENC_DATA_W / 8;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [11:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [IN_DATA_W-1:0] s_axis_tdata;
+  input wire [IN_USER_W-1:0] s_axis_tuser;
+  input wire [TAG_W-1:0] s_axis_tid;
+  input wire s_axis_tlast;
+
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [OUT_DATA_W-1:0] m_axis_tdata;
+  output wire [OUT_KEEP_W-1:0] m_axis_tkeep;
+  output wire m_axis_tlast;
+  output wire [OUT_TUSER_W-1:0] m_axis_tuser;
+
+  input wire s_axis_enc_tvalid;
+  output wire s_axis_enc_tready;
+  input wire [ENC_DATA_W-1:0] s_axis_enc_tdata;
+  input wire [ENC_KEEP_W-1:0] s_axis_enc_tkeep;
+  input wire s_axis_enc_tlast;
+  output wire m_axis_enc_tvalid;
+  input wire m_axis_enc_tready;
+  output wire [ENC_DATA_W-1:0] m_axis_enc_tdata;
+  output wire [ENC_KEEP_W-1:0] m_axis_enc_tkeep;
+  output wire m_axis_enc_tlast;
+
+  wire rst_n_sync;
+
+  // channels
+  wire sch_grant_valid;
+  wire sch_grant_stop;
+  wire [GRANT_W-1:0] sch_grant_data;
+  wire sbf_sev_valid;
+  wire sbf_sev_stop;
+  wire [SEV_W-1:0] sbf_sev_data;
+  wire sch_lkp_valid;
+  wire sch_lkp_stop;
+  wire [LKP_W-1:0] sch_lkp_data;
+  wire reg_cmd_valid;
+  wire reg_cmd_stop;
+  wire [CMD_W-1:0] reg_cmd_data;
+  wire reg_qab_valid;
+  wire reg_qab_stop;
+  wire [QAB_W-1:0] reg_qab_data;
+  wire sch_dgo_valid;
+  wire sch_dgo_stop;
+  wire [DGO_W-1:0] sch_dgo_data;
+  wire det_ddone_valid;
+  wire det_ddone_stop;
+  wire [DDONE_W-1:0] det_ddone_data;
+  wire sch_cgo_valid;
+  wire sch_cgo_stop;
+  wire [CGO_W-1:0] sch_cgo_data;
+  wire dec_cdone_valid;
+  wire dec_cdone_stop;
+  wire [CDONE_W-1:0] dec_cdone_data;
+  wire sch_kill_sbf_valid;
+  wire sch_kill_sbf_stop;
+  wire [KILL_W-1:0] sch_kill_sbf_data;
+  wire sch_kill_det_valid;
+  wire sch_kill_det_stop;
+  wire [KILL_W-1:0] sch_kill_det_data;
+  wire sch_kill_dec_valid;
+  wire sch_kill_dec_stop;
+  wire [KILL_W-1:0] sch_kill_dec_data;
+  wire sch_kill_out_valid;
+  wire sch_kill_out_stop;
+  wire [KILL_W-1:0] sch_kill_out_data;
+  wire sch_cpl_valid;
+  wire sch_cpl_stop;
+  wire [CPL_W-1:0] sch_cpl_data;
+  wire out_rel_valid;
+  wire out_rel_stop;
+  wire [REL_W-1:0] out_rel_data;
+  wire out_rec_valid;
+  wire out_rec_stop;
+  wire [REC_W-1:0] out_rec_data;
+  wire det_srd_req_valid;
+  wire det_srd_req_stop;
+  wire [BA_REQ_W-1:0] det_srd_req_data;
+  wire sbf_srd_rsp_valid;
+  wire sbf_srd_rsp_stop;
+  wire [SMP_BANKS_W-1:0] sbf_srd_rsp_data;
+  wire det_lrd_req_valid;
+  wire det_lrd_req_stop;
+  wire [BA_REQ_W-1:0] det_lrd_req_data;
+  wire sbf_dlrd_rsp_valid;
+  wire sbf_dlrd_rsp_stop;
+  wire [LLR_BANKS_W-1:0] sbf_dlrd_rsp_data;
+  wire det_lwr_valid;
+  wire det_lwr_stop;
+  wire [BA_LLR_WR_W-1:0] det_lwr_data;
+  wire dec_lrd_req_valid;
+  wire dec_lrd_req_stop;
+  wire [BA_REQ_W-1:0] dec_lrd_req_data;
+  wire sbf_clrd_rsp_valid;
+  wire sbf_clrd_rsp_stop;
+  wire [LLR_BANKS_W-1:0] sbf_clrd_rsp_data;
+  wire dec_lwr_valid;
+  wire dec_lwr_stop;
+  wire [BA_LLR_WR_W-1:0] dec_lwr_data;
+  wire dec_hwr_valid;
+  wire dec_hwr_stop;
+  wire [HD_WR_W-1:0] dec_hwr_data;
+  wire out_hrd_req_valid;
+  wire out_hrd_req_stop;
+  wire [HD_REQ_W-1:0] out_hrd_req_data;
+  wire sbf_hrd_rsp_valid;
+  wire sbf_hrd_rsp_stop;
+  wire [HD_WORD_W-1:0] sbf_hrd_rsp_data;
+
+  // status and configuration buses
+  wire [PSET_W-1:0] cfg_pset_normal;
+  wire [NUM_SLOTS_MAX-1:0] sch_busy_map;
+  wire [NUM_SLOTS_MAX-1:0] sch_held_map;
+  wire sch_live_valid;
+  wire [SEQ_W-1:0] sch_live_seq;
+
+  wire enc_error;
+
+  mt_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(rst_n_sync)
+  );
+
+  mt_reg #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_reg (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg_pset_normal(cfg_pset_normal),
+      .sch_lkp_valid(sch_lkp_valid),
+      .sch_lkp_stop(sch_lkp_stop),
+      .sch_lkp_data(sch_lkp_data),
+      .reg_cmd_valid(reg_cmd_valid),
+      .reg_cmd_stop(reg_cmd_stop),
+      .reg_cmd_data(reg_cmd_data),
+      .reg_qab_valid(reg_qab_valid),
+      .reg_qab_stop(reg_qab_stop),
+      .reg_qab_data(reg_qab_data),
+      .out_rec_valid(out_rec_valid),
+      .out_rec_stop(out_rec_stop),
+      .out_rec_data(out_rec_data),
+      .sch_busy_map(sch_busy_map),
+      .sch_held_map(sch_held_map),
+      .enc_error(enc_error)
+  );
+
+  mt_sched #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .sch_grant_valid(sch_grant_valid),
+      .sch_grant_stop(sch_grant_stop),
+      .sch_grant_data(sch_grant_data),
+      .sbf_sev_valid(sbf_sev_valid),
+      .sbf_sev_stop(sbf_sev_stop),
+      .sbf_sev_data(sbf_sev_data),
+      .sch_lkp_valid(sch_lkp_valid),
+      .sch_lkp_stop(sch_lkp_stop),
+      .sch_lkp_data(sch_lkp_data),
+      .reg_cmd_valid(reg_cmd_valid),
+      .reg_cmd_stop(reg_cmd_stop),
+      .reg_cmd_data(reg_cmd_data),
+      .sch_dgo_valid(sch_dgo_valid),
+      .sch_dgo_stop(sch_dgo_stop),
+      .sch_dgo_data(sch_dgo_data),
+      .det_ddone_valid(det_ddone_valid),
+      .det_ddone_stop(det_ddone_stop),
+      .det_ddone_data(det_ddone_data),
+      .sch_cgo_valid(sch_cgo_valid),
+      .sch_cgo_stop(sch_cgo_stop),
+      .sch_cgo_data(sch_cgo_data),
+      .dec_cdone_valid(dec_cdone_valid),
+      .dec_cdone_stop(dec_cdone_stop),
+      .dec_cdone_data(dec_cdone_data),
+      .sch_kill_sbf_valid(sch_kill_sbf_valid),
+      .sch_kill_sbf_stop(sch_kill_sbf_stop),
+      .sch_kill_sbf_data(sch_kill_sbf_data),
+      .sch_kill_det_valid(sch_kill_det_valid),
+      .sch_kill_det_stop(sch_kill_det_stop),
+      .sch_kill_det_data(sch_kill_det_data),
+      .sch_kill_dec_valid(sch_kill_dec_valid),
+      .sch_kill_dec_stop(sch_kill_dec_stop),
+      .sch_kill_dec_data(sch_kill_dec_data),
+      .sch_kill_out_valid(sch_kill_out_valid),
+      .sch_kill_out_stop(sch_kill_out_stop),
+      .sch_kill_out_data(sch_kill_out_data),
+      .sch_cpl_valid(sch_cpl_valid),
+      .sch_cpl_stop(sch_cpl_stop),
+      .sch_cpl_data(sch_cpl_data),
+      .out_rel_valid(out_rel_valid),
+      .out_rel_stop(out_rel_stop),
+      .out_rel_data(out_rel_data),
+      .sch_busy_map(sch_busy_map),
+      .sch_held_map(sch_held_map),
+      .sch_live_valid(sch_live_valid),
+      .sch_live_seq(sch_live_seq)
+  );
+
+  mt_sbuf #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_sbuf (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
+      .s_axis_tid(s_axis_tid),
+      .s_axis_tlast(s_axis_tlast),
+      .cfg_pset_normal(cfg_pset_normal),
+      .sch_grant_valid(sch_grant_valid),
+      .sch_grant_stop(sch_grant_stop),
+      .sch_grant_data(sch_grant_data),
+      .sbf_sev_valid(sbf_sev_valid),
+      .sbf_sev_stop(sbf_sev_stop),
+      .sbf_sev_data(sbf_sev_data),
+      .sch_kill_sbf_valid(sch_kill_sbf_valid),
+      .sch_kill_sbf_stop(sch_kill_sbf_stop),
+      .sch_kill_sbf_data(sch_kill_sbf_data),
+      .det_srd_req_valid(det_srd_req_valid),
+      .det_srd_req_stop(det_srd_req_stop),
+      .det_srd_req_data(det_srd_req_data),
+      .sbf_srd_rsp_valid(sbf_srd_rsp_valid),
+      .sbf_srd_rsp_stop(sbf_srd_rsp_stop),
+      .sbf_srd_rsp_data(sbf_srd_rsp_data),
+      .det_lrd_req_valid(det_lrd_req_valid),
+      .det_lrd_req_stop(det_lrd_req_stop),
+      .det_lrd_req_data(det_lrd_req_data),
+      .sbf_dlrd_rsp_valid(sbf_dlrd_rsp_valid),
+      .sbf_dlrd_rsp_stop(sbf_dlrd_rsp_stop),
+      .sbf_dlrd_rsp_data(sbf_dlrd_rsp_data),
+      .det_lwr_valid(det_lwr_valid),
+      .det_lwr_stop(det_lwr_stop),
+      .det_lwr_data(det_lwr_data),
+      .dec_lrd_req_valid(dec_lrd_req_valid),
+      .dec_lrd_req_stop(dec_lrd_req_stop),
+      .dec_lrd_req_data(dec_lrd_req_data),
+      .sbf_clrd_rsp_valid(sbf_clrd_rsp_valid),
+      .sbf_clrd_rsp_stop(sbf_clrd_rsp_stop),
+      .sbf_clrd_rsp_data(sbf_clrd_rsp_data),
+      .dec_lwr_valid(dec_lwr_valid),
+      .dec_lwr_stop(dec_lwr_stop),
+      .dec_lwr_data(dec_lwr_data),
+      .dec_hwr_valid(dec_hwr_valid),
+      .dec_hwr_stop(dec_hwr_stop),
+      .dec_hwr_data(dec_hwr_data),
+      .out_hrd_req_valid(out_hrd_req_valid),
+      .out_hrd_req_stop(out_hrd_req_stop),
+      .out_hrd_req_data(out_hrd_req_data),
+      .sbf_hrd_rsp_valid(sbf_hrd_rsp_valid),
+      .sbf_hrd_rsp_stop(sbf_hrd_rsp_stop),
+      .sbf_hrd_rsp_data(sbf_hrd_rsp_data)
+  );
+
+  mt_det u_det (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .sch_dgo_valid(sch_dgo_valid),
+      .sch_dgo_stop(sch_dgo_stop),
+      .sch_dgo_data(sch_dgo_data),
+      .det_ddone_valid(det_ddone_valid),
+      .det_ddone_stop(det_ddone_stop),
+      .det_ddone_data(det_ddone_data),
+      .sch_kill_det_valid(sch_kill_det_valid),
+      .sch_kill_det_stop(sch_kill_det_stop),
+      .sch_kill_det_data(sch_kill_det_data),
+      .det_srd_req_valid(det_srd_req_valid),
+      .det_srd_req_stop(det_srd_req_stop),
+      .det_srd_req_data(det_srd_req_data),
+      .sbf_srd_rsp_valid(sbf_srd_rsp_valid),
+      .sbf_srd_rsp_stop(sbf_srd_rsp_stop),
+      .sbf_srd_rsp_data(sbf_srd_rsp_data),
+      .det_lrd_req_valid(det_lrd_req_valid),
+      .det_lrd_req_stop(det_lrd_req_stop),
+      .det_lrd_req_data(det_lrd_req_data),
+      .sbf_dlrd_rsp_valid(sbf_dlrd_rsp_valid),
+      .sbf_dlrd_rsp_stop(sbf_dlrd_rsp_stop),
+      .sbf_dlrd_rsp_data(sbf_dlrd_rsp_data),
+      .det_lwr_valid(det_lwr_valid),
+      .det_lwr_stop(det_lwr_stop),
+      .det_lwr_data(det_lwr_data)
+  );
+
+  mt_dec u_dec (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .sch_cgo_valid(sch_cgo_valid),
+      .sch_cgo_stop(sch_cgo_stop),
+      .sch_cgo_data(sch_cgo_data),
+      .dec_cdone_valid(dec_cdone_valid),
+      .dec_cdone_stop(dec_cdone_stop),
+      .dec_cdone_data(dec_cdone_data),
+      .sch_kill_dec_valid(sch_kill_dec_valid),
+      .sch_kill_dec_stop(sch_kill_dec_stop),
+      .sch_kill_dec_data(sch_kill_dec_data),
+      .dec_lrd_req_valid(dec_lrd_req_valid),
+      .dec_lrd_req_stop(dec_lrd_req_stop),
+      .dec_lrd_req_data(dec_lrd_req_data),
+      .sbf_clrd_rsp_valid(sbf_clrd_rsp_valid),
+      .sbf_clrd_rsp_stop(sbf_clrd_rsp_stop),
+      .sbf_clrd_rsp_data(sbf_clrd_rsp_data),
+      .dec_lwr_valid(dec_lwr_valid),
+      .dec_lwr_stop(dec_lwr_stop),
+      .dec_lwr_data(dec_lwr_data),
+      .dec_hwr_valid(dec_hwr_valid),
+      .dec_hwr_stop(dec_hwr_stop),
+      .dec_hwr_data(dec_hwr_data)
+  );
+
+  mt_out #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .sch_cpl_valid(sch_cpl_valid),
+      .sch_cpl_stop(sch_cpl_stop),
+      .sch_cpl_data(sch_cpl_data),
+      .reg_qab_valid(reg_qab_valid),
+      .reg_qab_stop(reg_qab_stop),
+      .reg_qab_data(reg_qab_data),
+      .sch_kill_out_valid(sch_kill_out_valid),
+      .sch_kill_out_stop(sch_kill_out_stop),
+      .sch_kill_out_data(sch_kill_out_data),
+      .sch_live_valid(sch_live_valid),
+      .sch_live_seq(sch_live_seq),
+      .out_rel_valid(out_rel_valid),
+      .out_rel_stop(out_rel_stop),
+      .out_rel_data(out_rel_data),
+      .out_rec_valid(out_rec_valid),
+      .out_rec_stop(out_rec_stop),
+      .out_rec_data(out_rec_data),
+      .out_hrd_req_valid(out_hrd_req_valid),
+      .out_hrd_req_stop(out_hrd_req_stop),
+      .out_hrd_req_data(out_hrd_req_data),
+      .sbf_hrd_rsp_valid(sbf_hrd_rsp_valid),
+      .sbf_hrd_rsp_stop(sbf_hrd_rsp_stop),
+      .sbf_hrd_rsp_data(sbf_hrd_rsp_data),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser)
+  );
+
+  mt_enc u_enc (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .s_axis_enc_tvalid(s_axis_enc_tvalid),
+      .s_axis_enc_tready(s_axis_enc_tready),
+      .s_axis_enc_tdata(s_axis_enc_tdata),
+      .s_axis_enc_tkeep(s_axis_enc_tkeep),
+      .s_axis_enc_tlast(s_axis_enc_tlast),
+      .m_axis_enc_tvalid(m_axis_enc_tvalid),
+      .m_axis_enc_tready(m_axis_enc_tready),
+      .m_axis_enc_tdata(m_axis_enc_tdata),
+      .m_axis_enc_tkeep(m_axis_enc_tkeep),
+      .m_axis_enc_tlast(m_axis_enc_tlast),
+      .enc_error(enc_error)
+  );
+
+endmodule
+
+`default_nettype wire
