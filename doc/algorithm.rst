@@ -84,7 +84,8 @@ has two signed 5-bit coefficients p1_j and p2_j in units of 1/16. Then:
 
 The a-priori LLR La_k (6 bits, positive for bit 0) enters as
 A = La_k * 2^ASHIFT on branches with a_k = 1. The branch metric is
-gamma_k(b) = D + (a_k ? A : 0). DSHIFT (0 to 7), ASHIFT (0 to 7) and OSHIFT
+gamma_k(b) = D + (a_k ? A : 0), which is negative where La_k is. La_k may be
+any 6-bit value from -32 to 31. DSHIFT (0 to 7), ASHIFT (0 to 7) and OSHIFT
 (0 to 15) are fields of the parameter set. On pass 1 every La_k is 0.
 
 Recursions

@@ -103,6 +103,40 @@ Control channels
      - reg, rec, sched
      - held tag, new tag, erasure windows and recovery set; job to sched
 
+Parameter set bus
+-----------------
+
+mt_reg drives each active parameter set as one registered bus of
+``PSET_W`` bits, and the sector event and the detector go carry the same
+layout. Fields hold the register values as written, and a zero cap or budget
+is raised to one where it is used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 6i + 5 to 6i
+     - tap h_i, i = 0 to 4
+   * - 30 + 10j + 4 to 30 + 10j
+     - p1 of predictor set j, j = 0 to 7
+   * - 30 + 10j + 9 to 30 + 10j + 5
+     - p2 of predictor set j
+   * - 112 to 110
+     - DSHIFT
+   * - 115 to 113
+     - ASHIFT
+   * - 119 to 116
+     - OSHIFT
+   * - 122 to 120
+     - OFFSET
+   * - 125 to 123
+     - PASS_CAP
+   * - 131 to 126
+     - ITER_CAP
+   * - 137 to 132
+     - BUDGET
+
 Slot table
 ----------
 

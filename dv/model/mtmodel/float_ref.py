@@ -1,0 +1,190 @@
+from dataclasses import dataclass
+from typing import Optional
+
+import numpy as np
+
+from .code import INFO_COLS, N, Z, bytes_from_bits, default_code
+from .crc import check_dataword
+
+STATES = 16
+BRANCHES = 32
+LLR_LIMIT = 60.0
+
+_branch = np.arange(BRANCHES)
+_symbols = 1.0 - 2.0 * ((_branch[:, None] >> np.arange(5)[None, :]) & 1)
+_bit = (_branch & 1).astype(float)
+_pred_set = _branch & 7
+
+
+@dataclass
+class FloatDetectorParams:
+    taps: np.ndarray
+    coefficients: np.ndarray
+    variances: np.ndarray
+
+    @classmethod
+    def from_fit(cls, fit, per_set_variance=True):
+        variances = np.asarray(fit.variances, dtype=float)
+        if not per_set_variance:
+            variances = np.full(len(variances), variances.mean())
+        return cls(np.asarray(fit.taps, dtype=float), np.asarray(fit.coefficients, dtype=float), variances)
+
+
+def float_branch_metrics(samples, erased, apriori, fp: FloatDetectorParams):
+    # leading axis is the sector within a batch
+    r = np.atleast_2d(np.asarray(samples, dtype=float))
+    e = np.atleast_2d(np.asarray(erased, dtype=bool))
+    la = np.atleast_2d(np.asarray(apriori, dtype=float))
+    h = fp.taps
+    ideal0 = _symbols @ h
+    ideal1 = _symbols[:, 1:5] @ h[0:4]
+    ideal2 = _symbols[:, 2:5] @ h[0:3]
+
+    pad = np.zeros((r.shape[0], 2))
+    r1 = np.concatenate([pad[:, :1], r[:, :-1]], axis=1)
+    r2 = np.concatenate([pad, r[:, :-2]], axis=1)
+    valid1 = np.concatenate([np.zeros((r.shape[0], 1), bool), ~e[:, :-1]], axis=1)
+    valid2 = np.concatenate([np.zeros((r.shape[0], 2), bool), ~e[:, :-2]], axis=1)
+
+    e0 = r[..., None] - ideal0
+    e1 = np.where(valid1[..., None], r1[..., None] - ideal1, 0.0)
+    e2 = np.where(valid2[..., None], r2[..., None] - ideal2, 0.0)
+    coef = fp.coefficients[_pred_set]
+    var = fp.variances[_pred_set]
+    w = e0 - coef[:, 0] * e1 - coef[:, 1] * e2
+    d = w * w / (2.0 * var) + 0.5 * np.log(var)
+    d = np.where(e[..., None], 0.0, d)
+    return d + la[..., None] * _bit
+
+
+def float_detect(samples, erased, apriori, fp: FloatDetectorParams, log_map=True, batch=16):
+    samples = np.atleast_2d(samples)
+    erased = np.atleast_2d(erased)
+    apriori = np.atleast_2d(apriori)
+    out = np.empty(samples.shape, dtype=float)
+    for first in range(0, samples.shape[0], batch):
+        part = slice(first, first + batch)
+        out[part] = _float_detect_batch(samples[part], erased[part], apriori[part], fp, log_map)
+    return out
+
+
+def _float_detect_batch(samples, erased, apriori, fp, log_map):
+    # log-probability domain, time-major
+    score = -np.ascontiguousarray(float_branch_metrics(samples, erased, apriori, fp).transpose(1, 0, 2))
+    length, batch, _ = score.shape
+    merge = np.logaddexp if log_map else np.maximum
+    previous = _branch >> 1
+    following = _branch & 15
+
+    alpha = np.empty((length, batch, STATES))
+    state = np.zeros((batch, STATES))
+    for k in range(length):
+        alpha[k] = state
+        paths = (state[:, previous] + score[k]).reshape(batch, 2, STATES)
+        state = merge(paths[:, 0], paths[:, 1])
+        if k % 16 == 15:
+            state -= state.max(axis=1, keepdims=True)
+
+    beta_next = np.empty((length, batch, STATES))
+    state = np.zeros((batch, STATES))
+    for k in range(length - 1, -1, -1):
+        beta_next[k] = state
+        paths = (state[:, following] + score[k]).reshape(batch, STATES, 2)
+        state = merge(paths[:, :, 0], paths[:, :, 1])
+        if k % 16 == 0:
+            state -= state.max(axis=1, keepdims=True)
+
+    total = alpha[:, :, previous] + score + beta_next[:, :, following]
+    del alpha, beta_next
+    if log_map:
+        top = total.max(axis=2, keepdims=True)
+        weights = np.exp(total - top)
+        s0 = np.log(weights[:, :, 0::2].sum(axis=2))
+        s1 = np.log(weights[:, :, 1::2].sum(axis=2))
+    else:
+        s0 = total[:, :, 0::2].max(axis=2)
+        s1 = total[:, :, 1::2].max(axis=2)
+    llr = (s0 - s1).T - np.asarray(apriori, dtype=float)
+    return np.clip(llr, -LLR_LIMIT, LLR_LIMIT)
+
+
+@dataclass
+class FloatDecodeResult:
+    converged: bool
+    iterations: int
+    posterior: np.ndarray
+    hard: np.ndarray
+    extrinsic: Optional[np.ndarray]
+
+
+def float_decode(lc, budget, code=None):
+    code = code or default_code()
+    lc = np.asarray(lc, dtype=float)
+    posterior = lc.copy()
+    messages = [np.zeros((len(code.column_order[r]), Z)) for r in range(len(code.column_order))]
+    hard = (posterior < 0).astype(np.uint8)
+    if code.unsatisfied(hard) == 0:
+        return FloatDecodeResult(True, 0, posterior, hard, None)
+
+    for iteration in range(1, budget + 1):
+        for row in code.layer_order:
+            index = code.row_bits[row]
+            q = posterior[index] - messages[row]
+            t = np.clip(np.tanh(np.abs(q) / 2.0), 1e-15, 1.0 - 1e-15)
+            log_t = np.log(t)
+            others = np.exp(log_t.sum(axis=0, keepdims=True) - log_t)
+            mag = 2.0 * np.arctanh(np.clip(others, 0.0, 1.0 - 1e-15))
+            negative = q < 0
+            sign = np.bitwise_xor.reduce(negative, axis=0, keepdims=True) ^ negative
+            r_new = np.where(sign, -mag, mag)
+            messages[row] = r_new
+            posterior[index] = np.clip(q + r_new, -LLR_LIMIT * 4, LLR_LIMIT * 4)
+        hard = (posterior < 0).astype(np.uint8)
+        if code.unsatisfied(hard) == 0:
+            return FloatDecodeResult(True, iteration, posterior, hard, None)
+
+    extrinsic = np.clip(posterior - lc, -LLR_LIMIT, LLR_LIMIT)
+    return FloatDecodeResult(False, budget, posterior, hard, extrinsic)
+
+
+@dataclass
+class FloatSectorResult:
+    good: bool
+    converged: bool
+    passes: int
+    iterations: int
+    dataword: bytes
+
+
+def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap=40, budget=10,
+                  log_map=True, code=None):
+    code = code or default_code()
+    samples = np.atleast_2d(samples)
+    erased = np.atleast_2d(erased)
+    count = samples.shape[0]
+    apriori = np.zeros((count, N))
+    used = np.zeros(count, dtype=int)
+    results = [None] * count
+    active = list(range(count))
+
+    for pass_number in range(1, pass_cap + 1):
+        if not active:
+            break
+        lc_all = float_detect(samples[active], erased[active], apriori[active], fp, log_map)
+        still = []
+        for row, sector in enumerate(active):
+            remaining = iter_cap - used[sector]
+            this_budget = min(budget, remaining)
+            final = pass_number == pass_cap or budget >= remaining
+            result = float_decode(lc_all[row], this_budget, code)
+            used[sector] += result.iterations
+            if result.converged or final:
+                dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])
+                good = result.converged and check_dataword(dataword)
+                results[sector] = FloatSectorResult(good, result.converged, pass_number, int(used[sector]),
+                                                    dataword)
+            else:
+                apriori[sector] = result.extrinsic
+                still.append(sector)
+        active = still
+    return results

@@ -1,0 +1,95 @@
+from dataclasses import dataclass, field
+from typing import Optional
+
+import numpy as np
+
+from .code import INFO_COLS, N, Z, bytes_from_bits, default_code
+from .decoder import decode
+from .detector import detect
+
+GOOD = 0
+FAILED = 1
+MISCORRECTED = 2
+ABORTED = 3
+FORMAT_ERROR = 4
+
+STATUS_NAMES = {
+    GOOD: "GOOD",
+    FAILED: "FAILED",
+    MISCORRECTED: "MISCORRECTED",
+    ABORTED: "ABORTED",
+    FORMAT_ERROR: "FORMAT_ERROR",
+}
+
+
+@dataclass
+class SectorResult:
+    status: int
+    passes: int
+    iterations: int
+    unsat: int
+    dataword: Optional[bytes]
+    crc_ok: Optional[bool]
+    channel_llrs: list = field(default_factory=list)
+    extrinsics: list = field(default_factory=list)
+    invocations: list = field(default_factory=list)
+
+    @property
+    def status_name(self):
+        return STATUS_NAMES[self.status]
+
+
+def apply_erasure_windows(erased, windows):
+    erased = np.array(erased, dtype=bool)
+    for first, last in windows:
+        first = max(int(first), 0)
+        last = min(int(last), N - 1)
+        if first <= last:
+            erased[first:last + 1] = True
+    return erased
+
+
+def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=True):
+    code = code or default_code()
+    erased = apply_erasure_windows(erased, erasure_windows)
+    apriori = np.zeros(N, dtype=np.int64)
+    used = 0
+    channel_llrs = []
+    extrinsics = []
+    invocations = []
+
+    for pass_number in range(1, p.pass_limit + 1):
+        lc = detect(samples, erased, apriori, p)
+        remaining = p.iter_limit - used
+        budget = min(p.budget_limit, remaining)
+        final = pass_number == p.pass_limit or p.budget_limit >= remaining
+        result = decode(lc, budget, final, p.offset, code)
+        used += result.iterations
+        if keep_debug:
+            channel_llrs.append(lc)
+            invocations.append(result)
+            if result.extrinsic is not None:
+                extrinsics.append(result.extrinsic)
+
+        if result.converged or final:
+            dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])
+            if result.converged:
+                status = GOOD if result.crc_ok else MISCORRECTED
+                unsat = 0
+            else:
+                status = FAILED
+                unsat = result.unsat
+            return SectorResult(
+                status=status,
+                passes=pass_number,
+                iterations=used,
+                unsat=unsat,
+                dataword=dataword,
+                crc_ok=result.crc_ok,
+                channel_llrs=channel_llrs,
+                extrinsics=extrinsics,
+                invocations=invocations,
+            )
+        apriori = result.extrinsic
+
+    raise AssertionError("the last pass is always final")

@@ -1,0 +1,101 @@
+import zlib
+
+import numpy as np
+
+from mtmodel.channel import ChannelModel, ThermalAsperity, pick_registers
+from mtmodel.detector import detect
+from mtmodel.params import ParamSet
+from mtmodel.sector import FAILED, GOOD, MISCORRECTED, run_sector
+
+N = 36864
+
+
+def _noiseless(bits, taps):
+    x = 1 - 2 * np.asarray(bits, dtype=np.int64)
+    return np.convolve(x, np.array(taps, dtype=np.int64))[:N]
+
+
+def test_round_trip_high_snr(code):
+    rng = np.random.default_rng(21)
+    channel = ChannelModel(snr_db=20.0, jitter=0.03, seed=22)
+    p = pick_registers(channel)
+    for _ in range(3):
+        payload = rng.bytes(4220)
+        codeword, dataword = code.encode_payload(payload)
+        samples, erased = channel.make_samples(codeword)
+        result = run_sector(samples, erased, p)
+        assert result.status == GOOD
+        assert result.passes == 1
+        assert result.unsat == 0
+        assert result.crc_ok is True
+        assert result.dataword == payload + zlib.crc32(payload).to_bytes(4, "little")
+        assert result.dataword == dataword
+
+
+def test_miscorrection(code):
+    rng = np.random.default_rng(23)
+    payload = rng.bytes(4220)
+    bad_crc = (zlib.crc32(payload) ^ 0x00010000).to_bytes(4, "little")
+    dataword = payload + bad_crc
+    info = np.unpackbits(np.frombuffer(dataword, dtype=np.uint8), bitorder="little")
+    codeword = code.encode_bits(info)
+    p = ParamSet.reset()
+    result = run_sector(_noiseless(codeword, p.taps), np.zeros(N, bool), p)
+    assert result.status == MISCORRECTED
+    assert result.crc_ok is False
+    assert result.passes == 1 and result.iterations == 0 and result.unsat == 0
+    assert result.dataword == dataword
+
+
+def test_failure_and_counts(code, parity_check):
+    rng = np.random.default_rng(24)
+    channel = ChannelModel(snr_db=6.0, jitter=0.03, seed=25)
+    p = pick_registers(channel, pass_cap=6, iter_cap=10, budget=4)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    samples, erased = channel.make_samples(codeword)
+    result = run_sector(samples, erased, p)
+    assert result.status == FAILED
+    assert result.passes == 3
+    assert result.iterations == 10
+    assert [r.iterations for r in result.invocations] == [4, 4, 2]
+    last = result.invocations[-1]
+    assert result.unsat == int(parity_check.syndrome(last.hard).sum()) > 0
+    packed = np.packbits(last.hard[:33792], bitorder="little").tobytes()
+    assert result.dataword == packed
+
+    # every later pass reads the previous invocation's extrinsic
+    assert len(result.extrinsics) == 2
+    for index in (1, 2):
+        expected = detect(samples, erased, result.extrinsics[index - 1], p)
+        assert np.array_equal(result.channel_llrs[index], expected)
+
+
+def test_pass_cap_ends_sector(code):
+    rng = np.random.default_rng(26)
+    channel = ChannelModel(snr_db=6.0, seed=27)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    samples, erased = channel.make_samples(codeword)
+    p = pick_registers(channel, pass_cap=2, iter_cap=63, budget=3)
+    result = run_sector(samples, erased, p)
+    assert result.status == FAILED
+    assert result.passes == 2 and result.iterations == 6
+
+    zero_caps = pick_registers(channel, pass_cap=0, iter_cap=0, budget=0)
+    result = run_sector(samples, erased, zero_caps)
+    assert result.status == FAILED
+    assert result.passes == 1 and result.iterations == 1
+
+
+def test_erasure_window_recovery(code):
+    rng = np.random.default_rng(28)
+    channel = ChannelModel(snr_db=14.0, jitter=0.03, seed=29)
+    p = pick_registers(channel)
+    codeword, dataword = code.encode_payload(rng.bytes(4220))
+    burst = ThermalAsperity(first=10000, length=2000, amplitude=28.0, flagged=False)
+    samples, erased = channel.make_samples(codeword, burst)
+    assert not erased.any()
+    plain = run_sector(samples, erased, p)
+    assert plain.status == FAILED
+    recovered = run_sector(samples, erased, p, erasure_windows=((10000, 11999),))
+    assert recovered.status == GOOD
+    assert recovered.dataword == dataword
