@@ -391,8 +391,9 @@ zero). Fields not listed read as zero.
    * - 0x004
      - STATUS
      - RO
-     - 4:0 queued jobs, 15:8 slot busy bitmap, 23:16 held bitmap, 24 record
-       available
+     - 4:0 queued jobs, 15:8 slot busy bitmap (a slot not FREE, including
+       the slot granted to the input ahead of the next sector and held
+       slots), 23:16 held bitmap, 24 record available
    * - 0x008
      - IRQ_STATUS
      - RW1C

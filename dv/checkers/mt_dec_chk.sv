@@ -7,6 +7,8 @@ module mt_lseq_chk #(
     input wire clk,
     input wire rst_n,
     input wire cgo_take,
+    input wire iter_finished,
+    input wire stopping,
     input wire [BLOCKS-1:0] pending_q,
     input wire iter_issue,
     input wire sweep_issue,
@@ -36,6 +38,11 @@ module mt_lseq_chk #(
   a_scoreboard_empty_at_load :
   assert property (@(posedge clk) disable iff (!rst_n) cgo_take |-> (pending_q == '0))
   else $error("%m: pending-write bits %h set at a load", pending_q);
+
+  // a stop mid-layer still reads the layer to its end, so its dropped writes clear every bit
+  a_scoreboard_empty_after_iterations :
+  assert property (@(posedge clk) disable iff (!rst_n) iter_finished |-> (pending_q == '0))
+  else $error("%m: pending-write bits %h set after the iterations", pending_q);
 
   // no read of a block with a write pending
   a_no_read_before_write :
@@ -81,6 +88,9 @@ module mt_lseq_chk #(
   c_dropped_write :
   cover property (@(posedge clk) disable iff (!rst_n) w2_valid && w2_drop);
 
+  c_read_after_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) iter_issue && stopping);
+
   c_held_write :
   cover property (@(posedge clk) disable iff (!rst_n) writer_waits);
 
@@ -98,6 +108,8 @@ bind mt_lseq mt_lseq_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .cgo_take(cgo_take),
+    .iter_finished(iter_finished),
+    .stopping(killed_q || converged_q),
     .pending_q(pending_q),
     .iter_issue(iter_issue),
     .sweep_issue(sweep_issue),

@@ -85,10 +85,14 @@ def banks_to_block(word, block):
 class Harness:
     """Drives go and kill, answers the LLR array and takes the writes, all at the falling edge."""
 
-    def __init__(self, dut, seed, stop_rate=0.25):
+    def __init__(self, dut, seed, stop_rate=0.25, array_bursts=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.stop_rate = stop_rate
+        self.array_bursts = array_bursts
+        self.array_left = 0
+        self.array_cycles = 0
+        self.array_stopped = 0
         self.llr = {}
         self.hard = {}
         self.llr_writes = {}
@@ -118,6 +122,20 @@ class Harness:
 
     def stop(self):
         return 1 if self.rng.random() < self.stop_rate else 0
+
+    def array_stop(self):
+        """The detector's use of the llr array, which stops llr reads and writes together."""
+        share, longest = self.array_bursts
+        self.array_cycles += 1
+        if not self.array_left:
+            mean = (1 + longest) / 2
+            if self.rng.random() < share / ((1 - share) * mean):
+                self.array_left = self.rng.randint(1, longest)
+        if self.array_left:
+            self.array_left -= 1
+            self.array_stopped += 1
+            return 1
+        return 0
 
     async def guarded_run(self):
         try:
@@ -149,11 +167,11 @@ class Harness:
                 self.read_queue.popleft()
 
             # output channels: the stop driven now and the valid held now meet at the next edge
-            self.req_stop = self.stop()
+            self.req_stop = self.array_stop() if self.array_bursts else self.stop()
             dut.dec_lrd_req_stop.value = self.req_stop
             if int(dut.dec_lrd_req_valid.value) and not self.req_stop:
                 self.take_read(int(dut.dec_lrd_req_data.value))
-            self.lwr_stop = self.stop()
+            self.lwr_stop = self.req_stop if self.array_bursts else self.stop()
             dut.dec_lwr_stop.value = self.lwr_stop
             if int(dut.dec_lwr_valid.value) and not self.lwr_stop:
                 self.take_llr_write(int(dut.dec_lwr_data.value))
@@ -264,6 +282,7 @@ PH_LOAD = 1
 PH_ITER = 2
 PH_SWEEP = 3
 PH_UNLOAD = 4
+PH_FINISH = 5
 
 
 async def wait_phase(h, phase, limit):
@@ -360,8 +379,8 @@ def cycles_per_iteration(dut, before):
     return per_iteration, layers
 
 
-async def setup(dut, seed, stop_rate=0.25):
-    h = Harness(dut, seed, stop_rate)
+async def setup(dut, seed, stop_rate=0.25, array_bursts=None):
+    h = Harness(dut, seed, stop_rate, array_bursts)
     await h.start()
     return h
 
@@ -483,3 +502,102 @@ async def test_kill(dut):
     check_done(h, 1, done, decode(lc, 8, True, 1), dut._log)
     await ClockCycles(dut.clk, 20)
     assert not h.dones, "a second done after a dropped kill"
+
+
+
+def converging_sector(rng, low, high, offset):
+    """A noisy codeword that the model decodes in low to high counted iterations."""
+    for _ in range(40):
+        lc = noisy_codeword(rng, 8, 3.0)
+        expect = decode(lc, 10, False, offset)
+        if expect.converged and low <= expect.iterations <= high:
+            return lc
+    raise AssertionError(f"no sector found that converges in {low} to {high} iterations")
+
+
+@cocotb.test()
+async def test_converging_stream(dut):
+    """Converging sectors and others while the detector stops llr reads and writes in bursts."""
+    h = await setup(dut, 18, array_bursts=(0.25, 24))
+    rng = np.random.default_rng(18)
+    late_reads = [0]
+
+    async def watch_late_reads():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_lseq.iter_issue.value) and int(dut.u_lseq.converged_q.value):
+                late_reads[0] += 1
+
+    cocotb.start_soon(watch_late_reads())
+    offset = 2
+    cases = [
+        (converging_sector(rng, 2, 6, offset), 10, False),
+        (noisy_codeword(rng, 8, 4.5), 3, False),
+        (converging_sector(rng, 2, 6, offset), 10, False),
+        (noisy_codeword(rng, 12, 0), 10, False),
+        (noisy_codeword(rng, 8, 2.0), 10, True),
+        (noisy_codeword(rng, 8, 4.5), 2, True),
+        (converging_sector(rng, 2, 6, offset), 10, True),
+        (noisy_codeword(rng, 8, 2.5), 10, False),
+    ]
+    hard_unloads = set()
+    for index, (lc, budget, final) in enumerate(cases):
+        slot = index % 6
+        expect = decode(lc, budget, final, offset)
+        hard_unloads.add(expect.extrinsic is None)
+        h.load(slot, lc)
+        h.go(slot, budget, final, offset)
+        done = await h.wait_done(cycle_limit(budget))
+        check_done(h, slot, done, expect, dut._log)
+        pending = int(dut.u_lseq.pending_q.value)
+        assert pending == 0, f"sector {index}: pending-write bits {pending:036x} after its done"
+    assert hard_unloads == {True, False}, "both unload kinds must be exercised"
+    share = h.array_stopped / max(h.array_cycles, 1)
+    dut._log.info("llr array stopped on %.1f%% of cycles, %d reads after convergence",
+                  100 * share, late_reads[0])
+    assert late_reads[0], "no sector converged with a layer partly read"
+    assert 0.15 < share < 0.3, f"llr array stopped on {100 * share:.1f}% of cycles"
+
+
+
+async def wait_signal(h, name, limit):
+    for _ in range(limit):
+        if int(getattr(h.dut, name).value):
+            return
+        await FallingEdge(h.dut.clk)
+    raise AssertionError(f"watchdog: {name} not seen within {limit} cycles")
+
+
+@cocotb.test()
+async def test_kill_near_done(dut):
+    """A kill while the converged result leaves, as the done is formed and once it is offered."""
+    h = await setup(dut, 19)
+    rng = np.random.default_rng(19)
+    answers = []
+    for when in ("unload", "finish", "offered") * 2:
+        lc = noisy_codeword(rng, 8, 2.0)
+        expect = decode(lc, 8, False, 1)
+        h.load(3, lc)
+        h.go(3, 8, False, 1)
+        if when == "unload":
+            await wait_phase(h, PH_UNLOAD, cycle_limit(8))
+            await ClockCycles(dut.clk, 40)
+        elif when == "finish":
+            await wait_phase(h, PH_FINISH, cycle_limit(8))
+        else:
+            await wait_signal(h, "dec_cdone_valid", cycle_limit(8))
+        h.kill(3)
+        done = await h.wait_done(cycle_limit(8))
+        if done["killed"]:
+            assert done["slot"] == 3 and not done["converged"], f"kill at {when}: {done}"
+            assert when != "offered", "a kill after the done was offered changed it"
+        else:
+            assert when != "unload", "a kill during the unload was dropped"
+            check_done(h, 3, done, expect)
+        answers.append((when, done["killed"]))
+        await ClockCycles(dut.clk, 20)
+        assert not h.dones, f"a second done after a kill at {when}"
+        assert int(dut.u_lseq.pending_q.value) == 0, "scoreboard not empty after a kill"
+        lc = noisy_codeword(rng, 8, 2.0)
+        await run_sector(h, 0, lc, 8, False, 1)
+    dut._log.info("kill answers %s", answers)
