@@ -210,3 +210,6 @@ writes back in the layer's orientation. Reads of the next layer overlap the
 writes of the current one. A pending-write bit per block stalls a read until
 the block's write has landed, and the bit is cleared when a write lands or is
 dropped. Sweep reads set no bits, and the scoreboard is empty at every load.
+When an invocation stops (converged or killed), the layer being read still
+reads to its end and its writes are dropped, because a layer cut short is
+never finalized and its bits would never clear.
