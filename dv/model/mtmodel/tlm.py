@@ -1,0 +1,723 @@
+from dataclasses import dataclass, field
+from typing import Optional
+
+import numpy as np
+
+from .params import RESET_REGS, ParamSet
+from .sector import ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, STATUS_NAMES, run_sector
+
+QUEUE_DEPTH = 16
+RECORD_DEPTH = 16
+SECTOR_BEATS = 4608
+SAMPLES_PER_BEAT = 8
+OUT_BEATS = 264
+BYTES_PER_BEAT = 16
+KEEP_ALL = 0xFFFF
+
+# meeting windows of the interface specification, in cycles
+PUSH_SETUP = 16
+TAG_FREE_DELAY = 8
+
+# Outcomes that the specification leaves free when two requests meet are
+# accepted within this many cycles, because the internal latency is unknown.
+MEET_WINDOW = 16
+
+ID_VALUE = 0x4D540100
+
+# register map
+ID = 0x000
+STATUS = 0x004
+IRQ_STATUS = 0x008
+IRQ_ENABLE = 0x00C
+STAGING_NORMAL = 0x040
+STAGING_RECOVERY = 0x060
+ACTIVE_NORMAL = 0x080
+ACTIVE_RECOVERY = 0x0A0
+APPLY = 0x0C0
+JOB_PUSH = 0x100
+ABORT = 0x104
+RECOVER = 0x108
+RELEASE = 0x10C
+TAG_UNRESERVE = 0x110
+EW0 = 0x114
+EW1 = 0x118
+EW_CTRL = 0x11C
+REC0 = 0x120
+REC1 = 0x124
+REC_POP = 0x128
+COUNTERS = 0x140
+COUNT_CLEAR = 0x17C
+
+COUNTER_NAMES = ("SECTORS", "GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR",
+                 "UNKNOWN", "RECORD_DROPS", "ITERATIONS", "PASSES")
+
+# IRQ_STATUS bits
+IRQ_RECORD = 1 << 0
+IRQ_JOB_REJECT = 1 << 1
+IRQ_UNKNOWN_TAG = 1 << 2
+IRQ_ABORT_UNKNOWN = 1 << 3
+IRQ_RECORD_OVERFLOW = 1 << 4
+IRQ_ENC_ERROR = 1 << 5
+IRQ_MASK = 0x3F
+
+# readable fields of the eight parameter registers
+PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
+               0x000F0707, 0x3F3F0707)
+
+RW, RO, WO = "RW", "RO", "WO"
+
+MASK32 = 0xFFFFFFFF
+
+
+def register_access(addr):
+    """Access type of a byte address, or None when it is not a register."""
+    if addr & 3:
+        return None
+    if addr in (ID, STATUS):
+        return RO
+    if addr in (IRQ_STATUS, IRQ_ENABLE, EW0, EW1, EW_CTRL):
+        return RW
+    if STAGING_NORMAL <= addr < ACTIVE_NORMAL:
+        return RW
+    if ACTIVE_NORMAL <= addr < APPLY:
+        return RO
+    if addr in (APPLY, JOB_PUSH, ABORT, RECOVER, RELEASE, TAG_UNRESERVE, REC_POP, COUNT_CLEAR):
+        return WO
+    if addr in (REC0, REC1):
+        return RO
+    if COUNTERS <= addr < COUNTERS + 4 * len(COUNTER_NAMES):
+        return RO
+    return None
+
+
+def tuser_fields(tuser):
+    return {
+        "tag": tuser & 0xFF,
+        "status": (tuser >> 8) & 0x7,
+        "status_only": (tuser >> 11) & 1,
+        "passes": (tuser >> 12) & 0x7,
+        "iterations": (tuser >> 16) & 0x3F,
+        "unsat": (tuser >> 24) & 0xFFF,
+        "reserved": ((tuser >> 15) & 1) | (((tuser >> 22) & 3) << 1),
+    }
+
+
+def make_tuser(tag, status, status_only, passes, iterations, unsat):
+    return (tag | (status << 8) | (status_only << 11) | (passes << 12) | (iterations << 16)
+            | (unsat << 24))
+
+
+def unpack_beats(tdata, tuser):
+    """Samples and erasure flags of a list of accepted beats."""
+    data = np.asarray(tdata, dtype=np.uint64)
+    shifts = (6 * np.arange(SAMPLES_PER_BEAT)).astype(np.uint64)
+    raw = ((data[:, None] >> shifts[None, :]) & np.uint64(63)).astype(np.int64)
+    samples = np.where(raw >= 32, raw - 64, raw).ravel()
+    user = np.asarray(tuser, dtype=np.int64)
+    erased = ((user[:, None] >> np.arange(SAMPLES_PER_BEAT)[None, :]) & 1).astype(bool).ravel()
+    return samples, erased
+
+
+def pack_beats(samples, erased):
+    """Beats (tdata, erasure byte) of a sector, the inverse of unpack_beats."""
+    s = (np.asarray(samples, dtype=np.int64) & 63).reshape(-1, SAMPLES_PER_BEAT).astype(np.uint64)
+    e = np.asarray(erased, dtype=np.int64).reshape(-1, SAMPLES_PER_BEAT)
+    shifts = (6 * np.arange(SAMPLES_PER_BEAT)).astype(np.uint64)
+    tdata = np.bitwise_or.reduce(s << shifts[None, :], axis=1)
+    flags = np.bitwise_or.reduce(e << np.arange(SAMPLES_PER_BEAT)[None, :], axis=1)
+    return [int(v) for v in tdata], [int(v) for v in flags]
+
+
+@dataclass
+class Job:
+    tag: int
+    in_order: bool
+    hold: bool
+    cycle: int
+
+
+@dataclass
+class Sector:
+    tag: int
+    seq: Optional[int]
+    job: Optional[Job]
+    params: Optional[ParamSet]
+    start_cycle: int
+    data: list = field(default_factory=list)
+    user: list = field(default_factory=list)
+    state: str = "arriving"
+    end_cycle: Optional[int] = None
+    abort_cycle: Optional[int] = None
+    race: bool = False
+    slotless: bool = False
+    first_cycle: Optional[int] = None
+    left_cycle: Optional[int] = None
+    result: object = None
+
+    @property
+    def in_order(self):
+        return self.job is not None and self.job.in_order
+
+    @property
+    def left(self):
+        return self.left_cycle is not None
+
+
+@dataclass
+class Packet:
+    data: list
+    user: list
+    keep: list
+    cycles: list
+
+    @property
+    def first_cycle(self):
+        return self.cycles[0]
+
+    @property
+    def last_cycle(self):
+        return self.cycles[-1]
+
+
+@dataclass
+class Record:
+    tag: int
+    status: int
+    passes: int
+    iterations: int
+    unsat: int
+    held: bool
+
+
+class TopModel:
+    """Transaction model of mt_top: registers, jobs and tags, framing, abort and delivery."""
+
+    def __init__(self, code=None, cover=None):
+        self.code = code
+        self.cover = cover or (lambda kind, value: None)
+        self.errors = []
+        self.reset(0)
+
+    # state
+
+    def reset(self, cycle):
+        self.staging = [list(RESET_REGS), list(RESET_REGS)]
+        self.active = [list(RESET_REGS), list(RESET_REGS)]
+        self.active_history = [(-1, ParamSet.from_regs(RESET_REGS))]
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.ew = [0, 0, 0]
+        self.counters = {name: [0, 0] for name in COUNTER_NAMES}
+        self.records = []
+        self.queue = {}
+        self.reserved = {}
+        self.released = {}
+        self.held = {}
+        self.expected = {}
+        self.sectors = []
+        self.open = None
+        self.discarding = False
+        self.beat_count = 0
+        self.next_seq = 0
+        self.last_queue_change = cycle
+        self.reset_cycle = cycle
+        self.quiescent = False
+        self.delivered = []
+
+    def error(self, text):
+        self.errors.append(text)
+        return text
+
+    def count(self, name, low, high=None):
+        self.counters[name][0] += low
+        self.counters[name][1] += low if high is None else high
+
+    def set_irq(self, bits):
+        self.irq_status |= bits
+
+    def active_params(self, cycle):
+        """Active normal set as it stands before the edge at cycle."""
+        params = self.active_history[0][1]
+        for change, value in self.active_history:
+            if change < cycle:
+                params = value
+        return params
+
+    def tag_in_use(self, tag, cycle):
+        """True, False, or None where the specification leaves the answer free."""
+        if tag in self.queue or tag in self.held:
+            return True
+        if tag in self.reserved:
+            return True
+        if tag in self.released and cycle - self.released[tag] <= MEET_WINDOW:
+            return None
+        expect = self.expected.get(tag)
+        if expect is not None:
+            return True
+        last = [s.left_cycle for s in self.sectors if s.tag == tag and s.left]
+        if last and cycle - max(last) <= TAG_FREE_DELAY:
+            return None
+        return False
+
+    def outstanding(self):
+        return len(self.expected)
+
+    # APB
+
+    def apb(self, cycle, addr, write, wdata, rdata, slverr):
+        """Check one completed access and apply its effects; returns the errors found."""
+        found = []
+        access = register_access(addr)
+        name = f"{'write' if write else 'read'} 0x{addr:03X}"
+
+        def expect_error(expected):
+            if expected is not None and bool(slverr) != expected:
+                found.append(self.error(f"cycle {cycle}: {name} PSLVERR {int(slverr)}, expected {int(expected)}"))
+
+        if access is None or (write and access == RO) or (not write and access == WO):
+            self.cover("register_error", "unmapped" if access is None else f"{access}_{'write' if write else 'read'}")
+            expect_error(True)
+            if not write and rdata != 0:
+                found.append(self.error(f"cycle {cycle}: {name} failed read returned 0x{rdata:08X}, expected 0"))
+            return found
+
+        if not write:
+            expected = self.read_value(addr)
+            expect_error(False)
+            if expected is not None and rdata != expected:
+                found.append(self.error(f"cycle {cycle}: {name} returned 0x{rdata:08X}, expected 0x{expected:08X}"))
+            if addr in (REC0, REC1, STATUS, IRQ_STATUS) or addr >= COUNTERS and addr < COUNT_CLEAR:
+                self.check_range_read(cycle, addr, rdata, found)
+            return found
+
+        wdata &= MASK32
+        self.quiescent = False if addr in (JOB_PUSH, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY) else self.quiescent
+        if addr == IRQ_STATUS:
+            self.irq_status &= ~wdata & MASK32
+        elif addr == IRQ_ENABLE:
+            self.irq_enable = wdata & IRQ_MASK
+        elif STAGING_NORMAL <= addr < ACTIVE_NORMAL:
+            bank = (addr - STAGING_NORMAL) // 0x20
+            index = (addr & 0x1F) // 4
+            self.staging[bank][index] = wdata & PARAM_MASKS[index]
+        elif addr in (EW0, EW1):
+            self.ew[(addr - EW0) // 4] = wdata
+        elif addr == EW_CTRL:
+            self.ew[2] = wdata & 3
+        elif addr == APPLY:
+            if wdata & 1:
+                self.active[0] = list(self.staging[0])
+                self.active_history.append((cycle, ParamSet.from_regs(self.active[0])))
+                self.cover("apply", "normal")
+            if wdata & 2:
+                self.active[1] = list(self.staging[1])
+                self.cover("apply", "recovery")
+        elif addr == JOB_PUSH:
+            self.push(cycle, wdata, slverr, found)
+            return found
+        elif addr == ABORT:
+            self.abort(cycle, wdata & 0xFF)
+        elif addr == RECOVER:
+            held_tag = wdata & 0xFF
+            new_tag = (wdata >> 8) & 0xFF
+            if held_tag in self.held and self.tag_in_use(new_tag, cycle) is False:
+                found.append(self.error(f"cycle {cycle}: RECOVER of held tag {held_tag} is not modelled"))
+                return found
+            expect_error(True)
+            return found
+        elif addr == RELEASE:
+            tag = wdata & 0xFF
+            if tag in self.held:
+                del self.held[tag]
+                self.released[tag] = cycle
+                self.cover("release", "held")
+                expect_error(False)
+            else:
+                expect_error(True)
+            return found
+        elif addr == TAG_UNRESERVE:
+            tag = wdata & 0xFF
+            if tag in self.reserved:
+                del self.reserved[tag]
+                self.released[tag] = cycle
+                self.cover("unreserve", "reserved")
+            else:
+                self.cover("unreserve", "not_reserved")
+        elif addr == REC_POP:
+            if self.records:
+                self.records.pop(0)
+        elif addr == COUNT_CLEAR:
+            self.counters = {n: [0, 0] for n in COUNTER_NAMES}
+        expect_error(False)
+        return found
+
+    def read_value(self, addr):
+        if addr == ID:
+            return ID_VALUE
+        if addr == IRQ_ENABLE:
+            return self.irq_enable
+        if STAGING_NORMAL <= addr < ACTIVE_NORMAL:
+            return self.staging[(addr - STAGING_NORMAL) // 0x20][(addr & 0x1F) // 4]
+        if ACTIVE_NORMAL <= addr < APPLY:
+            return self.active[(addr - ACTIVE_NORMAL) // 0x20][(addr & 0x1F) // 4]
+        if addr in (EW0, EW1, EW_CTRL):
+            return self.ew[(addr - EW0) // 4]
+        return None
+
+    def check_range_read(self, cycle, addr, rdata, found):
+        """Registers that change with traffic are compared only when the block is quiescent."""
+        if not self.quiescent:
+            return
+        if addr == STATUS:
+            held = 0
+            expected_low = len(self.queue) | ((1 << 24) if self.records else 0)
+            if (rdata & 0x0100001F) != expected_low:
+                found.append(self.error(f"cycle {cycle}: STATUS 0x{rdata:08X}, expected queued {len(self.queue)} "
+                                        f"and record available {int(bool(self.records))}"))
+            # the slot granted ahead of the next start beat may count as busy
+            busy = (rdata >> 8) & 0xFF
+            held = (rdata >> 16) & 0xFF
+            if held & ~busy or bin(busy & ~held).count("1") > 1 or bin(held).count("1") != len(self.held):
+                found.append(self.error(f"cycle {cycle}: STATUS busy 0x{busy:02X} held 0x{held:02X} with "
+                                        f"{len(self.held)} held tags and nothing in flight"))
+        elif addr == IRQ_STATUS:
+            if rdata != self.irq_status:
+                found.append(self.error(f"cycle {cycle}: IRQ_STATUS 0x{rdata:02X}, expected 0x{self.irq_status:02X}"))
+        elif addr in (REC0, REC1):
+            if self.records:
+                record = self.records[0]
+                if addr == REC0:
+                    expected = ((1 << 31) | record.tag | (record.status << 8) | (record.passes << 12)
+                                | (record.iterations << 16) | (int(record.held) << 24))
+                else:
+                    expected = record.unsat
+            else:
+                expected = 0 if addr == REC1 else None
+                if addr == REC0 and rdata >> 31:
+                    found.append(self.error(f"cycle {cycle}: REC0 0x{rdata:08X} valid with no record expected"))
+            if expected is not None and rdata != expected:
+                found.append(self.error(f"cycle {cycle}: {'REC0' if addr == REC0 else 'REC1'} 0x{rdata:08X}, "
+                                        f"expected 0x{expected:08X}"))
+        else:
+            name = COUNTER_NAMES[(addr - COUNTERS) // 4]
+            low, high = self.counters[name]
+            if not low & MASK32 <= rdata <= high & MASK32:
+                found.append(self.error(f"cycle {cycle}: counter {name} is {rdata}, expected "
+                                        f"{low}" + (f" to {high}" if high != low else "")))
+
+    def irq_expected(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    # jobs
+
+    def push(self, cycle, wdata, slverr, found):
+        tag = wdata & 0xFF
+        in_order = bool(wdata >> 8 & 1)
+        hold = bool(wdata >> 9 & 1)
+        in_use = self.tag_in_use(tag, cycle)
+        full = len(self.queue) >= QUEUE_DEPTH
+        if full and cycle - self.last_queue_change <= MEET_WINDOW:
+            full = None
+        if in_use is True or full is True:
+            expected = True
+        elif in_use is None or full is None:
+            expected = None
+        else:
+            expected = False
+        self.cover("push", "rejected" if slverr else "accepted")
+        if expected is not None and bool(slverr) != expected:
+            reason = "in use" if in_use else ("queue full" if full else "free")
+            found.append(self.error(f"cycle {cycle}: push of tag {tag} ({reason}) PSLVERR {int(slverr)}, "
+                                    f"expected {int(expected)}"))
+        if expected is None:
+            self.cover("push_meet", "rejected" if slverr else "accepted")
+        if slverr:
+            self.set_irq(IRQ_JOB_REJECT)
+            return
+        self.queue[tag] = Job(tag, in_order, hold, cycle)
+        self.reserved.pop(tag, None)
+        self.last_queue_change = cycle
+
+    def abort(self, cycle, tag):
+        if tag in self.queue:
+            job = self.queue.pop(tag)
+            self.last_queue_change = cycle
+            sector = Sector(tag, None, job, None, cycle, state="aborted", abort_cycle=cycle, slotless=True)
+            sector.end_cycle = cycle
+            self.sectors.append(sector)
+            self.expected[tag] = sector
+            self.reserved[tag] = cycle
+            self.cover("abort", "queued")
+            return
+        if tag in self.held:
+            del self.held[tag]
+            self.released[tag] = cycle
+            self.cover("abort", "held")
+            return
+        sector = self.expected.get(tag)
+        if sector is None or sector.abort_cycle is not None:
+            self.set_irq(IRQ_ABORT_UNKNOWN)
+            self.cover("abort", "not_in_use")
+            return
+        sector.abort_cycle = cycle
+        if sector.state == "arriving":
+            sector.state = "aborted"
+            sector.end_cycle = cycle
+            if cycle - sector.start_cycle <= MEET_WINDOW:
+                sector.race = True
+                self.count("SECTORS", -1, 0)
+                self.cover("abort", "binding")
+            else:
+                self.cover("abort", "arriving")
+            self.open = None
+            self.discarding = True
+        elif sector.first_cycle is not None:
+            self.cover("abort", "packet")
+        elif sector.state == "format":
+            self.cover("abort", "completed")
+        else:
+            self.cover("abort", "processing")
+
+    # sample input
+
+    def beat(self, cycle, tdata, tuser, tid, tlast):
+        self.quiescent = False
+        start = bool(tuser >> 8 & 1)
+        if start:
+            self.close_open(cycle, "extra_start")
+            self.start_sector(cycle, tid & 0xFF)
+        elif self.open is None and not self.discarding:
+            self.cover("framing", "no_start")
+            return
+        if self.discarding:
+            self.beat_count += 1
+            if tlast or self.beat_count >= SECTOR_BEATS:
+                self.discarding = False
+            return
+
+        sector = self.open
+        sector.data.append(tdata)
+        sector.user.append(tuser & 0xFF)
+        self.beat_count += 1
+        if tlast and self.beat_count != SECTOR_BEATS:
+            self.end_format(sector, cycle, "short")
+        elif self.beat_count == SECTOR_BEATS and not tlast:
+            self.end_format(sector, cycle, "long")
+        elif tlast:
+            sector.state = "filled"
+            sector.end_cycle = cycle
+            self.open = None
+            self.cover("framing", "good")
+
+    def start_sector(self, cycle, tag):
+        self.beat_count = 0
+        self.open = None
+        self.discarding = False
+        job = self.queue.get(tag)
+        if job is not None and cycle - job.cycle <= PUSH_SETUP:
+            raise ValueError(f"stimulus: start beat of tag {tag} at cycle {cycle} follows its push at "
+                             f"cycle {job.cycle} too closely")
+        if job is not None:
+            del self.queue[tag]
+            self.last_queue_change = cycle
+            sector = Sector(tag, self.next_seq, job, self.active_params(cycle), cycle)
+            self.next_seq += 1
+            self.sectors.append(sector)
+            self.expected[tag] = sector
+            self.open = sector
+            self.count("SECTORS", 1)
+            self.cover("bind", "in_order" if job.in_order else "completion")
+            return
+        if tag in self.reserved:
+            race = cycle - self.reserved[tag] <= MEET_WINDOW
+            del self.reserved[tag]
+            self.released[tag] = cycle
+            self.cover("framing", "reserved_tag")
+            if race:
+                self.count("SECTORS", 0, 1)
+        else:
+            self.count("UNKNOWN", 1)
+            self.set_irq(IRQ_UNKNOWN_TAG)
+            self.cover("framing", "unknown_tag")
+        self.discarding = True
+
+    def close_open(self, cycle, reason):
+        if self.open is not None:
+            self.end_format(self.open, cycle, reason)
+        elif self.discarding:
+            self.discarding = False
+
+    def end_format(self, sector, cycle, reason):
+        sector.state = "format"
+        sector.end_cycle = cycle
+        self.open = None
+        self.discarding = reason == "long"
+        self.cover("framing", reason)
+
+    def end_by_reset(self):
+        if self.open is not None:
+            self.cover("framing", "reset")
+
+    # results
+
+    def result(self, sector):
+        if sector.result is None:
+            samples, erased = unpack_beats(sector.data, sector.user)
+            sector.result = run_sector(samples, erased, sector.params, code=self.code, keep_debug=False)
+        return sector.result
+
+    def expected_tuser(self, sector):
+        if sector.state == "format":
+            return make_tuser(sector.tag, FORMAT_ERROR, 1, 0, 0, 0)
+        result = self.result(sector)
+        return make_tuser(sector.tag, result.status, 0, result.passes, result.iterations, result.unsat)
+
+    # output
+
+    def packet(self, packet: Packet):
+        """Check one packet that left m_axis; returns the errors found."""
+        found = []
+        first = tuser_fields(packet.user[0])
+        last = tuser_fields(packet.user[-1])
+        tag = first["tag"]
+        where = f"packet tag {tag} cycles {packet.first_cycle} to {packet.last_cycle}"
+
+        def fail(text):
+            found.append(self.error(f"{where}: {text}"))
+
+        for index, (keep, user) in enumerate(zip(packet.keep, packet.user)):
+            if keep != KEEP_ALL:
+                fail(f"beat {index} TKEEP 0x{keep:04X}")
+                break
+            if tuser_fields(user)["reserved"]:
+                fail(f"beat {index} TUSER 0x{user:09X} has reserved bits set")
+                break
+        for index, user in enumerate(packet.user[:-1]):
+            if user != packet.user[0]:
+                fail(f"beat {index} TUSER 0x{user:09X} differs from beat 0 0x{packet.user[0]:09X}")
+                break
+        if (packet.user[-1] & ~0x700) != (packet.user[0] & ~0x700):
+            fail(f"last beat TUSER 0x{packet.user[-1]:09X} differs from beat 0 beyond the status")
+
+        sector = self.expected.pop(tag, None)
+        if sector is None:
+            fail("no job with this tag is expecting a packet")
+            return found
+        sector.first_cycle = packet.first_cycle
+        sector.left_cycle = packet.last_cycle
+
+        if not sector.slotless and sector.in_order:
+            for other in self.sectors:
+                if (other.seq is not None and other.seq < sector.seq and not other.left
+                        and not other.race and other.tag in self.expected
+                        and self.expected[other.tag] is other):
+                    fail(f"in-order sector seq {sector.seq} left before tag {other.tag} seq {other.seq}")
+                    break
+
+        outcome = self.check_outcome(sector, packet, fail)
+        self.cover("status", STATUS_NAMES.get(last["status"], "illegal"))
+        self.cover("delivery", "slotless" if sector.slotless else ("in_order" if sector.in_order else "completion"))
+        if outcome:
+            self.cover("abort_outcome", outcome)
+
+        status = last["status"]
+        if status in STATUS_NAMES:
+            self.count(COUNTER_NAMES[1 + status], 1)
+        self.count("ITERATIONS", last["iterations"])
+        self.count("PASSES", last["passes"])
+        held = (sector.job is not None and sector.job.hold and status in (FAILED, MISCORRECTED)
+                and not sector.slotless)
+        if held:
+            self.held[tag] = packet.last_cycle
+            self.cover("hold", "held")
+        record = Record(tag, status, last["passes"], last["iterations"], last["unsat"], held)
+        if len(self.records) >= RECORD_DEPTH:
+            self.count("RECORD_DROPS", 1)
+            self.set_irq(IRQ_RECORD_OVERFLOW)
+            self.cover("record", "dropped")
+        else:
+            self.records.append(record)
+        self.set_irq(IRQ_RECORD)
+        self.delivered.append((tag, status, packet.last_cycle))
+        return found
+
+    def check_outcome(self, sector, packet, fail):
+        first = tuser_fields(packet.user[0])
+        last = tuser_fields(packet.user[-1])
+        beats = len(packet.data)
+        abort = sector.abort_cycle
+        late = abort is not None and packet.first_cycle <= abort + MEET_WINDOW
+
+        # aborted before its packet could start, one status-only beat
+        if abort is not None and beats == 1 and last["status"] == ABORTED and last["status_only"]:
+            if packet.data[0] != 0:
+                fail("status-only beat has nonzero TDATA")
+            if last["unsat"]:
+                fail(f"ABORTED packet reports {last['unsat']} unsatisfied checks")
+            if sector.state in ("aborted", "format") or sector.slotless:
+                if last["passes"] or last["iterations"]:
+                    fail(f"ABORTED packet reports {last['passes']} passes and {last['iterations']} "
+                         f"iterations for a sector that never finished arriving")
+            else:
+                result = self.result(sector)
+                if last["passes"] > result.passes or last["iterations"] > result.iterations:
+                    fail(f"ABORTED packet reports {last['passes']} passes and {last['iterations']} "
+                         f"iterations, the sector needs {result.passes} and {result.iterations}")
+            return "status_only"
+
+        if abort is not None and not late:
+            fail(f"abort at cycle {abort} but the packet is {beats} beats with status {last['status']}")
+            return None
+        if abort is None and sector.state == "aborted":
+            fail("sector ended without an abort")
+            return None
+        if sector.state == "arriving":
+            fail(f"packet left before the last beat of its sector, after {len(sector.data)} beats")
+            return None
+
+        expected = self.expected_tuser(sector)
+        if sector.state == "format":
+            if packet.user[-1] != expected or beats != 1 or packet.data[0] != 0:
+                fail(f"{beats} beats TUSER 0x{packet.user[-1]:09X}, expected one status-only beat "
+                     f"0x{expected:09X}")
+            return "original" if abort is not None else None
+
+        # data packet, possibly cut short by an abort
+        result = self.result(sector)
+        if first["status_only"] or packet.user[0] != expected:
+            fail(f"TUSER 0x{packet.user[0]:09X}, expected 0x{expected:09X} "
+                 f"({result.status_name}, {result.passes} passes, {result.iterations} iterations, "
+                 f"{result.unsat} unsatisfied)")
+        cut = beats < OUT_BEATS or last["status"] == ABORTED
+        if cut:
+            if abort is None:
+                fail(f"{beats} beats, expected {OUT_BEATS}, and no abort was written")
+            elif last["status"] != ABORTED:
+                fail(f"packet cut at {beats} beats with status {last['status']}, expected ABORTED")
+            # the beat on the bus when the abort lands may still transfer before the ABORTED beat
+            after = sum(1 for c in packet.cycles if c > abort + MEET_WINDOW)
+            if after > 2:
+                fail(f"{after} beats left after the abort at cycle {abort}")
+        elif beats != OUT_BEATS:
+            fail(f"{beats} beats, expected {OUT_BEATS}")
+        elif abort is not None and packet.last_cycle > abort + MEET_WINDOW:
+            fail(f"whole packet delivered, ending at cycle {packet.last_cycle}, after the abort at cycle {abort}")
+        checked = beats - 1 if cut else beats
+        dataword = result.dataword
+        for index in range(min(checked, OUT_BEATS)):
+            expected_data = int.from_bytes(dataword[BYTES_PER_BEAT * index:BYTES_PER_BEAT * (index + 1)], "little")
+            if packet.data[index] != expected_data:
+                fail(f"beat {index} TDATA 0x{packet.data[index]:032X}, expected 0x{expected_data:032X}")
+                break
+        if abort is None:
+            return None
+        return "cut" if cut else "original"
+
+    def finish(self):
+        """Tags that never left; called when a test ends with the block idle."""
+        found = []
+        for tag, sector in sorted(self.expected.items()):
+            if sector.state == "arriving":
+                continue
+            found.append(self.error(f"tag {tag} ({sector.state}) never left m_axis"))
+        return found

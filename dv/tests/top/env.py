@@ -1,0 +1,303 @@
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_subscriber, uvm_test
+
+from apb import ApbAgent
+from mtmodel import tlm
+from mtmodel.code import default_code
+from mtmodel.tlm import TopModel
+from stream import OutputAgent, ResetMonitor, SampleAgent
+from timing import CLOCK_PS, cycle_now
+
+# cover points and their bins
+COVER_BINS = {
+    "status": ["GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR"],
+    "delivery": ["completion", "in_order", "slotless"],
+    "bind": ["completion", "in_order"],
+    "framing": ["good", "short", "long", "extra_start", "no_start", "unknown_tag", "reserved_tag", "reset"],
+    "abort": ["queued", "binding", "arriving", "processing", "completed", "packet", "held", "not_in_use"],
+    "abort_outcome": ["status_only", "cut", "original"],
+    "push": ["accepted", "rejected"],
+    "apply": ["normal", "recovery"],
+    "apply_offset": [-2, -1, 0, 1, 2],
+    "register_error": ["unmapped", "RO_write", "WO_read"],
+    "unreserve": ["reserved", "not_reserved"],
+    "release": ["held"],
+    "hold": ["held"],
+    "reset": ["idle", "input", "output", "slots_full"],
+    "after_reset": ["apb", "stream"],
+}
+
+
+def _make_sampler():
+    def sample(kind, value):
+        pass
+
+    for kind, bins in COVER_BINS.items():
+        sample = CoverPoint(f"top.{kind}", xf=lambda k, v, name=kind: v if k == name else None,
+                            bins=bins)(sample)
+    return sample
+
+
+cover = _make_sampler()
+
+MAX_ERRORS = 20
+
+
+class _Forward(uvm_subscriber):
+    def write(self, item):
+        self.target(item)
+
+
+class Scoreboard(uvm_component):
+    def build_phase(self):
+        self.model = TopModel(code=default_code(), cover=cover)
+        self.apb_in = _Forward("apb_in", self)
+        self.sample_in = _Forward("sample_in", self)
+        self.packet_in = _Forward("packet_in", self)
+        self.reset_in = _Forward("reset_in", self)
+        self.apb_in.target = self.on_apb
+        self.sample_in.target = self.on_beat
+        self.packet_in.target = self.on_packet
+        self.reset_in.target = self.on_reset
+        self.packets = []
+        self.reported = 0
+
+    def report(self, found):
+        for text in found:
+            self.logger.error(text)
+        self.reported += len(found)
+        if len(self.model.errors) > MAX_ERRORS:
+            save_coverage()
+            raise AssertionError(f"scoreboard: {len(self.model.errors)} mismatches, stopping")
+
+    def on_apb(self, item):
+        self.report(self.model.apb(item.cycle, item.addr, item.write, item.data, item.rdata, item.slverr))
+
+    def on_beat(self, beat):
+        self.model.beat(*beat)
+
+    def on_packet(self, packet):
+        self.packets.append((packet.first_cycle, packet.last_cycle, packet.user[-1], len(packet.data)))
+        self.report(self.model.packet(packet))
+
+    def describe(self):
+        waiting = ", ".join(f"tag {tag} {sector.state}" for tag, sector in sorted(self.model.expected.items()))
+        return f"waiting for {waiting or 'nothing'}"
+
+    def on_reset(self, cycle):
+        self.model.end_by_reset()
+        self.model.reset(cycle)
+
+
+class Watchdog(uvm_component):
+    """Fails the test after a stretch of cycles with no transfer on any port."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "dut")
+        self.bound = 150_000
+        self.step = 1000
+        self.sources = []
+        self.describe = lambda: ""
+
+    def progress(self):
+        return sum(source() for source in self.sources)
+
+    async def run_phase(self):
+        last = None
+        idle = 0
+        while True:
+            await ClockCycles(self.dut.clk, self.step)
+            now = self.progress()
+            idle = idle + self.step if now == last else 0
+            last = now
+            if idle >= self.bound:
+                save_coverage()
+                raise AssertionError(f"watchdog: no progress for {idle} cycles at cycle {cycle_now()}, "
+                                     f"{self.describe()}")
+
+
+class TopEnv(uvm_env):
+    def build_phase(self):
+        self.apb = ApbAgent("apb", self)
+        self.samples = SampleAgent("samples", self)
+        self.output = OutputAgent("output", self)
+        self.resets = ResetMonitor("resets", self)
+        self.scoreboard = Scoreboard("scoreboard", self)
+        self.watchdog = Watchdog("watchdog", self)
+
+    def connect_phase(self):
+        self.apb.monitor.ap.connect(self.scoreboard.apb_in.analysis_export)
+        self.samples.monitor.ap.connect(self.scoreboard.sample_in.analysis_export)
+        self.output.monitor.ap.connect(self.scoreboard.packet_in.analysis_export)
+        self.resets.ap.connect(self.scoreboard.reset_in.analysis_export)
+        self.watchdog.describe = self.scoreboard.describe
+        self.watchdog.sources = [
+            lambda: self.samples.monitor.beats,
+            lambda: self.output.monitor.beats,
+        ]
+
+
+def test_set():
+    return os.environ.get("MT_TOP_SET", "ci")
+
+
+def coverage_file():
+    return os.environ.get("MT_TOP_COVERAGE")
+
+
+def save_coverage():
+    if coverage_file():
+        coverage_db.export_to_yaml(coverage_file())
+
+
+class TopTest(uvm_test):
+    """Clock, reset, helpers and the end-of-test checks shared by every top-level test."""
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        ConfigDB().set(None, "*", "dut", self.dut)
+        self.env = TopEnv("env", self)
+        self.long = test_set() == "long"
+
+    def end_of_elaboration_phase(self):
+        self.model = self.env.scoreboard.model
+        self.apb = self.env.apb
+        self.source = self.env.samples.driver
+
+    async def run_phase(self):
+        self.raise_objection()
+        self.dut.rst_n.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
+        await self.reset(first=True)
+        await self.body()
+        await self.finish()
+        self.drop_objection()
+
+    async def body(self):
+        raise NotImplementedError
+
+    # reset
+
+    async def reset(self, cycles=4, first=False):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for index in range(cycles):
+            await RisingEdge(dut.clk)
+            # at power-up rst_n has no falling edge, so the flops reset on the first clock edge
+            if index or not first:
+                self.check_reset_outputs("in reset")
+        dut.rst_n.value = 1
+
+        # the block leaves reset on the second edge that samples rst_n high
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+            self.check_reset_outputs("before the second edge after reset")
+
+    def check_reset_outputs(self, when):
+        dut = self.dut
+        for name in ("pready", "s_axis_tready", "s_axis_enc_tready", "m_axis_tvalid", "m_axis_enc_tvalid", "irq"):
+            value = getattr(dut, name).value
+            if not value.is_resolvable or int(value) != 0:
+                self.model.error(f"cycle {cycle_now()}: {name} is {value} {when}")
+                self.logger.error(self.model.errors[-1])
+
+    # registers and jobs
+
+    async def write(self, addr, data, gap=None):
+        return await self.apb.write(addr, data, gap)
+
+    async def read(self, addr, gap=None):
+        return await self.apb.read(addr, gap)
+
+    async def push(self, tag, in_order=False, hold=False, expect=None):
+        item = await self.write(tlm.JOB_PUSH, tag | (int(in_order) << 8) | (int(hold) << 9))
+        if expect is not None:
+            self.expect(bool(item.slverr) == (not expect), f"push of tag {tag} {'accepted' if not item.slverr else 'rejected'}, "
+                        f"expected {'accepted' if expect else 'rejected'}")
+        return item
+
+    async def abort(self, tag, gap=None):
+        return await self.write(tlm.ABORT, tag, gap)
+
+    async def set_params(self, params, apply=True):
+        for index, value in enumerate(params.to_regs()):
+            await self.write(tlm.STAGING_NORMAL + 4 * index, value)
+        if apply:
+            await self.write(tlm.APPLY, 1)
+
+    def expect(self, condition, text):
+        if not condition:
+            self.logger.error(self.model.error(f"cycle {cycle_now()}: {text}"))
+
+    # traffic
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    async def send(self, items):
+        await self.env.samples.send(items)
+
+    def start_send(self, items):
+        return cocotb.start_soon(self.send(items))
+
+    async def wait_for(self, condition, limit=200_000, step=1):
+        for _ in range(0, limit, step):
+            if condition():
+                return True
+            await ClockCycles(self.dut.clk, step)
+        self.expect(False, f"condition not met within {limit} cycles")
+        return False
+
+    async def wait_packets(self, count, limit=300_000):
+        target = len(self.env.scoreboard.packets) + count
+        await self.wait_for(lambda: len(self.env.scoreboard.packets) >= target, limit, 16)
+
+    async def quiesce(self, limit=300_000):
+        """Waits for every expected packet, then lets the registers settle."""
+        model = self.model
+
+        def done():
+            return all(sector.state == "arriving" for sector in model.expected.values()) \
+                and not self.source.busy and self.dut.m_axis_tvalid.value == 0
+
+        await self.wait_for(done, limit, 16)
+        await self.cycles(64)
+        model.quiescent = True
+
+    async def check_registers(self):
+        """Compares STATUS, IRQ_STATUS, the counters, the records and irq with the model."""
+        await self.quiesce()
+        await self.read(tlm.STATUS)
+        await self.read(tlm.IRQ_STATUS)
+        for index in range(len(tlm.COUNTER_NAMES)):
+            await self.read(tlm.COUNTERS + 4 * index)
+        await self.write(tlm.IRQ_ENABLE, tlm.IRQ_MASK)
+        await self.cycles(4)
+        self.expect(int(self.dut.irq.value) == int(self.model.irq_expected()),
+                    f"irq is {self.dut.irq.value} with IRQ_STATUS 0x{self.model.irq_status:02X} enabled")
+        for _ in range(tlm.RECORD_DEPTH + 1):
+            item = await self.read(tlm.REC0)
+            if not item.rdata >> 31:
+                break
+            await self.read(tlm.REC1)
+            await self.write(tlm.REC_POP, 0)
+        self.expect(not self.model.records, f"{len(self.model.records)} records expected but REC0 is not valid")
+        await self.write(tlm.IRQ_STATUS, tlm.IRQ_MASK)
+        await self.read(tlm.IRQ_STATUS)
+        await self.cycles(4)
+        self.expect(int(self.dut.irq.value) == 0, "irq stays high after IRQ_STATUS was cleared")
+        await self.write(tlm.IRQ_ENABLE, 0)
+
+    async def finish(self):
+        await self.check_registers()
+        self.env.scoreboard.report(self.model.finish())
+        for text in self.env.output.monitor.protocol_errors:
+            self.model.error(text)
+        save_coverage()
+        errors = self.model.errors
+        assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"

@@ -1,0 +1,13 @@
+# Top-level cocotb tests share one Verilator build and run under their own
+# runner, one simulator process a test. TOP_SET=long selects the longer set.
+TOP_SET ?= ci
+TOP_RESULT := $(BUILD)/top/$(TOP_SET).result
+EXTRA_TEST_RESULTS += $(TOP_RESULT)
+
+$(TOP_RESULT): FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/tests/top/run.py --build-dir $(BUILD)/top --set $(TOP_SET) \
+		--seed $(firstword $(TOP_SEEDS)) --result $@ > $(@:.result=.log) 2>&1 \
+		|| { test -s $@ || echo "0 1" > $@; }
+	@grep -E '^(pass|FAIL|top-test):' $(@:.result=.log) || true
+	@test -s $@ || echo "0 1" > $@
