@@ -1,0 +1,464 @@
+`default_nettype none
+
+module mt_det_engine (
+    clk,
+    rst_n,
+    first_engine,
+    last_engine,
+    fill_sample_valid,
+    fill_sample_history,
+    fill_sample_slot,
+    fill_sample_half,
+    fill_sample_word,
+    fill_llr_valid,
+    fill_llr_slot,
+    fill_llr_half,
+    fill_llr_word,
+    history_copy,
+    history_slot,
+    forward_valid,
+    forward_init_all,
+    forward_init_first,
+    forward_slot,
+    forward_position,
+    warmup_valid,
+    warmup_slot,
+    backward_valid,
+    backward_slot,
+    reverse_position,
+    period_first,
+    backward_edge,
+    edge_capture,
+    alpha_address,
+    ideal_0,
+    ideal_1,
+    ideal_2,
+    coef_1,
+    coef_2,
+    dshift,
+    ashift,
+    oshift,
+    llr_words,
+    subwindow_done
+);
+
+  `include "mt_params.vh"
+
+  localparam BRANCHES = 32;
+  localparam STATES = 16;
+  localparam SLOTS = 4;
+  localparam SLOT_INDEX_W = 2;
+  localparam SUB_BITS = 64;
+  localparam POSITION_W = 6;
+  localparam HISTORY = 2;
+  localparam IDEAL_W = 10;
+  localparam GAMMA_W = 14;
+  localparam AMETRIC_W = 14;
+  localparam VECTOR_W = STATES * METRIC_W;
+  localparam SLOT_SAMPLES_W = SUB_BITS * SAMPLE_ERASED_W;
+  localparam SLOT_LLR_W = SUB_BITS * LLR_W;
+  localparam HISTORY_W = HISTORY * SAMPLE_ERASED_W;
+  localparam EXTENDED_W = SLOT_SAMPLES_W + HISTORY_W;
+  localparam TAPS_W = (HISTORY + 1) * SAMPLE_ERASED_W;
+  localparam BM_LATENCY = 6;
+  localparam ISSUE_LATENCY = BM_LATENCY + 1;
+  localparam CONTROL_W = 8 + 2 * POSITION_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire first_engine;
+  input wire last_engine;
+  input wire fill_sample_valid;
+  input wire fill_sample_history;
+  input wire [SLOT_INDEX_W-1:0] fill_sample_slot;
+  input wire fill_sample_half;
+  input wire [SMP_WORD_W-1:0] fill_sample_word;
+  input wire fill_llr_valid;
+  input wire [SLOT_INDEX_W-1:0] fill_llr_slot;
+  input wire fill_llr_half;
+  input wire [LLR_WORD_W-1:0] fill_llr_word;
+  input wire history_copy;
+  input wire [SLOT_INDEX_W-1:0] history_slot;
+  input wire forward_valid;
+  input wire forward_init_all;
+  input wire forward_init_first;
+  input wire [SLOT_INDEX_W-1:0] forward_slot;
+  input wire [POSITION_W-1:0] forward_position;
+  input wire warmup_valid;
+  input wire [SLOT_INDEX_W-1:0] warmup_slot;
+  input wire backward_valid;
+  input wire [SLOT_INDEX_W-1:0] backward_slot;
+  input wire [POSITION_W-1:0] reverse_position;
+  input wire period_first;
+  input wire backward_edge;
+  input wire edge_capture;
+  input wire [POSITION_W-1:0] alpha_address;
+  input wire [BRANCHES*IDEAL_W-1:0] ideal_0;
+  input wire [STATES*IDEAL_W-1:0] ideal_1;
+  input wire [8*IDEAL_W-1:0] ideal_2;
+  input wire [NP_SETS*COEF_W-1:0] coef_1;
+  input wire [NP_SETS*COEF_W-1:0] coef_2;
+  input wire [SHIFT_W-1:0] dshift;
+  input wire [SHIFT_W-1:0] ashift;
+  input wire [OSHIFT_W-1:0] oshift;
+  output wire [SLOT_LLR_W-1:0] llr_words;
+  output wire subwindow_done;
+
+  reg history_copy_q;
+  reg [SLOT_INDEX_W-1:0] history_slot_q;
+  reg forward_valid_q;
+  reg forward_init_q;
+  reg [SLOT_INDEX_W-1:0] forward_slot_q;
+  reg [POSITION_W-1:0] forward_position_q;
+  reg warmup_valid_q;
+  reg [SLOT_INDEX_W-1:0] warmup_slot_q;
+  reg backward_valid_q;
+  reg [SLOT_INDEX_W-1:0] backward_slot_q;
+  reg [POSITION_W-1:0] reverse_position_q;
+  reg period_first_q;
+  reg backward_edge_q;
+  reg edge_capture_q;
+  reg [POSITION_W-1:0] alpha_address_q;
+  reg [NP_SETS*COEF_W-1:0] coef_1_q;
+  reg [NP_SETS*COEF_W-1:0] coef_2_q;
+  reg [SHIFT_W-1:0] dshift_q;
+  reg [SHIFT_W-1:0] ashift_q;
+  reg [OSHIFT_W-1:0] oshift_q;
+
+  reg [SLOT_SAMPLES_W-1:0] sample_q[0:SLOTS-1];
+  reg [HISTORY_W-1:0] history_q[0:SLOTS-1];
+  reg [SLOT_LLR_W-1:0] llr_q[0:SLOTS-1];
+
+  reg [TAPS_W-1:0] forward_taps_q;
+  reg [TAPS_W-1:0] warmup_taps_q;
+  reg [TAPS_W-1:0] backward_taps_q;
+  reg [LLR_W-1:0] forward_apriori_q;
+  reg [LLR_W-1:0] warmup_apriori_q;
+  reg [LLR_W-1:0] backward_apriori_q;
+
+  reg [VECTOR_W-1:0] edge_q;
+  reg [VECTOR_W-1:0] beta_l0_q;
+  reg [BRANCHES*GAMMA_W-1:0] gamma_l0_q;
+  reg [AMETRIC_W-1:0] ametric_l0_q;
+  reg valid_l0_q;
+  reg last_l0_q;
+  reg [POSITION_W-1:0] position_l0_q;
+
+  reg [SLOT_LLR_W-1:0] collect_q;
+  reg done_q;
+
+  wire [EXTENDED_W-1:0] forward_extended;
+  wire [EXTENDED_W-1:0] warmup_extended;
+  wire [EXTENDED_W-1:0] backward_extended;
+
+  wire [CONTROL_W-1:0] issue_tag;
+  wire [CONTROL_W-1:0] acs_tag;
+  wire acs_forward_valid;
+  wire acs_forward_init;
+  wire acs_warmup_valid;
+  wire acs_backward_valid;
+  wire acs_first;
+  wire acs_edge;
+  wire acs_capture;
+  wire acs_last;
+  wire [POSITION_W-1:0] acs_address;
+  wire [POSITION_W-1:0] acs_position;
+
+  wire [BRANCHES*GAMMA_W-1:0] forward_gamma;
+  wire [BRANCHES*GAMMA_W-1:0] warmup_gamma;
+  wire [BRANCHES*GAMMA_W-1:0] backward_gamma;
+  wire [LLR_W-1:0] backward_apriori;
+
+  wire [VECTOR_W-1:0] alpha_in;
+  wire [VECTOR_W-1:0] alpha_state;
+  wire [VECTOR_W-1:0] warmup_in;
+  wire [VECTOR_W-1:0] warmup_state;
+  wire [VECTOR_W-1:0] beta_in;
+  wire [VECTOR_W-1:0] beta_state;
+  wire [VECTOR_W-1:0] alpha_read;
+
+  wire llr_valid;
+  wire llr_last;
+  wire [POSITION_W-1:0] llr_position;
+  wire [LLR_W-1:0] llr_value;
+
+  // Local copies of the broadcast controls and parameters keep the fanout of
+  // the sequencer and parameter registers off the buffer read paths.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_copy_q   <= 1'b0;
+      forward_valid_q  <= 1'b0;
+      forward_init_q   <= 1'b0;
+      warmup_valid_q   <= 1'b0;
+      backward_valid_q <= 1'b0;
+      period_first_q   <= 1'b0;
+      backward_edge_q  <= 1'b0;
+      edge_capture_q   <= 1'b0;
+    end else begin
+      history_copy_q   <= history_copy;
+      forward_valid_q  <= forward_valid;
+      // engine 0 has no forward warm-up and restarts at bit 0
+      forward_init_q   <= forward_init_all || (first_engine && forward_init_first);
+      warmup_valid_q   <= warmup_valid;
+      backward_valid_q <= backward_valid;
+      period_first_q   <= period_first;
+      backward_edge_q  <= backward_edge;
+      edge_capture_q   <= edge_capture;
+    end
+  end
+
+  always @(posedge clk) begin
+    history_slot_q <= history_slot;
+    forward_slot_q <= forward_slot;
+    forward_position_q <= forward_position;
+    warmup_slot_q <= warmup_slot;
+    backward_slot_q <= backward_slot;
+    reverse_position_q <= reverse_position;
+    alpha_address_q <= alpha_address;
+    coef_1_q <= coef_1;
+    coef_2_q <= coef_2;
+    dshift_q <= dshift;
+    ashift_q <= ashift;
+    oshift_q <= oshift;
+  end
+
+  // sub-window buffers
+  always @(posedge clk) begin
+    if (fill_sample_valid) begin
+      if (fill_sample_history) begin
+        history_q[fill_sample_slot] <= fill_sample_word[SMP_WORD_W-HISTORY_W+:HISTORY_W];
+      end else begin
+        sample_q[fill_sample_slot][fill_sample_half*SMP_WORD_W+:SMP_WORD_W] <= fill_sample_word;
+      end
+    end
+    if (history_copy_q) begin
+      history_q[history_slot_q] <= sample_q[history_slot_q-1'b1][SLOT_SAMPLES_W-HISTORY_W+:HISTORY_W];
+    end
+    if (fill_llr_valid) begin
+      llr_q[fill_llr_slot][fill_llr_half*LLR_WORD_W+:LLR_WORD_W] <= fill_llr_word;
+    end
+  end
+
+  // three read streams, each bit with the two samples before it
+  assign forward_extended  = {sample_q[forward_slot_q], history_q[forward_slot_q]};
+  assign warmup_extended   = {sample_q[warmup_slot_q], history_q[warmup_slot_q]};
+  assign backward_extended = {sample_q[backward_slot_q], history_q[backward_slot_q]};
+
+  always @(posedge clk) begin
+    forward_taps_q <= forward_extended[forward_position_q*SAMPLE_ERASED_W+:TAPS_W];
+    warmup_taps_q <= warmup_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
+    backward_taps_q <= backward_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
+    forward_apriori_q <= llr_q[forward_slot_q][forward_position_q*LLR_W+:LLR_W];
+    warmup_apriori_q <= llr_q[warmup_slot_q][reverse_position_q*LLR_W+:LLR_W];
+    backward_apriori_q <= llr_q[backward_slot_q][reverse_position_q*LLR_W+:LLR_W];
+  end
+
+  // control travels alongside the branch metrics
+  assign issue_tag = {
+    forward_valid_q,
+    forward_init_q,
+    warmup_valid_q,
+    backward_valid_q,
+    period_first_q,
+    backward_edge_q,
+    edge_capture_q,
+    alpha_address_q,
+    reverse_position_q,
+    reverse_position_q == {POSITION_W{1'b0}}
+  };
+
+  mt_det_delay #(
+      .WIDTH(CONTROL_W),
+      .DEPTH(ISSUE_LATENCY)
+  ) u_tag_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_data(issue_tag),
+      .out_data(acs_tag)
+  );
+
+  assign acs_forward_valid = acs_tag[CONTROL_W-1];
+  assign acs_forward_init = acs_tag[CONTROL_W-2];
+  assign acs_warmup_valid = acs_tag[CONTROL_W-3];
+  assign acs_backward_valid = acs_tag[CONTROL_W-4];
+  assign acs_first = acs_tag[CONTROL_W-5];
+  assign acs_edge = acs_tag[CONTROL_W-6];
+  assign acs_capture = acs_tag[CONTROL_W-7];
+  assign acs_address = acs_tag[2*POSITION_W:POSITION_W+1];
+  assign acs_position = acs_tag[POSITION_W:1];
+  assign acs_last = acs_tag[0];
+
+  // branch metrics
+  mt_det_bm u_forward_bm (
+      .clk(clk),
+      .sample(forward_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+      .sample_1(forward_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+      .sample_2(forward_taps_q[0+:SAMPLE_ERASED_W]),
+      .apriori(forward_apriori_q),
+      .ideal_0(ideal_0),
+      .ideal_1(ideal_1),
+      .ideal_2(ideal_2),
+      .coef_1(coef_1_q),
+      .coef_2(coef_2_q),
+      .dshift(dshift_q),
+      .ashift(ashift_q),
+      .gamma(forward_gamma)
+  );
+
+  mt_det_bm u_warmup_bm (
+      .clk(clk),
+      .sample(warmup_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+      .sample_1(warmup_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+      .sample_2(warmup_taps_q[0+:SAMPLE_ERASED_W]),
+      .apriori(warmup_apriori_q),
+      .ideal_0(ideal_0),
+      .ideal_1(ideal_1),
+      .ideal_2(ideal_2),
+      .coef_1(coef_1_q),
+      .coef_2(coef_2_q),
+      .dshift(dshift_q),
+      .ashift(ashift_q),
+      .gamma(warmup_gamma)
+  );
+
+  mt_det_bm u_backward_bm (
+      .clk(clk),
+      .sample(backward_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+      .sample_1(backward_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+      .sample_2(backward_taps_q[0+:SAMPLE_ERASED_W]),
+      .apriori(backward_apriori_q),
+      .ideal_0(ideal_0),
+      .ideal_1(ideal_1),
+      .ideal_2(ideal_2),
+      .coef_1(coef_1_q),
+      .coef_2(coef_2_q),
+      .dshift(dshift_q),
+      .ashift(ashift_q),
+      .gamma(backward_gamma)
+  );
+
+  mt_det_delay #(
+      .WIDTH(LLR_W),
+      .DEPTH(BM_LATENCY)
+  ) u_apriori_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_data(backward_apriori_q),
+      .out_data(backward_apriori)
+  );
+
+  // recursions, each starting from its own initial metrics
+  assign alpha_in  = acs_forward_init ? {VECTOR_W{1'b0}} : alpha_state;
+  assign warmup_in = acs_first ? {VECTOR_W{1'b0}} : warmup_state;
+  assign beta_in   = !acs_first ? beta_state : acs_edge ? edge_q : warmup_state;
+
+  mt_det_acs #(
+      .FORWARD(1)
+  ) u_forward_acs (
+      .clk(clk),
+      .enable(acs_forward_valid),
+      .metric_in(alpha_in),
+      .gamma(forward_gamma),
+      .metric(alpha_state)
+  );
+
+  mt_det_acs #(
+      .FORWARD(0)
+  ) u_warmup_acs (
+      .clk(clk),
+      .enable(acs_warmup_valid),
+      .metric_in(warmup_in),
+      .gamma(warmup_gamma),
+      .metric(warmup_state)
+  );
+
+  mt_det_acs #(
+      .FORWARD(0)
+  ) u_backward_acs (
+      .clk(clk),
+      .enable(acs_backward_valid),
+      .metric_in(beta_in),
+      .gamma(backward_gamma),
+      .metric(beta_state)
+  );
+
+  // The right-edge warm-up of period 0 is kept for the last sub-window, because
+  // by then the neighbour has overwritten the a-priori values it read.
+  always @(posedge clk) begin
+    if (acs_capture) begin
+      edge_q <= last_engine ? {VECTOR_W{1'b0}} : warmup_state;
+    end
+  end
+
+  // Forward writes and backward reads share one address per cycle, and the
+  // read returns the previous sub-window's alpha before the write lands.
+  mt_ram_1r1w #(
+      .WIDTH(VECTOR_W),
+      .DEPTH(SUB_BITS)
+  ) u_alpha_store (
+      .clk(clk),
+      .re(acs_backward_valid),
+      .raddr(acs_address),
+      .rdata(alpha_read),
+      .we(acs_forward_valid),
+      .waddr(acs_address),
+      .wdata(alpha_in)
+  );
+
+  // soft output
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_l0_q <= 1'b0;
+    end else begin
+      valid_l0_q <= acs_backward_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    beta_l0_q <= beta_in;
+    gamma_l0_q <= backward_gamma;
+    ametric_l0_q <= $signed(
+        {{(AMETRIC_W - LLR_W) {backward_apriori[LLR_W-1]}}, backward_apriori}
+    ) <<< ashift_q;
+    last_l0_q <= acs_last;
+    position_l0_q <= acs_position;
+  end
+
+  mt_det_llr u_llr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .oshift(oshift_q),
+      .in_valid(valid_l0_q),
+      .in_last(last_l0_q),
+      .in_position(position_l0_q),
+      .alpha(alpha_read),
+      .beta(beta_l0_q),
+      .gamma(gamma_l0_q),
+      .apriori_metric(ametric_l0_q),
+      .out_valid(llr_valid),
+      .out_last(llr_last),
+      .out_position(llr_position),
+      .out_llr(llr_value)
+  );
+
+  // sub-window collection
+  always @(posedge clk) begin
+    if (llr_valid) begin
+      collect_q[llr_position*LLR_W+:LLR_W] <= llr_value;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= llr_valid && llr_last;
+    end
+  end
+
+  assign llr_words = collect_q;
+  assign subwindow_done = done_q;
+
+endmodule
+
+`default_nettype wire
