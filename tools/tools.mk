@@ -22,12 +22,63 @@ ELAB_MACROS_RUN = $(GATESYN) lint --top $(2) --rules chip --no-latches \
 	--ours $(MACRO_BLACKBOXES) --empty-blackboxes +define+MT_USE_MACROS $(4) -f $(1) > $(3) 2>&1
 
 # synthesis: $(call SYNTH_RUN,file list,top,sdc,netlist,log), libraries in SYNTH_LIBS with the macros last
-SYNTH_THREADS ?= 8
+SYNTH_THREADS ?= 4
 SYNTH_RUN = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(SYNTH_THREADS) \
 	--sdc $(3) --same-polarity +define+MT_USE_MACROS -o $(4) -f $(1) > $(5) 2>&1
 
+# synthesis with timing reports at the slow corner, by synth.tcl:
+# $(call SYNTH_TIMED_RUN,file list,top,sdc,folder,log), with SYNTH_LIBS (macros last)
+# and the cell patterns of SYNTH_DONT_USE. The folder gets the netlist
+# <top>.v, the stages for the equivalence check and the reports, among them
+# summary.tsv and worst_paths.tsv, whose columns SYNTH_SUMMARY_COLUMNS and
+# SYNTH_PATH_COLUMNS name.
+SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_EFFORT ?= medium
+# gatesyn sizes cells down to the clock, so a slack near zero is usual. The
+# last column holds the spare time that its note FLOW-041 gives for a build for
+# speed, or "-" where the clock is not loose.
+SYNTH_TIMED_RUN = $(GATESYN) $(SYNTH_SCRIPT) -top $(2) -f $(1) -sdc $(3) -out $(4) \
+	-threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) $(addprefix -lib ,$(SYNTH_LIBS)) \
+	$(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') -define MT_USE_MACROS -reset rst_n > $(5) 2>&1 && \
+	spare=$$(sed -n 's/.*FLOW-041.*some \([0-9]*\) ps to spare.*/\1/p' $(5)) && \
+	sed -i "s/$$/\t$${spare:--}/" $(4)/summary.tsv
+SYNTH_SUMMARY_COLUMNS := unit cells registers macros area_um2 wns_ps wns_ideal_ps tns_ideal_ps port_to_port \
+	speed_spare_ps
+SYNTH_PATH_COLUMNS := unit slack_ps start end depth
+
 # equivalence of a netlist with its reference: $(call EQCHECK_RUN,job file,log)
 EQCHECK_RUN = $(EQCHECK) --config $(1) > $(2) 2>&1
+
+# Equivalence of a synthesized or routed netlist with its RTL:
+# $(call EQUIV_NETLIST_RUN,file list,top,netlist,stages folder,folder,libraries)
+# The checker reads no gzip and refuses inputs in its working folder, so the
+# folder gets plain copies of the libraries, and the reference, the netlist and
+# the stages of synthesis go one folder below it. Only exit 0 passes.
+EQCHECK_BUDGET_S ?= 1800
+EQCHECK_THREADS ?= 4
+define EQUIV_NETLIST_RUN
+(rm -rf $(5) && mkdir -p $(5)/in/libs && \
+for lib in $(6); do \
+	case $$lib in *.gz) gunzip -c $$lib > $(5)/in/libs/$$(basename $$lib .gz) ;; *) cp $$lib $(5)/in/libs/ ;; esac; \
+done && \
+cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+$(GATESYN) ref --top $(2) $(addprefix --lib ,$(6)) +define+MT_USE_MACROS -f $(1) \
+	-o $(5)/in/ref.v --findings $(5)/in/ref.found > $(5)/ref.log 2>&1 && \
+{ echo "input_paths:"; \
+	echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	echo "verilog_design1_top: '$(2)'"; \
+	echo "verilog_design2_top: '$(2)'"; \
+	echo "liberty_files: [$$(cd $(5) && ls in/libs/*.lib | sed "s/.*/'&'/" | paste -sd,)]"; \
+	echo "mode: replace"; \
+	echo "golden_x: free"; \
+	echo "coarse_cells: true"; \
+	echo "clock: ['clk']"; \
+	echo "hints: ['in/stages']"; \
+	echo "budget_wall_s: $(EQCHECK_BUDGET_S)"; \
+	echo "threads: $(EQCHECK_THREADS)"; } > $(5)/job.yaml && \
+cd $(5) && $(EQCHECK) --config job.yaml > check.log 2>&1)
+endef
 
 # place and route runs the stock flow with this executable in place of OpenROAD
 LAYOUT_EXE = $(shell command -v $(LAYPNR))

@@ -1,0 +1,156 @@
+# options
+set top ""
+set file_list ""
+set sdc_file ""
+set out_dir ""
+set threads 4
+set effort medium
+set libs {}
+set dont_use {}
+set defines {}
+set resets {}
+
+set words $argv
+while {[llength $words] > 0} {
+  set words [lassign $words option value]
+  switch -- $option {
+    -top { set top $value }
+    -f { set file_list $value }
+    -sdc { set sdc_file $value }
+    -out { set out_dir $value }
+    -threads { set threads $value }
+    -effort { set effort $value }
+    -lib { lappend libs $value }
+    -dont_use { lappend dont_use $value }
+    -define { lappend defines $value }
+    -reset { lappend resets $value }
+    default { error "synth.tcl: unknown option $option" }
+  }
+}
+foreach {name value} [list -top $top -f $file_list -sdc $sdc_file -out $out_dir] {
+  if {$value eq ""} { error "synth.tcl: $name is needed" }
+}
+
+# file lists, nested with -f, paths from the current folder
+proc read_file_list {path sources_var includes_var} {
+  upvar $sources_var sources
+  upvar $includes_var includes
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set words {}
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {#.*$} $line {} line
+    lappend words {*}$line
+  }
+  while {[llength $words] > 0} {
+    set words [lassign $words word]
+    if {$word eq "-f" || $word eq "-F"} {
+      set words [lassign $words nested]
+      read_file_list $nested sources includes
+    } elseif {[string match +incdir+* $word]} {
+      foreach dir [split [string range $word 8 end] +] {
+        if {$dir ne "" && [lsearch -exact $includes $dir] < 0} { lappend includes $dir }
+      }
+    } elseif {[lsearch -exact $sources $word] < 0} {
+      lappend sources $word
+    }
+  }
+}
+
+set sources {}
+set includes {}
+read_file_list $file_list sources includes
+
+file mkdir $out_dir
+set_thread_count $threads
+
+# libraries, cells before macros, as the first sets the units
+read_liberty {*}$libs
+if {[llength $dont_use] > 0} {
+  set_dont_use [get_lib_cells $dont_use]
+}
+
+set rtl_options [list -top $top]
+foreach dir $includes { lappend rtl_options -include $dir }
+foreach name $defines { lappend rtl_options -define $name }
+read_rtl {*}$rtl_options {*}$sources
+set_design_rules -same_polarity
+if {[llength $resets] > 0} {
+  set_reset_inputs $resets
+}
+link_design $top
+read_sdc $sdc_file
+
+synthesize -effort $effort -stages $out_dir/stages
+
+write_netlist $out_dir/$top.v
+
+# reports
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_checks -path_count 10 -digits 1 > $out_dir/paths.rpt
+report_checks -path_count 1000 -format end -digits 1 > $out_dir/endpoints.rpt
+report_worst_slack -max -digits 1 > $out_dir/worst_slack.rpt
+report_tns -max -digits 1 > $out_dir/tns.rpt
+
+# Paths from an input to an output cross the unit border without a register.
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 200 -format end -digits 1 \
+    > $out_dir/feedthrough.rpt
+
+# summary rows
+proc read_lines {path} {
+  set channel [open $path r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  return $lines
+}
+
+# worst paths by the estimate of the layout, which buffers wide nets as the
+# router will; the first row of a path is its start register or input buffer
+set path_rows {}
+set path ""
+foreach line [concat [read_lines $out_dir/estimate.rpt] {""}] {
+  if {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} $line -> startpoint endpoint slack]} {
+    set path [list $top [format %.1f $slack] $startpoint $endpoint]
+    set depth -1
+  } elseif {$path ne "" && [regexp {^\s+[0-9.]+\s+[0-9.]+\s+[0-9.]+\s+[0-9]+\s+\S} $line]} {
+    incr depth
+  } elseif {$path ne "" && [string trim $line] eq ""} {
+    lappend path_rows [join [concat $path [list $depth]] "\t"]
+    set path ""
+  }
+}
+set path_rows [lsort -real -index 1 [lmap row $path_rows { split $row "\t" }]]
+set estimate_slack [lindex $path_rows 0 1]
+set path_rows [lmap row $path_rows { join $row "\t" }]
+
+set feedthrough_count 0
+foreach line [read_lines $out_dir/feedthrough.rpt] {
+  if {[regexp {^Endpoint \S+, slack} $line]} { incr feedthrough_count }
+}
+
+set macro_count 0
+foreach cell [get_cells *] {
+  if {[get_property $cell is_macro]} { incr macro_count }
+}
+
+array set result {}
+foreach line [read_lines $out_dir/results.rpt] {
+  if {[regexp {^(cells|registers|area) (\S+)$} $line -> name value]} {
+    set result($name) $value
+  }
+}
+
+set channel [open $out_dir/summary.tsv w]
+puts $channel [join [list $top $result(cells) $result(registers) $macro_count $result(area) \
+    [format %.1f $estimate_slack] [format %.1f [worst_slack -max]] [format %.1f [total_negative_slack -max]] \
+    $feedthrough_count] "\t"]
+close $channel
+
+set channel [open $out_dir/worst_paths.tsv w]
+foreach row $path_rows { puts $channel $row }
+close $channel
