@@ -75,7 +75,7 @@ summarize = awk '{ passed += $$1; failed += $$2 } \
 	END { printf "$(1): %d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' $(2)
 
 .SECONDEXPANSION:
-.PHONY: all lint test unit-test top-test model-test elab formal clean FORCE
+.PHONY: all lint test unit-test top-test model-test elab formal synth pnr clean FORCE
 
 all: lint test elab
 
@@ -177,6 +177,98 @@ $(BUILD)/formal/%.ok: formal/%.sby FORCE
 	@cd formal && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
 		> $(abspath $(@:.ok=.log)) 2>&1 || { cat $(abspath $(@:.ok=.log)); echo "formal: $* failed"; exit 1; }
 	@grep -E 'DONE' $(@:.ok=.log)
+	@touch $@
+
+# synthesis and timing at the slow corner, every unit and then the full design
+include syn/macros.mk
+
+SYNTH_SDC := syn/constraints.sdc
+SYNTH_UNITS ?= mt_enc mt_sbuf mt_dec mt_det mt_top
+SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
+SYNTH_DONT_USE := $(CELL_DONT_USE)
+SYNTH_SUMMARIES := $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/summary.tsv)
+
+# one synthesis at a time
+.NOTPARALLEL: synth pnr
+
+# The slack by the layout estimate decides. The ideal-clock figure leaves wide
+# nets unbuffered and is kept for reference only.
+synth: $(SYNTH_SUMMARIES)
+	@{ echo "$(SYNTH_SUMMARY_COLUMNS) minutes"; \
+		for u in $(SYNTH_UNITS); do \
+			printf '%s\t%s\n' "$$(cat $(BUILD)/syn/$$u/summary.tsv)" \
+				"$$(awk '{ printf "%.1f", $$1 / 60 }' $(BUILD)/syn/$$u/seconds)"; \
+		done; } | column -t > $(BUILD)/syn/summary.txt
+	@{ echo "$(SYNTH_PATH_COLUMNS)"; cat $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/worst_paths.tsv); } \
+		| column -t > $(BUILD)/syn/worst_paths.txt
+	@cat $(BUILD)/syn/summary.txt
+	@awk 'NR > 1 && $$6 < 0 { miss = -$$6; print "synth: " $$1 " misses the clock by " miss " ps"; failed = 1 } \
+		NR > 1 && $$9 > 0 { print "synth: " $$1 " has " $$9 " paths from an input to an output"; failed = 1 } \
+		END { exit failed }' $(BUILD)/syn/summary.txt
+	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock, see $(BUILD)/syn/worst_paths.txt"
+
+$(BUILD)/syn/%/summary.tsv: FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@test -f rtl/$*.f || { echo "synth: no file list rtl/$*.f"; exit 1; }
+	@{ git log -1 --format='commit %H %cI'; git status --short -uall -- rtl | awk '{ print $$2 }' \
+		| xargs -r stat -c 'uncommitted %y %n'; } > $(@D)/sources.txt
+	@echo "synth: $*"
+	@start=$$(date +%s); \
+		$(call SYNTH_TIMED_RUN,rtl/$*.f,$*,$(SYNTH_SDC),$(@D),$(@D)/synth.log) \
+		|| { tail -n 20 $(@D)/synth.log; echo "synth: $* failed, see $(@D)/synth.log"; exit 1; }; \
+		echo $$(( $$(date +%s) - start )) > $(@D)/seconds
+
+# Layout of one unit at a time, each from its synthesized netlist with the same
+# configuration and constraints. The stock flow runs with the router named in
+# the tool include, then the sign-off checks of syn/signoff.tcl, the router's
+# DRC report and the equivalence of the routed netlist with the RTL.
+PNR_UNITS ?= mt_enc
+PNR_CONFIG := syn/config.mk
+PNR_THREADS ?= 4
+PNR_PLATFORM := asap7
+PNR_CHECKS := routed_nets unrouted_nets setup_wns_WC hold_wns_WC setup_wns_BC hold_wns_BC \
+	route_drc_violations equivalent
+
+pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/pnr.ok)
+	@echo "pnr: $(words $(PNR_UNITS)) units routed, timed and proved equal to the RTL"
+
+pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_UNIT=$(1) PNR_NETLIST=$(2)/1_2_yosys.v \
+	WORK_HOME=$(3) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_THREADS)
+
+$(BUILD)/pnr/%/pnr.ok: $(BUILD)/syn/%/summary.tsv
+	@rm -rf $(@D)
+	@mkdir -p $(@D)/results/$(PNR_PLATFORM)/$*/base
+	@cp $(BUILD)/syn/$*/$*.v $(@D)/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(@D)/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.sdc
+	@echo "pnr: $* layout"
+	@start=$$(date +%s); results=$(abspath $(@D))/results/$(PNR_PLATFORM)/$*/base; \
+		$(call pnr_flow,$*,$$results,$(abspath $(@D))) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
+		finish > $(@D)/flow.log 2>&1 \
+		|| { tail -n 30 $(@D)/flow.log; echo "pnr: $* layout failed, see $(@D)/flow.log"; exit 1; }; \
+		echo $$(( $$(date +%s) - start )) > $(@D)/seconds
+	@results=$(abspath $(@D))/results/$(PNR_PLATFORM)/$*/base; \
+		$(call pnr_flow,$*,$$results,$(abspath $(@D))) RUN_SCRIPT=$(abspath syn/signoff.tcl) \
+		RUN_LOG_NAME_STEM=signoff run > $(@D)/signoff.log 2>&1 \
+		|| { tail -n 30 $(@D)/signoff.log; echo "pnr: $* sign-off checks failed to run"; exit 1; }
+	@reports=$(@D)/reports/$(PNR_PLATFORM)/$*/base; \
+		test -f $$reports/5_route_drc.rpt || { echo "pnr: $* has no DRC report of the router"; exit 1; }; \
+		echo "route_drc_violations $$(grep -c -i 'violation' $$reports/5_route_drc.rpt || true)" \
+			>> $$reports/signoff.txt; \
+		cp $$reports/signoff.txt $(@D)/signoff.txt; cat $(@D)/signoff.txt
+	@echo "pnr: $* equivalence of the routed netlist"
+	@$(call EQUIV_NETLIST_RUN,rtl/$*.f,$*,$(@D)/results/$(PNR_PLATFORM)/$*/base/6_final.v,$(BUILD)/syn/$*/stages,$(@D)/eq,$(SYNTH_LIBS)) \
+		&& echo "equivalent 1" >> $(@D)/signoff.txt \
+		|| { echo "equivalent 0" >> $(@D)/signoff.txt; tail -n 5 $(@D)/eq/check.log; }
+	@awk '$$1 == "unrouted_nets" && $$2 != 0 { print "pnr: $* has " $$2 " unrouted nets"; failed = 1 } \
+		$$1 == "route_drc_violations" && $$2 != 0 { print "pnr: $* has " $$2 " DRC violations"; failed = 1 } \
+		$$1 ~ /_wns_/ && $$2 < 0 { print "pnr: $* " $$1 " is " $$2 " ps"; failed = 1 } \
+		$$1 == "equivalent" && $$2 != 1 { print "pnr: $* routed netlist not proved equal to the RTL"; failed = 1 } \
+		{ seen[$$1] = 1 } \
+		END { n = split("$(PNR_CHECKS)", checks, " "); \
+			for (i = 1; i <= n; i++) if (!(checks[i] in seen)) { print "pnr: $* lacks the check " checks[i]; failed = 1 } \
+			exit failed }' $(@D)/signoff.txt
 	@touch $@
 
 clean:
