@@ -23,14 +23,15 @@ FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"
 
 # unit, kind and files of every unit, with the make target that tests it
 UNITS = {
-    "sbuf": ("control", "rtl/sbuf/*.v", "test-sbuf"),
-    "ctl": ("control", "rtl/ctl/*.v", "test-ctl"),
-    "lseq": ("control", "rtl/dec/mt_lseq*.v", "test-dec"),
-    "det": ("datapath", "rtl/det/*.v", "test-det"),
-    "cnu": ("datapath", "rtl/dec/mt_cnu*.v", "test-dec"),
-    "shf": ("datapath", "rtl/dec/mt_shf*.v", "test-dec"),
-    "synd": ("datapath", "rtl/dec/mt_synd*.v", "test-dec"),
-    "enc": ("datapath", "rtl/enc/*.v", "test-enc"),
+    "sbuf": ("control", ["rtl/sbuf/*.v"], "test-sbuf"),
+    "ctl": ("control", ["rtl/ctl/mt_reg*.v", "rtl/ctl/mt_sched*.v", "rtl/ctl/mt_out.v"], "test-ctl"),
+    "rec": ("control", ["rtl/ctl/mt_rec.v"], "test-rec"),
+    "lseq": ("control", ["rtl/dec/mt_lseq*.v"], "test-dec"),
+    "det": ("datapath", ["rtl/det/*.v"], "test-det"),
+    "cnu": ("datapath", ["rtl/dec/mt_cnu*.v"], "test-dec"),
+    "shf": ("datapath", ["rtl/dec/mt_shf*.v"], "test-dec"),
+    "synd": ("datapath", ["rtl/dec/mt_synd*.v"], "test-dec"),
+    "enc": ("datapath", ["rtl/enc/*.v"], "test-enc"),
 }
 
 # fixed operator list, tried in this order from a place set by the row's draw
@@ -55,12 +56,13 @@ OPERATORS = [
 
 SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|"
                   r"localparam|parameter|module|endmodule|function|endfunction|"
-                  r"begin|end\b|else\s*$|\)|\.|generate|endgenerate|case|endcase|default:)")
+                  r"begin|end\b|else\s*$|\)|\.|generate|endgenerate|case|endcase|default:|for\s*\()")
 
 
-def candidates(pattern):
+def candidates(patterns):
     rows = []
-    for path in sorted(ROOT.glob(pattern)):
+    paths = sorted({p for pattern in patterns for p in ROOT.glob(pattern)})
+    for path in paths:
         rel = path.relative_to(ROOT).as_posix()
         for number, text in enumerate(path.read_text().splitlines(), 1):
             body = text.split("//")[0]
@@ -128,9 +130,9 @@ def draw(args):
         want = args.per_kind - count[kind]
         pool = []
         for unit in units:
-            unit_kind, pattern, _ = UNITS[unit]
+            unit_kind, patterns, _ = UNITS[unit]
             if unit_kind == kind:
-                pool += [(unit, c) for c in candidates(pattern)]
+                pool += [(unit, c) for c in candidates(patterns)]
         order = shuffled([c for _, c in pool])
         unit_of = {c: u for u, c in pool}
         for place in order:
@@ -172,7 +174,11 @@ def run_one(row, jobs):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone", ""
+        # the line may have moved since the draw; a unique copy of it still counts
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone", ""
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
