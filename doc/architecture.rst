@@ -188,8 +188,10 @@ at address s * 144 + c of bank (g + c) mod 8. The hard-decision array has one
 
 Reads return in request order, and a requester must never stop a response
 channel, because it issues a request only when it has room for the
-response. A write is in memory at the end of the cycle it is accepted, and a
-read accepted later sees it. The detector has priority, the sample input
+response. mt_sbuf queues every request behind a registered stop and keeps
+the order of accesses to each word, so a read sees every write accepted at
+its ports in an earlier cycle, whichever requester sent it. A unit that has
+had all its writes accepted can therefore answer done. The detector has priority, the sample input
 yields to it through a small buffer, the decoder takes the remaining cycles
 and mt_out reads the hard-decision array whenever the decoder does not write
 it.

@@ -165,7 +165,8 @@ last beat, beat 4,608, has ``s_axis_tlast`` set. Sample 8b + i of the sector
 is sample i of beat b, and its erasure flag is ``s_axis_tuser[i]``.
 
 ``s_axis_tready`` is high while a slot is granted to the input and the
-sample buffer can take the beat, and it is low while no slot is free. Once a
+sample buffer can take the beat. While no slot is free it goes low, after at
+most two beats that wait in the input buffer for the next free slot. Once a
 sector has started, a new slot is granted ahead of the next start beat
 whenever one is free, so the stream does not stall between sectors. A beat
 arrives every cycle at most; the line rate is 5 samples per cycle on

@@ -57,5 +57,14 @@ bind mt_sbuf mt_sbuf_chk #(
     .smp_rsp_overrun(u_smp.read_q && u_smp.rsp_in_stop),
     .llr_rsp_overrun((u_llr.det_read_q && u_llr.det_rsp_in_stop) ||
                      (u_llr.dec_read_q && u_llr.dec_rsp_in_stop)),
-    .hd_rsp_overrun(u_hd.read_q && u_hd.rsp_in_stop)
+    .hd_rsp_overrun(u_hd.read_q && u_hd.rsp_in_stop),
+    .llr_det_level(u_llr.det_count),
+    .llr_dec_level(u_llr.dec_count),
+    .llr_det_ahead(u_llr.det_ahead),
+    .llr_busy(u_llr.det_serve || u_llr.dec_serve),
+    .llr_det_held(u_llr.det_blocked),
+    .hd_write_level(u_hd.write_count),
+    .hd_read_level(u_hd.read_count),
+    .hd_write_ahead(u_hd.write_head_ahead),
+    .hd_busy(u_hd.write_serve || u_hd.read_serve)
 );

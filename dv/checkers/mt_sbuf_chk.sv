@@ -56,13 +56,28 @@ module mt_sbuf_chk (
     queue_second_valid,
     smp_rsp_overrun,
     llr_rsp_overrun,
-    hd_rsp_overrun
+    hd_rsp_overrun,
+    llr_det_level,
+    llr_dec_level,
+    llr_det_ahead,
+    llr_busy,
+    llr_det_held,
+    hd_write_level,
+    hd_read_level,
+    hd_write_ahead,
+    hd_busy
 );
 
   parameter int NUM_SLOTS = 6;
   parameter int QUEUE_DEPTH_SBUF = 8;
+  parameter int LLR_QUEUE_DEPTH = 3;
+  parameter int HD_QUEUE_DEPTH = 2;
 
   `include "mt_params.vh"
+
+  localparam int LLR_LEVEL_W = $clog2(LLR_QUEUE_DEPTH + 1);
+  localparam int HD_LEVEL_W = $clog2(HD_QUEUE_DEPTH + 1);
+  localparam int STOPS = 10;
 
   input wire clk;
   input wire rst_n;
@@ -120,7 +135,19 @@ module mt_sbuf_chk (
   input wire smp_rsp_overrun;
   input wire llr_rsp_overrun;
   input wire hd_rsp_overrun;
+  input wire [LLR_LEVEL_W-1:0] llr_det_level;
+  input wire [LLR_LEVEL_W-1:0] llr_dec_level;
+  input wire [LLR_LEVEL_W-1:0] llr_det_ahead;
+  input wire llr_busy;
+  input wire llr_det_held;
+  input wire [HD_LEVEL_W-1:0] hd_write_level;
+  input wire [HD_LEVEL_W-1:0] hd_read_level;
+  input wire [HD_LEVEL_W-1:0] hd_write_ahead;
+  input wire hd_busy;
 
+  logic [        STOPS-1:0] stops;
+  logic [        STOPS-1:0] stops_low_q;
+  logic                     low_seen_q;
   logic [NUM_SLOTS_MAX-1:0] filling_q;
   logic                     sev_transfer;
   logic [       SLOT_W-1:0] sev_slot;
@@ -305,6 +332,71 @@ module mt_sbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(smp_rsp_overrun || llr_rsp_overrun || hd_rsp_overrun))
   else $error("%m: a read response met a full buffer");
+
+  // Every stop comes straight from a flop. A stop sampled in the low phase,
+  // after the requesters have changed their inputs, must equal the value
+  // held just after the rising edge, which a combinational stop would miss.
+  assign stops = {
+    s_axis_tready,
+    sch_grant_stop,
+    sch_kill_sbf_stop,
+    det_srd_req_stop,
+    det_lrd_req_stop,
+    det_lwr_stop,
+    dec_lrd_req_stop,
+    dec_lwr_stop,
+    dec_hwr_stop,
+    out_hrd_req_stop
+  };
+
+  always_ff @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_seen_q  <= 1'b0;
+      stops_low_q <= '0;
+    end else begin
+      low_seen_q  <= 1'b1;
+      stops_low_q <= stops;
+    end
+  end
+
+  a_stops_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) low_seen_q |-> stops == stops_low_q)
+  else $error("%m: a stop changed between clock edges (%b, then %b)", stops_low_q, stops);
+
+  // request queues of the LLR and hard-decision arrays
+  a_llr_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(llr_det_level) <= LLR_QUEUE_DEPTH && int'(llr_dec_level) <= LLR_QUEUE_DEPTH)
+  else $error("%m: LLR request queue past its depth");
+
+  a_llr_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_det_level != '0 |-> llr_det_ahead <= llr_dec_level)
+  else $error("%m: detector access waits for more decoder accesses than are queued");
+
+  a_llr_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_det_level != '0 || llr_dec_level != '0 |-> llr_busy)
+  else $error("%m: LLR array idle with an access queued");
+
+  a_hd_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(hd_write_level) <= HD_QUEUE_DEPTH && int'(hd_read_level) <= HD_QUEUE_DEPTH)
+  else $error("%m: hard-decision request queue past its depth");
+
+  a_hd_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_write_level != '0 |-> hd_write_ahead <= hd_read_level)
+  else $error("%m: hard-decision write waits for more reads than are queued");
+
+  a_hd_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_write_level != '0 || hd_read_level != '0 |-> hd_busy)
+  else $error("%m: hard-decision array idle with an access queued");
+
+  c_llr_detector_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      llr_det_held);
 
   // slots in range
   a_grant_slot :

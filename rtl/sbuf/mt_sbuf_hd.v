@@ -21,6 +21,18 @@ module mt_sbuf_hd (
   localparam DEPTH = NUM_SLOTS * INFO_BLOCKS;
   localparam ADDR_W = $clog2(DEPTH);
   localparam [ADDR_W-1:0] SLOT_STRIDE = INFO_BLOCKS;
+  localparam WRITE_DEPTH = 2;
+  localparam READ_DEPTH = 2;
+  localparam WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam AHEAD_W = $clog2(READ_DEPTH + 1);
+  localparam RANK_W = AHEAD_W + 1;
+  localparam WRITE_PTR_W = $clog2(WRITE_DEPTH);
+  localparam READ_PTR_W = $clog2(READ_DEPTH);
+
+  // queued write
+  localparam WRITE_ADDR_LSB = 0;
+  localparam WRITE_DATA_LSB = WRITE_ADDR_LSB + ADDR_W;
+  localparam WRITE_W = WRITE_DATA_LSB + HD_WORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -34,34 +46,126 @@ module mt_sbuf_hd (
   input wire sbf_hrd_rsp_stop;
   output wire [HD_WORD_W-1:0] sbf_hrd_rsp_data;
 
-  reg                  read_q;
+  reg                            read_q;
 
-  wire                 read;
-  wire [ HD_REQ_W-1:0] request;
-  wire [   ADDR_W-1:0] addr;
-  wire [HD_WORD_W-1:0] rdata;
+  wire                           read_push;
+  wire [            AHEAD_W-1:0] write_ahead;
+  wire [            AHEAD_W-1:0] no_ahead;
+  wire [      WRITE_COUNT_W-1:0] write_count;
+  wire [            AHEAD_W-1:0] read_count;
+  wire [            WRITE_W-1:0] write_head;
+  wire [            AHEAD_W-1:0] write_head_ahead;
+  wire [         READ_PTR_W-1:0] read_head_index;
+  wire [             ADDR_W-1:0] read_head;
+  wire [  READ_DEPTH*ADDR_W-1:0] read_entries;
+  wire [         READ_DEPTH-1:0] clash;
+  wire                           write_serve;
+  wire                           read_serve;
+  wire [             ADDR_W-1:0] addr;
+  wire [          HD_WORD_W-1:0] rdata;
   // verilator lint_off UNUSEDSIGNAL
-  wire                 rsp_in_stop;
+  wire                           write_second_stop;
+  wire                           read_second_stop;
+  wire [        WRITE_PTR_W-1:0] write_head_index;
+  wire [WRITE_DEPTH*WRITE_W-1:0] write_entries;
+  wire [            AHEAD_W-1:0] read_head_ahead;
+  wire                           rsp_in_stop;
   // verilator lint_on UNUSEDSIGNAL
 
-  // decoder writes first, delivery reads the other cycles
-  assign dec_hwr_stop = 1'b0;
-  assign read = out_hrd_req_valid && !dec_hwr_valid;
-  assign out_hrd_req_stop = dec_hwr_valid;
+  function [ADDR_W-1:0] word_address;
+    input [HD_REQ_W-1:0] request;
+    begin
+      word_address = {{(ADDR_W - SLOT_W) {1'b0}}, request[HD_SLOT_LSB+:SLOT_W]} * SLOT_STRIDE +
+          {{(ADDR_W - BLOCK_W) {1'b0}}, request[HD_BLOCK_LSB+:BLOCK_W]};
+    end
+  endfunction
 
-  assign request = dec_hwr_valid ? dec_hwr_data[HD_REQ_W-1:0] : out_hrd_req_data;
-  assign addr = {{(ADDR_W - SLOT_W) {1'b0}}, request[HD_SLOT_LSB+:SLOT_W]} * SLOT_STRIDE +
-      {{(ADDR_W - BLOCK_W) {1'b0}}, request[HD_BLOCK_LSB+:BLOCK_W]};
+  // A read taken in the cycle of a write is older than the write, so it
+  // returns the old word.
+  assign read_push = out_hrd_req_valid && !out_hrd_req_stop;
+  assign write_ahead = read_count - {{(AHEAD_W - 1) {1'b0}}, read_serve} +
+      {{(AHEAD_W - 1) {1'b0}}, read_push};
+  assign no_ahead = {AHEAD_W{1'b0}};
+
+  mt_sbuf_queue #(
+      .WIDTH  (WRITE_W),
+      .DEPTH  (WRITE_DEPTH),
+      .PORTS  (1),
+      .AHEAD_W(AHEAD_W)
+  ) u_write_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (dec_hwr_valid),
+      .first_stop  (dec_hwr_stop),
+      .first_data  ({dec_hwr_data[HD_REQ_W+:HD_WORD_W], word_address(dec_hwr_data[HD_REQ_W-1:0])}),
+      .first_ahead (write_ahead),
+      .second_valid(1'b0),
+      .second_stop (write_second_stop),
+      .second_data ({WRITE_W{1'b0}}),
+      .second_ahead(no_ahead),
+      .count       (write_count),
+      .head_index  (write_head_index),
+      .head        (write_head),
+      .head_ahead  (write_head_ahead),
+      .entries     (write_entries),
+      .ahead_step  (read_serve),
+      .pop         (write_serve)
+  );
+
+  mt_sbuf_queue #(
+      .WIDTH  (ADDR_W),
+      .DEPTH  (READ_DEPTH),
+      .PORTS  (1),
+      .AHEAD_W(AHEAD_W)
+  ) u_read_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (out_hrd_req_valid),
+      .first_stop  (out_hrd_req_stop),
+      .first_data  (word_address(out_hrd_req_data)),
+      .first_ahead (no_ahead),
+      .second_valid(1'b0),
+      .second_stop (read_second_stop),
+      .second_data ({ADDR_W{1'b0}}),
+      .second_ahead(no_ahead),
+      .count       (read_count),
+      .head_index  (read_head_index),
+      .head        (read_head),
+      .head_ahead  (read_head_ahead),
+      .entries     (read_entries),
+      .ahead_step  (1'b0),
+      .pop         (read_serve)
+  );
+
+  // decoder writes first, unless an older read of the same word waits
+  genvar older;
+  generate
+    for (older = 0; older < READ_DEPTH; older = older + 1) begin : g_clash
+      localparam [RANK_W-1:0] POSITION = older;
+      localparam [RANK_W-1:0] WRAPPED = older + READ_DEPTH;
+
+      wire [RANK_W-1:0] head_position = {{(RANK_W - READ_PTR_W) {1'b0}}, read_head_index};
+      wire [RANK_W-1:0] rank = (POSITION >= head_position) ?
+          POSITION - head_position : WRAPPED - head_position;
+
+      assign clash[older] = (rank < {1'b0, write_head_ahead}) &&
+          (read_entries[older*ADDR_W+:ADDR_W] == write_head[WRITE_ADDR_LSB+:ADDR_W]);
+    end
+  endgenerate
+
+  assign write_serve = (write_count != {WRITE_COUNT_W{1'b0}}) && !(|clash);
+  assign read_serve = !write_serve && (read_count != {AHEAD_W{1'b0}});
+  assign addr = write_serve ? write_head[WRITE_ADDR_LSB+:ADDR_W] : read_head;
 
   mt_ram_sp #(
       .WIDTH(HD_WORD_W),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
-      .ce   (dec_hwr_valid || read),
-      .we   (dec_hwr_valid),
+      .ce   (write_serve || read_serve),
+      .we   (write_serve),
       .addr (addr),
-      .wdata(dec_hwr_data[HD_REQ_W+:HD_WORD_W]),
+      .wdata(write_head[WRITE_DATA_LSB+:HD_WORD_W]),
       .rdata(rdata)
   );
 
@@ -69,7 +173,7 @@ module mt_sbuf_hd (
     if (!rst_n) begin
       read_q <= 1'b0;
     end else begin
-      read_q <= read;
+      read_q <= read_serve;
     end
   end
 

@@ -48,6 +48,9 @@ module mt_sbuf_in (
   // queue entry, a sample word or a sector event
   localparam ENTRY_EVENT_BIT = SW_W;
   localparam ENTRY_W = SW_W + 1;
+  localparam LEVEL_W = $clog2(ENTRIES + 1);
+  localparam PTR_W = $clog2(ENTRIES);
+  localparam QUEUE_W = ENTRIES * ENTRY_W;
 
   input wire clk;
   input wire rst_n;
@@ -90,6 +93,9 @@ module mt_sbuf_in (
   wire [   CHUNK_W-1:0] chunk;
 
   wire                  queue_room;
+  wire                  kill_valid;
+  wire                  kill_stop;
+  wire [    KILL_W-1:0] kill_data;
   wire                  kill_hit;
   wire                  act;
   wire                  close_extra;
@@ -111,6 +117,14 @@ module mt_sbuf_in (
   wire                  first_valid;
   wire [   ENTRY_W-1:0] first_data;
   wire                  second_valid;
+  wire                  queue_stop;
+  wire [   LEVEL_W-1:0] queue_count;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                  queue_second_stop;
+  wire [     PTR_W-1:0] queue_head_index;
+  wire                  queue_head_ahead;
+  wire [   QUEUE_W-1:0] queue_entries;
+  // verilator lint_on UNUSEDSIGNAL
   wire                  head_valid;
   wire [   ENTRY_W-1:0] head;
   wire                  head_event;
@@ -152,13 +166,27 @@ module mt_sbuf_in (
     end
   endgenerate
 
+  // The kill is registered before it reaches the framing decisions, which
+  // fan out to every queue entry.
+  mt_eb #(
+      .WIDTH(KILL_W)
+  ) u_kill_eb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sch_kill_sbf_valid),
+      .in_stop  (sch_kill_sbf_stop),
+      .in_data  (sch_kill_sbf_data),
+      .out_valid(kill_valid),
+      .out_stop (kill_stop),
+      .out_data (kill_data)
+  );
+
   // framing decisions
   // A kill or a start beat inside a sector closes the sector on its own
   // cycle and leaves the beat for the next one, so at most two entries are
   // pushed a cycle.
-  assign sch_kill_sbf_stop = !queue_room;
-  assign kill_hit = sch_kill_sbf_valid && queue_room && open_q &&
-      (sch_kill_sbf_data[SLOT_W-1:0] == open_slot_q);
+  assign kill_stop = !queue_room;
+  assign kill_hit = kill_valid && queue_room && open_q && (kill_data[SLOT_W-1:0] == open_slot_q);
 
   assign act = beat_valid && queue_room && !kill_hit;
   assign close_extra = act && beat_start && open_q;
@@ -248,21 +276,32 @@ module mt_sbuf_in (
   // A sector's FILLED event leaves only after every word queued ahead of it
   // has been written.
   mt_sbuf_queue #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(ENTRIES)
+      .WIDTH  (ENTRY_W),
+      .DEPTH  (ENTRIES),
+      .PORTS  (2),
+      .AHEAD_W(1)
   ) u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .first_valid (first_valid),
+      .first_stop  (queue_stop),
       .first_data  (first_data),
+      .first_ahead (1'b0),
       .second_valid(second_valid),
+      .second_stop (queue_second_stop),
       .second_data (filled_entry),
-      .room        (queue_room),
-      .out_valid   (head_valid),
-      .out_data    (head),
-      .out_pop     (head_pop)
+      .second_ahead(1'b0),
+      .count       (queue_count),
+      .head_index  (queue_head_index),
+      .head        (head),
+      .head_ahead  (queue_head_ahead),
+      .entries     (queue_entries),
+      .ahead_step  (1'b0),
+      .pop         (head_pop)
   );
 
+  assign queue_room = !queue_stop;
+  assign head_valid = queue_count != {LEVEL_W{1'b0}};
   assign head_event = head[ENTRY_EVENT_BIT];
   assign head_pop   = head_event ? !sev_in_stop : word_take;
   assign word_valid = head_valid && !head_event;

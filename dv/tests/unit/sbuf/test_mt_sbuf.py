@@ -315,14 +315,43 @@ class SampleReader:
         return not self.requests and self.pending is None and not self.expected
 
 
+class Meetings:
+    """Accesses of one word by two requesters a few cycles apart."""
+
+    WINDOW = 3
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.last_read = {}
+        self.last_write = {}
+        self.read_after_write = 0
+        self.write_after_read = 0
+
+    def _near(self, last, key, requester):
+        seen = last.get(key)
+        return seen is not None and seen[1] != requester and self.tb.cycle - seen[0] < self.WINDOW
+
+    def read(self, key, requester):
+        if self._near(self.last_write, key, requester):
+            self.read_after_write += 1
+        self.last_read[key] = (self.tb.cycle, requester)
+
+    def write(self, key, requester):
+        if self._near(self.last_read, key, requester):
+            self.write_after_read += 1
+        self.last_write[key] = (self.tb.cycle, requester)
+
+
 class Memory:
     """Reference contents of the LLR and hard-decision arrays."""
 
-    def __init__(self):
+    def __init__(self, tb):
         self.llr = {}
         self.llr_keys = []
         self.hd = {}
         self.hd_keys = []
+        self.llr_meetings = Meetings(tb)
+        self.hd_meetings = Meetings(tb)
 
     def write_llr(self, key, data):
         if key not in self.llr:
@@ -359,7 +388,11 @@ class LlrPort:
                 tb.dut.dec_lwr_valid, tb.dut.dec_lwr_stop, tb.dut.dec_lwr_data)
             self.rsp_valid, self.rsp_stop, self.rsp_data = (
                 tb.dut.sbf_clrd_rsp_valid, tb.dut.sbf_clrd_rsp_stop, tb.dut.sbf_clrd_rsp_data)
+        self.name = name
         self.enabled = False
+        self.independent = False
+        self.slots = range(NUM_SLOTS)
+        self.blocks = range(BLOCKS)
         self.compared = 0
         self.reads = 0
         self.writes = 0
@@ -374,11 +407,11 @@ class LlrPort:
 
     def _address(self):
         rng = self.tb.rng
-        slot = rng.randrange(NUM_SLOTS)
+        slot = rng.choice(self.slots)
         if self.whole_block:
-            return slot, 0xFF, [rng.randrange(BLOCKS)] * NUM_BANKS
+            return slot, 0xFF, [rng.choice(self.blocks)] * NUM_BANKS
         enables = rng.randrange(1, 256)
-        return slot, enables, [rng.randrange(BLOCKS) for _ in range(NUM_BANKS)]
+        return slot, enables, [rng.choice(self.blocks) for _ in range(NUM_BANKS)]
 
     def _new_read(self):
         rng = self.tb.rng
@@ -389,11 +422,16 @@ class LlrPort:
                 blocks = [block] * NUM_BANKS
                 enables = 0xFF
             else:
-                blocks = [rng.randrange(BLOCKS) for _ in range(NUM_BANKS)]
+                blocks = [rng.choice(self.blocks) for _ in range(NUM_BANKS)]
                 blocks[bank] = block
                 enables = rng.randrange(1, 256) | (1 << bank)
             return slot, enables, blocks
         return self._address()
+
+    def _new_write(self):
+        slot, enables, blocks = self._address()
+        data = [self.tb.rng.getrandbits(LLR_WORD_W) for _ in range(NUM_BANKS)]
+        return slot, enables, blocks, data
 
     def drive(self):
         rng = self.tb.rng
@@ -403,13 +441,19 @@ class LlrPort:
             self.issued = 0
         room = self.frame_limit is None or self.issued < self.frame_limit
         if self.enabled and room and rng.random() < self.chance:
-            if self.read is None and self.write is None:
+            if self.independent:
+                # read and write channels issue on their own, often together
+                if self.read is None and rng.random() < 0.7:
+                    self.read = self._new_read()
+                    self.issued += 1
+                if self.write is None and rng.random() < 0.7:
+                    self.write = self._new_write()
+                    self.issued += 1
+            elif self.read is None and self.write is None:
                 if rng.random() < 0.5:
                     self.read = self._new_read()
                 else:
-                    slot, enables, blocks = self._address()
-                    data = [rng.getrandbits(LLR_WORD_W) for _ in range(NUM_BANKS)]
-                    self.write = (slot, enables, blocks, data)
+                    self.write = self._new_write()
                 self.issued += 1
         put(self.read_valid, int(self.read is not None))
         if self.read is not None:
@@ -429,6 +473,9 @@ class LlrPort:
             self.memory.llr.get((slot, bank, blocks[bank])) if (enables >> bank) & 1 else None
             for bank in range(NUM_BANKS)
         ]
+        for bank in range(NUM_BANKS):
+            if (enables >> bank) & 1:
+                self.memory.llr_meetings.read((slot, bank, blocks[bank]), self.name)
         self.expected.append((slot, expected))
         self.read = None
         self.reads += 1
@@ -438,6 +485,7 @@ class LlrPort:
         for bank in range(NUM_BANKS):
             if (enables >> bank) & 1:
                 self.memory.write_llr((slot, bank, blocks[bank]), data[bank])
+                self.memory.llr_meetings.write((slot, bank, blocks[bank]), self.name)
         self.write = None
         self.writes += 1
 
@@ -469,6 +517,8 @@ class HdPorts:
         self.enabled = False
         self.write_chance = 0.3
         self.read_chance = 0.6
+        self.slots = range(NUM_SLOTS)
+        self.blocks = range(INFO_BLOCKS)
         self.compared = 0
         self.reset()
 
@@ -481,7 +531,7 @@ class HdPorts:
         rng = self.tb.rng
         dut = self.dut
         if self.enabled and self.write is None and rng.random() < self.write_chance:
-            self.write = (rng.randrange(NUM_SLOTS), rng.randrange(INFO_BLOCKS),
+            self.write = (rng.choice(self.slots), rng.choice(self.blocks),
                           rng.getrandbits(HD_WORD_W))
         if self.enabled and self.read is None and self.memory.hd and rng.random() < self.read_chance:
             self.read = rng.choice(self.memory.hd_keys)
@@ -500,10 +550,12 @@ class HdPorts:
         # a read accepted in the cycle of a write sees the old word
         if self.read is not None and not int(dut.out_hrd_req_stop.value):
             self.expected.append((self.read, self.memory.hd[self.read]))
+            self.memory.hd_meetings.read(self.read, "out")
             self.read = None
         if self.write is not None and not int(dut.dec_hwr_stop.value):
             slot, block, data = self.write
             self.memory.write_hd((slot, block), data)
+            self.memory.hd_meetings.write((slot, block), "dec")
             self.write = None
         if int(dut.sbf_hrd_rsp_valid.value):
             assert self.expected, "hard-decision response without a request"
@@ -560,7 +612,7 @@ class Tb:
         self.stream = Stream(self)
         self.sched = Sched(self)
         self.reader = SampleReader(self)
-        self.memory = Memory()
+        self.memory = Memory(self)
         self.det_llr = LlrPort(self, "det", self.memory, 0.5, 8, whole_block=False)
         self.dec_llr = LlrPort(self, "dec", self.memory, 0.8, None, whole_block=True)
         self.llr = LlrArbiterView(self.det_llr, self.dec_llr)
@@ -886,3 +938,43 @@ async def test_first_cycle_after_reset(dut):
     tb.check_psets()
     assert tb.dec_llr.compared == NUM_BANKS and tb.hd.compared == 1
     assert tb.verified == [0x81]
+
+
+@cocotb.test()
+async def test_same_word_meetings(dut):
+    """Reads and writes of a few words by both LLR requesters and both
+    hard-decision ports, often in the same or the next cycle. A read sees
+    every write taken in an earlier cycle, and none taken in its own or a
+    later cycle."""
+    tb = Tb(dut, 9, watchdog=20000)
+    await tb.start()
+    for port, chance in ((tb.det_llr, 0.25), (tb.dec_llr, 0.9)):
+        port.independent = True
+        port.chance = chance
+        port.slots = [4]
+        port.blocks = [10, 11]
+        port.enabled = True
+    tb.det_llr.frame_limit = 16
+    tb.hd.slots = [2]
+    tb.hd.blocks = [7, 8]
+    tb.hd.write_chance = 0.5
+    tb.hd.read_chance = 0.8
+    tb.hd.enabled = True
+
+    for _ in range(6000):
+        await tb.step()
+    tb.det_llr.enabled = False
+    tb.dec_llr.enabled = False
+    tb.hd.enabled = False
+    await tb.run_until(tb.quiet)
+
+    llr = tb.memory.llr_meetings
+    hd = tb.memory.hd_meetings
+    dut._log.info(
+        "LLR: %d reads after a write, %d writes after a read, compared det %d, dec %d; "
+        "hard decisions: %d reads after a write, %d writes after a read, compared %d",
+        llr.read_after_write, llr.write_after_read, tb.det_llr.compared, tb.dec_llr.compared,
+        hd.read_after_write, hd.write_after_read, tb.hd.compared)
+    assert llr.read_after_write > 200 and llr.write_after_read > 200
+    assert hd.read_after_write > 200 and hd.write_after_read > 200
+    assert tb.det_llr.compared > 1000 and tb.dec_llr.compared > 1000 and tb.hd.compared > 1000
