@@ -144,7 +144,11 @@ mt_sched owns one entry per slot: state (FREE, FILLING, WAIT_DET, IN_DET,
 WAIT_DEC, IN_DEC, DONE, HELD), tag, sequence number, pass, iterations used,
 killed bit, in-order and hold flags, recovery flag and the parameter shadow.
 Exactly one unit owns a slot at a time, and a slot returns to FREE only
-after every unit that worked on it has answered. A killed slot that is
+after every unit that worked on it has answered. A recovery job takes the
+next sequence number when RECOVER is accepted, for the oldest-first choice at
+the detector and decoder, without using it up. It never counts as live for
+in-order delivery, and its completion carries the sequence number current
+when it completes, so mt_out orders it by completion time. A killed slot that is
 waiting completes as ABORTED at once, and any answer for a killed slot
 completes it as ABORTED.
 

@@ -1,6 +1,9 @@
 +incdir+rtl/include
 +incdir+rtl/ctl
+rtl/ctl/mt_reg_tags.v
+rtl/ctl/mt_reg_rec.v
 rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
 rtl/ctl/mt_sched.v
 rtl/ctl/mt_out.v
+rtl/ctl/mt_rec.v

@@ -28,8 +28,11 @@ rtl/enc/mt_enc_in.v
 rtl/enc/mt_enc_acc.v
 rtl/enc/mt_enc_out.v
 rtl/enc/mt_enc.v
+rtl/ctl/mt_reg_tags.v
+rtl/ctl/mt_reg_rec.v
 rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
 rtl/ctl/mt_sched.v
 rtl/ctl/mt_out.v
+rtl/ctl/mt_rec.v
 rtl/top/mt_top.v

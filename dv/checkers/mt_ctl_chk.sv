@@ -9,6 +9,9 @@ module mt_ctl_chk #(
     input wire [2:0] slot_state[NUM_SLOTS],
     input wire [7:0] slot_tag[NUM_SLOTS],
     input wire [NUM_SLOTS-1:0] slot_bound,
+    input wire [NUM_SLOTS-1:0] slot_killed,
+    input wire [NUM_SLOTS-1:0] slot_cpl_pend,
+    input wire [3:0] slot_kill_pend[NUM_SLOTS],
     input wire [3:0] slot_kill_flight[NUM_SLOTS],
 
     input wire grant_valid,
@@ -18,6 +21,17 @@ module mt_ctl_chk #(
     input wire sev_stop,
     input wire sev_kind,
     input wire [2:0] sev_slot,
+    input wire lkp_valid,
+    input wire lkp_stop,
+    input wire [2:0] lkp_slot,
+    input wire cmd_valid,
+    input wire cmd_stop,
+    input wire [1:0] cmd_kind,
+    input wire [2:0] cmd_slot,
+    input wire rjob_valid,
+    input wire rjob_stop,
+    input wire [2:0] rjob_slot,
+    input wire [7:0] rjob_tag,
     input wire dgo_valid,
     input wire dgo_stop,
     input wire [2:0] dgo_slot,
@@ -41,10 +55,24 @@ module mt_ctl_chk #(
   // slot states, as in the scheduler
   localparam logic [2:0] SS_FREE = 3'd0;
   localparam logic [2:0] SS_FILLING = 3'd1;
+  localparam logic [2:0] SS_WAIT_DET = 3'd2;
   localparam logic [2:0] SS_IN_DET = 3'd3;
+  localparam logic [2:0] SS_WAIT_DEC = 3'd4;
   localparam logic [2:0] SS_IN_DEC = 3'd5;
   localparam logic [2:0] SS_DONE = 3'd6;
   localparam logic [2:0] SS_HELD = 3'd7;
+
+  // command kinds
+  localparam logic [1:0] CMD_JOB = 2'd0;
+  localparam logic [1:0] CMD_UNKNOWN = 2'd1;
+  localparam logic [1:0] CMD_ABORT = 2'd2;
+  localparam logic [1:0] CMD_RELEASE = 2'd3;
+
+  // Progress bounds in cycles, while the units answer and no abort arrives,
+  // as proved on the slot table at three slots.
+  localparam int GRANT_BOUND = 3;
+  localparam int GO_BOUND = 4;
+  localparam int CPL_BOUND = 3;
 
   // slot number 7 marks a slotless record
   initial begin
@@ -61,6 +89,71 @@ module mt_ctl_chk #(
   wire cdone_xfer = cdone_valid && !cdone_stop;
   wire cpl_xfer = cpl_valid && !cpl_stop;
   wire rel_xfer = rel_valid && !rel_stop;
+  wire start_xfer = sev_valid && !sev_stop && !sev_kind;
+  wire lkp_xfer = lkp_valid && !lkp_stop;
+  wire cmd_xfer = cmd_valid && !cmd_stop;
+  wire answer_xfer = cmd_xfer && (cmd_kind == CMD_JOB || cmd_kind == CMD_UNKNOWN);
+  wire abort_xfer = cmd_xfer && cmd_kind == CMD_ABORT;
+  wire rjob_xfer = rjob_valid && !rjob_stop;
+
+  // a tag is in use in a slot that is bound and not free, held included
+  function automatic logic tag_in_use(input logic [7:0] tag, input int skip);
+    tag_in_use = 1'b0;
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      if (t != skip && slot_bound[t] && slot_state[t] != SS_FREE && slot_tag[t] == tag) begin
+        tag_in_use = 1'b1;
+      end
+    end
+  endfunction
+
+  // jobs started (a START or a recovery job taken by a held slot) and not
+  // yet completed, and those discarded as unknown
+  logic [NUM_SLOTS-1:0] sbf_started;
+  logic [NUM_SLOTS-1:0] lkp_open;
+  logic [NUM_SLOTS-1:0] job_open;
+  logic [NUM_SLOTS-1:0] job_discarded;
+  logic [NUM_SLOTS-1:0] rjob_accept;
+  logic [NUM_SLOTS-1:0] slot_free;
+  logic [NUM_SLOTS-1:0] wait_det;
+  logic [NUM_SLOTS-1:0] wait_dec;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      rjob_accept[s] = rjob_xfer && int'(rjob_slot) == s && slot_state[s] == SS_HELD &&
+          !(cmd_xfer && cmd_kind == CMD_RELEASE && int'(cmd_slot) == s);
+      slot_free[s] = slot_state[s] == SS_FREE;
+      wait_det[s] = slot_state[s] == SS_WAIT_DET && !slot_killed[s];
+      wait_dec[s] = slot_state[s] == SS_WAIT_DEC && !slot_killed[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbf_started <= '0;
+      lkp_open <= '0;
+      job_open <= '0;
+      job_discarded <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (start_xfer && int'(sev_slot) == s) begin
+          sbf_started[s] <= 1'b1;
+          job_open[s] <= 1'b1;
+          job_discarded[s] <= 1'b0;
+        end
+        if (filled_xfer && int'(sev_slot) == s) sbf_started[s] <= 1'b0;
+        if (lkp_xfer && int'(lkp_slot) == s) lkp_open[s] <= 1'b1;
+        if (answer_xfer && int'(cmd_slot) == s) begin
+          lkp_open[s] <= 1'b0;
+          if (cmd_kind == CMD_UNKNOWN) job_discarded[s] <= 1'b1;
+        end
+        if (rjob_accept[s]) begin
+          job_open[s] <= 1'b1;
+          job_discarded[s] <= 1'b0;
+        end
+        if (cpl_xfer && int'(cpl_slot) == s) job_open[s] <= 1'b0;
+      end
+    end
+  end
 
   // tokens held by each unit, counted at the channel transfers
   logic [NUM_SLOTS-1:0] sbf_token;
@@ -87,6 +180,80 @@ module mt_ctl_chk #(
       end
     end
   end
+
+  // cycles with work waiting, the unit free and its channel open, without a go
+  int grant_wait;
+  int det_wait;
+  int dec_wait;
+  int cpl_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_wait <= 0;
+      det_wait   <= 0;
+      dec_wait   <= 0;
+      cpl_wait   <= 0;
+    end else begin
+      grant_wait <= |slot_free && sbf_token == sbf_started && !grant_stop && !grant_xfer ?
+          grant_wait + 1 : 0;
+      det_wait <= |wait_det && det_token == '0 && !dgo_stop && !dgo_xfer && !abort_xfer ?
+          det_wait + 1 : 0;
+      dec_wait <= |wait_dec && dec_token == '0 && !cgo_stop && !cgo_xfer && !abort_xfer ?
+          dec_wait + 1 : 0;
+      cpl_wait <= |slot_cpl_pend && !cpl_stop && !cpl_xfer ? cpl_wait + 1 : 0;
+    end
+  end
+
+  a_grant_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_wait < GRANT_BOUND)
+  else $error("%m: a free slot waited %0d cycles for a grant", grant_wait);
+
+  a_det_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) det_wait < GO_BOUND)
+  else $error("%m: a slot waited %0d cycles for a free detector", det_wait);
+
+  a_dec_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_wait < GO_BOUND)
+  else $error("%m: a slot waited %0d cycles for a free decoder", dec_wait);
+
+  a_cpl_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_wait < CPL_BOUND)
+  else $error("%m: a completion waited %0d cycles on an open channel", cpl_wait);
+
+  // every start gets one completion, or its discard
+  a_cpl_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_xfer |-> job_open[cpl_slot] && !job_discarded[cpl_slot])
+  else $error("%m: completion of slot %0d without a started job", cpl_slot);
+
+  // the register block answers lookups, with tags not in use
+  a_answer_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && (cmd_kind == CMD_JOB || cmd_kind == CMD_UNKNOWN) |->
+      int'(cmd_slot) < NUM_SLOTS && lkp_open[cmd_slot])
+  else $error("%m: lookup answer for slot %0d without a lookup", cmd_slot);
+
+  wire job_tag_busy = int'(cmd_slot) < NUM_SLOTS && tag_in_use(slot_tag[cmd_slot], int'(cmd_slot));
+  wire rjob_tag_busy = tag_in_use(rjob_tag, NUM_SLOTS);
+
+  a_job_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_kind == CMD_JOB |-> !job_tag_busy)
+  else $error("%m: job for slot %0d with a tag in use", cmd_slot);
+
+  a_job_rjob_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && cmd_kind == CMD_JOB && rjob_valid |-> rjob_tag != slot_tag[cmd_slot])
+  else $error("%m: a job answer and a recovery job with tag %0d", rjob_tag);
+
+  // a recovery job reaches a held slot, with a tag not in use
+  a_rjob_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rjob_xfer |-> int'(rjob_slot) < NUM_SLOTS && slot_state[rjob_slot] == SS_HELD)
+  else $error("%m: recovery job for slot %0d that is not held", rjob_slot);
+
+  a_rjob_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rjob_xfer |-> !rjob_tag_busy)
+  else $error("%m: recovery job with tag %0d in use", rjob_tag);
 
   // each go and each completion is answered once
   a_grant_once :
@@ -160,14 +327,25 @@ module mt_ctl_chk #(
     a_free_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_state[s] == SS_FREE || slot_state[s] == SS_HELD |->
-        owners == '0 && slot_kill_flight[s] == '0)
+        owners == '0 && slot_kill_pend[s] == '0 && slot_kill_flight[s] == '0)
     else
       $error(
-          "%m: slot %0d free or held with owners %b, kills in flight %b",
+          "%m: slot %0d free or held with owners %b, kills pending %b, in flight %b",
           s,
           owners,
+          slot_kill_pend[s],
           slot_kill_flight[s]
       );
+
+    // a slot is free only once its job completed or was discarded
+    a_free_resolved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_state[s] == SS_FREE |-> !job_open[s] || job_discarded[s])
+    else $error("%m: slot %0d free with a job that never completed", s);
+
+    a_held_completed :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_state[s] == SS_HELD |-> !job_open[s])
+    else $error("%m: slot %0d held before its completion", s);
 
     // tags of bound slots are unique
     for (genvar t = s + 1; t < NUM_SLOTS; t++) begin : g_pair
@@ -180,6 +358,9 @@ module mt_ctl_chk #(
 
     c_held :
     cover property (@(posedge clk) disable iff (!rst_n) slot_state[s] == SS_HELD);
+
+    c_recovery :
+    cover property (@(posedge clk) disable iff (!rst_n) rjob_accept[s]);
   end
 
 endmodule

@@ -280,6 +280,9 @@ bind mt_sched mt_ctl_chk #(
     .slot_state(slot_state),
     .slot_tag(slot_tag),
     .slot_bound(slot_bound),
+    .slot_killed(slot_killed),
+    .slot_cpl_pend(slot_cpl_pend),
+    .slot_kill_pend(slot_kill_pend),
     .slot_kill_flight(slot_kill_flight),
     .grant_valid(sch_grant_valid),
     .grant_stop(sch_grant_stop),
@@ -288,6 +291,17 @@ bind mt_sched mt_ctl_chk #(
     .sev_stop(sbf_sev_stop),
     .sev_kind(sbf_sev_data[SEV_KIND_LSB]),
     .sev_slot(sbf_sev_data[SEV_SLOT_LSB+:SLOT_W]),
+    .lkp_valid(sch_lkp_valid),
+    .lkp_stop(sch_lkp_stop),
+    .lkp_slot(sch_lkp_data[LKP_SLOT_LSB+:SLOT_W]),
+    .cmd_valid(reg_cmd_valid),
+    .cmd_stop(reg_cmd_stop),
+    .cmd_kind(reg_cmd_data[CMD_KIND_LSB+:2]),
+    .cmd_slot(reg_cmd_data[CMD_SLOT_LSB+:SLOT_W]),
+    .rjob_valid(rec_rjob_valid),
+    .rjob_stop(rec_rjob_stop),
+    .rjob_slot(rec_rjob_data[RJ_SLOT_LSB+:SLOT_W]),
+    .rjob_tag(rec_rjob_data[RJ_TAG_LSB+:TAG_W]),
     .dgo_valid(sch_dgo_valid),
     .dgo_stop(sch_dgo_stop),
     .dgo_slot(sch_dgo_data[DGO_SLOT_LSB+:SLOT_W]),
@@ -306,4 +320,55 @@ bind mt_sched mt_ctl_chk #(
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
     .rel_slot(out_rel_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(RC_W)
+) u_chk_reg_rcmd (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(reg_rcmd_valid),
+    .stop (reg_rcmd_stop),
+    .data (reg_rcmd_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(RJ_W)
+) u_chk_rec_rjob (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(rec_rjob_valid),
+    .stop (rec_rjob_stop),
+    .data (rec_rjob_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(DGO_W)
+) u_chk_rec_dgo (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(rec_dgo_valid),
+    .stop (rec_dgo_stop),
+    .data (rec_dgo_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(BA_REQ_W)
+) u_chk_rec_srd_req (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(rec_srd_req_valid),
+    .stop (rec_srd_req_stop),
+    .data (rec_srd_req_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(SMP_BANKS_W),
+    .DATA_KNOWN(1'b0)
+) u_chk_rec_srd_rsp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(rec_srd_rsp_valid),
+    .stop (rec_srd_rsp_stop),
+    .data (rec_srd_rsp_data)
 );

@@ -49,6 +49,7 @@ module mt_out #(
   localparam KEEP_W = BEAT_DATA_W / 8;
   localparam [BLOCK_W-1:0] LAST_BLOCK = INFO_BLOCKS - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = OUT_BEATS - 1;
+  localparam SLOT_INDEX_W = NUM_SLOTS > 2 ? $clog2(NUM_SLOTS) : 1;
 
   // a record from the slotless abort queue carries this slot number
   localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b1}};
@@ -199,6 +200,7 @@ module mt_out #(
   wire qab_empty = qab_count_q == {QAB_COUNT_W{1'b0}};
   wire [SLOT_W-1:0] cpl_slot = sch_cpl_data[CPL_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] kill_slot = sch_kill_out_data;
+  wire [SLOT_INDEX_W-1:0] cpl_index = cpl_slot[SLOT_INDEX_W-1:0];
 
   // next packet: the oldest eligible entry by sequence number, unless the
   // slotless abort at the head of its queue came first
@@ -213,7 +215,13 @@ module mt_out #(
           (!ent_in_order_q[i] || sch_live_valid && ent_seq_q[i] == sch_live_seq);
       before_qab[i] = ent_qab_ahead_q[i] == {QAB_COUNT_W{1'b0}};
     end
+    // no entry is oldest when the numbers lie more than half the space apart
     oldest_slot = {SLOT_W{1'b0}};
+    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (eligible[i]) begin
+        oldest_slot = i[SLOT_W-1:0];
+      end
+    end
     for (i = 0; i < NUM_SLOTS; i = i + 1) begin
       oldest[i] = eligible[i];
       for (j = 0; j < NUM_SLOTS; j = j + 1) begin
@@ -247,14 +255,17 @@ module mt_out #(
     end
   end
 
+  wire [SLOT_INDEX_W-1:0] pick_index = pick_slot_q[SLOT_INDEX_W-1:0];
+  wire [SLOT_INDEX_W-1:0] cur_index = cur_slot_q[SLOT_INDEX_W-1:0];
+
   // The pick is a cycle old, so it is confirmed before the start.
   wire pick_ok = pick_valid_q && (pick_qab_q ? !qab_empty :
-      ent_valid_q[pick_slot_q] && !ent_active_q[pick_slot_q]);
+      ent_valid_q[pick_index] && !ent_active_q[pick_index]);
   wire start = eng_q == ENG_IDLE && pick_ok;
   wire start_qab = start && pick_qab_q;
   wire start_slot = start && !pick_qab_q;
   wire kill_hit_pick = sch_kill_out_valid && kill_slot == pick_slot_q;
-  wire start_killed = ent_killed_q[pick_slot_q] || kill_hit_pick;
+  wire start_killed = ent_killed_q[pick_index] || kill_hit_pick;
 
   // kill: cut the packet in progress, or mark an entry that has not started
   wire kill_cur = sch_kill_out_valid && eng_q == ENG_SEND && !cur_slotless_q &&
@@ -387,27 +398,27 @@ module mt_out #(
         end
       end
       if (start_slot) begin
-        ent_active_q[pick_slot_q] <= 1'b1;
+        ent_active_q[pick_index] <= 1'b1;
       end
       if (finish && !cur_slotless_q) begin
-        ent_valid_q[cur_slot_q]  <= 1'b0;
-        ent_active_q[cur_slot_q] <= 1'b0;
-        ent_killed_q[cur_slot_q] <= 1'b0;
+        ent_valid_q[cur_index]  <= 1'b0;
+        ent_active_q[cur_index] <= 1'b0;
+        ent_killed_q[cur_index] <= 1'b0;
       end
       if (sch_cpl_valid) begin
-        ent_valid_q[cpl_slot] <= 1'b1;
-        ent_active_q[cpl_slot] <= 1'b0;
-        ent_killed_q[cpl_slot] <= sch_kill_out_valid && kill_slot == cpl_slot;
-        ent_tag_q[cpl_slot] <= sch_cpl_data[CPL_TAG_LSB+:TAG_W];
-        ent_seq_q[cpl_slot] <= sch_cpl_data[CPL_SEQ_LSB+:SEQ_W];
-        ent_status_q[cpl_slot] <= sch_cpl_data[CPL_STATUS_LSB+:STATUS_W];
-        ent_passes_q[cpl_slot] <= sch_cpl_data[CPL_PASSES_LSB+:PASS_W];
-        ent_iters_q[cpl_slot] <= sch_cpl_data[CPL_ITERS_LSB+:ITER_W];
-        ent_unsat_q[cpl_slot] <= sch_cpl_data[CPL_UNSAT_LSB+:UNSAT_W];
-        ent_in_order_q[cpl_slot] <= sch_cpl_data[CPL_IN_ORDER_LSB];
-        ent_held_q[cpl_slot] <= sch_cpl_data[CPL_HELD_LSB];
-        ent_data_q[cpl_slot] <= sch_cpl_data[CPL_DATA_LSB];
-        ent_qab_ahead_q[cpl_slot] <= qab_count_q - {{(QAB_COUNT_W - 1) {1'b0}}, start_qab};
+        ent_valid_q[cpl_index] <= 1'b1;
+        ent_active_q[cpl_index] <= 1'b0;
+        ent_killed_q[cpl_index] <= sch_kill_out_valid && kill_slot == cpl_slot;
+        ent_tag_q[cpl_index] <= sch_cpl_data[CPL_TAG_LSB+:TAG_W];
+        ent_seq_q[cpl_index] <= sch_cpl_data[CPL_SEQ_LSB+:SEQ_W];
+        ent_status_q[cpl_index] <= sch_cpl_data[CPL_STATUS_LSB+:STATUS_W];
+        ent_passes_q[cpl_index] <= sch_cpl_data[CPL_PASSES_LSB+:PASS_W];
+        ent_iters_q[cpl_index] <= sch_cpl_data[CPL_ITERS_LSB+:ITER_W];
+        ent_unsat_q[cpl_index] <= sch_cpl_data[CPL_UNSAT_LSB+:UNSAT_W];
+        ent_in_order_q[cpl_index] <= sch_cpl_data[CPL_IN_ORDER_LSB];
+        ent_held_q[cpl_index] <= sch_cpl_data[CPL_HELD_LSB];
+        ent_data_q[cpl_index] <= sch_cpl_data[CPL_DATA_LSB];
+        ent_qab_ahead_q[cpl_index] <= qab_count_q - {{(QAB_COUNT_W - 1) {1'b0}}, start_qab};
       end
     end
   end
@@ -474,13 +485,13 @@ module mt_out #(
         eng_q <= ENG_SEND;
         cur_slot_q <= pick_slot_q;
         cur_slotless_q <= 1'b0;
-        cur_tag_q <= ent_tag_q[pick_slot_q];
-        cur_status_q <= start_killed ? ST_ABORTED : ent_status_q[pick_slot_q];
-        cur_passes_q <= ent_passes_q[pick_slot_q];
-        cur_iters_q <= ent_iters_q[pick_slot_q];
-        cur_unsat_q <= start_killed ? {UNSAT_W{1'b0}} : ent_unsat_q[pick_slot_q];
-        cur_held_q <= ent_held_q[pick_slot_q];
-        cur_data_q <= ent_data_q[pick_slot_q] && !start_killed;
+        cur_tag_q <= ent_tag_q[pick_index];
+        cur_status_q <= start_killed ? ST_ABORTED : ent_status_q[pick_index];
+        cur_passes_q <= ent_passes_q[pick_index];
+        cur_iters_q <= ent_iters_q[pick_index];
+        cur_unsat_q <= start_killed ? {UNSAT_W{1'b0}} : ent_unsat_q[pick_index];
+        cur_held_q <= ent_held_q[pick_index];
+        cur_data_q <= ent_data_q[pick_index] && !start_killed;
         cur_cut_q <= 1'b0;
       end
       if (start) begin

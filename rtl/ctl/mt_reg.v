@@ -26,6 +26,9 @@ module mt_reg #(
     reg_qab_valid,
     reg_qab_stop,
     reg_qab_data,
+    reg_rcmd_valid,
+    reg_rcmd_stop,
+    reg_rcmd_data,
     out_rec_valid,
     out_rec_stop,
     out_rec_data,
@@ -81,30 +84,11 @@ module mt_reg #(
   localparam IRQ_RECORD_OVERFLOW = 4;
   localparam IRQ_ENC_ERROR = 5;
 
-  // counters
   localparam NUM_COUNTERS = 10;
   localparam COUNTER_INDEX_W = 4;
-  localparam CNT_SECTORS = 0;
-  localparam CNT_GOOD = 1;
-  localparam CNT_FAILED = 2;
-  localparam CNT_MISCORRECTED = 3;
-  localparam CNT_ABORTED = 4;
-  localparam CNT_FORMAT_ERROR = 5;
-  localparam CNT_UNKNOWN = 6;
-  localparam CNT_RECORD_DROPS = 7;
-  localparam CNT_ITERATIONS = 8;
-  localparam CNT_PASSES = 9;
-
-  // job queue and record fifo
-  localparam QUEUE_INDEX_W = 4;
   localparam QUEUE_COUNT_W = 5;
-  localparam RECORD_INDEX_W = 4;
-  localparam RECORD_COUNT_W = 5;
   localparam RECORD_FIELDS_W = REC_HELD_LSB + 1;
-  localparam NUM_TAGS = 256;
-
-  // a record from the slotless abort queue carries this slot number
-  localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b1}};
+  localparam PARAM_SET_W = PARAM_REGS * 32;
 
   input wire clk;
   input wire rst_n;
@@ -137,6 +121,10 @@ module mt_reg #(
   output wire reg_qab_valid;
   input wire reg_qab_stop;
   output wire [QAB_W-1:0] reg_qab_data;
+
+  output wire reg_rcmd_valid;
+  input wire reg_rcmd_stop;
+  output wire [RC_W-1:0] reg_rcmd_data;
 
   input wire out_rec_valid;
   output wire out_rec_stop;
@@ -175,6 +163,30 @@ module mt_reg #(
     end
   endfunction
 
+  // parameter bus of one set, registers flattened
+  function [PSET_W-1:0] pset_bus;
+    input [PARAM_SET_W-1:0] regs;
+    integer n;
+    begin
+      pset_bus = {PSET_W{1'b0}};
+      for (n = 0; n < 4; n = n + 1) begin
+        pset_bus[PS_TAPS_LSB+TAP_W*n+:TAP_W] = regs[32*PR_TARGET0+8*n+:TAP_W];
+      end
+      pset_bus[PS_TAPS_LSB+TAP_W*4+:TAP_W] = regs[32*PR_TARGET1+:TAP_W];
+      for (n = 0; n < NP_SETS; n = n + 1) begin
+        pset_bus[PS_NP_LSB+2*COEF_W*n+:COEF_W] = regs[32*(2+n/2)+16*(n%2)+:COEF_W];
+        pset_bus[PS_NP_LSB+2*COEF_W*n+COEF_W+:COEF_W] = regs[32*(2+n/2)+16*(n%2)+8+:COEF_W];
+      end
+      pset_bus[PS_DSHIFT_LSB+:SHIFT_W]  = regs[32*PR_DET_SCALE+:SHIFT_W];
+      pset_bus[PS_ASHIFT_LSB+:SHIFT_W]  = regs[32*PR_DET_SCALE+8+:SHIFT_W];
+      pset_bus[PS_OSHIFT_LSB+:OSHIFT_W] = regs[32*PR_DET_SCALE+16+:OSHIFT_W];
+      pset_bus[PS_OFFSET_LSB+:OFFSET_W] = regs[32*PR_DEC_CTRL+:OFFSET_W];
+      pset_bus[PS_PASS_CAP_LSB+:PASS_W] = regs[32*PR_DEC_CTRL+8+:PASS_W];
+      pset_bus[PS_ITER_CAP_LSB+:ITER_W] = regs[32*PR_DEC_CTRL+16+:ITER_W];
+      pset_bus[PS_BUDGET_LSB+:ITER_W]   = regs[32*PR_DEC_CTRL+24+:ITER_W];
+    end
+  endfunction
+
   // apb decode
   wire apb_access = psel && penable && pready;
   wire apb_write = apb_access && pwrite;
@@ -184,6 +196,7 @@ module mt_reg #(
   wire [PARAM_INDEX_W-1:0] param_index = paddr[4:2];
   wire [COUNTER_INDEX_W-1:0] counter_index = paddr[5:2];
   wire [TAG_W-1:0] wr_tag = pwdata[TAG_W-1:0];
+  wire [TAG_W-1:0] wr_new_tag = pwdata[2*TAG_W-1:TAG_W];
 
   wire hit_stage_normal = aligned && bank == BANK_STAGE_NORMAL;
   wire hit_stage_recovery = aligned && bank == BANK_STAGE_RECOVERY;
@@ -227,350 +240,128 @@ module mt_reg #(
   reg [31:0] ew0_q;
   reg [31:0] ew1_q;
   reg [1:0] ew_ctrl_q;
-  reg [31:0] counter_q[0:NUM_COUNTERS-1];
-
-  // job queue
-  reg [QUEUE_DEPTH-1:0] queue_used_q;
-  reg [QUEUE_DEPTH-1:0] queue_aborted_q;
-  reg [TAG_W-1:0] queue_tag_q[0:QUEUE_DEPTH-1];
-  reg [QUEUE_DEPTH-1:0] queue_in_order_q;
-  reg [QUEUE_DEPTH-1:0] queue_hold_q;
-  reg [QUEUE_COUNT_W-1:0] job_count_q;
-
-  // tag bookkeeping per slot, and reserved tags
-  reg [NUM_SLOTS-1:0] bound_q;
-  reg [TAG_W-1:0] bound_tag_q[0:NUM_SLOTS-1];
-  reg [NUM_SLOTS-1:0] abort_sent_q;
-  reg [NUM_SLOTS-1:0] held_q;
-  reg [TAG_W-1:0] held_tag_q[0:NUM_SLOTS-1];
-  reg [NUM_SLOTS-1:0] release_pend_q;
-  reg [NUM_TAGS-1:0] reserved_q;
-
-  // abort command waiting for the command stream
-  reg abort_cmd_valid_q;
-  reg [TAG_W-1:0] abort_cmd_tag_q;
-
-  // record fifo
-  reg [RECORD_FIELDS_W-1:0] record_q[0:RECORD_DEPTH-1];
-  reg [RECORD_INDEX_W-1:0] record_head_q;
-  reg [RECORD_INDEX_W-1:0] record_tail_q;
-  reg [RECORD_COUNT_W-1:0] record_count_q;
-
-  // tag searches
-  reg [QUEUE_DEPTH-1:0] wr_queue_hit;
-  reg [QUEUE_DEPTH-1:0] lkp_queue_hit;
-  reg [NUM_SLOTS-1:0] wr_bound_hit;
-  reg [NUM_SLOTS-1:0] wr_held_hit;
-  wire [TAG_W-1:0] lkp_tag = sch_lkp_data[LKP_TAG_LSB+:TAG_W];
-  wire [SLOT_W-1:0] lkp_slot = sch_lkp_data[LKP_SLOT_LSB+:SLOT_W];
-
-  always @* begin
-    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
-      wr_queue_hit[i]  = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == wr_tag;
-      lkp_queue_hit[i] = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == lkp_tag;
-    end
-    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      wr_bound_hit[i] = bound_q[i] && bound_tag_q[i] == wr_tag;
-      wr_held_hit[i]  = held_q[i] && held_tag_q[i] == wr_tag;
-    end
-  end
-
-  wire wr_queued = |wr_queue_hit;
-  wire wr_bound = |wr_bound_hit;
-  wire wr_held = |wr_held_hit;
-  wire wr_reserved = reserved_q[wr_tag];
-  wire wr_in_use = wr_queued || wr_bound || wr_held || wr_reserved;
-  wire queue_full = &queue_used_q;
 
   // write requests
   wire write_push = apb_write && hit_job_push;
-  wire push_reject = wr_in_use || queue_full;
-  wire push_ok = write_push && !push_reject;
   wire write_abort = apb_write && hit_abort;
-  wire abort_queued = write_abort && wr_queued;
-  wire abort_held = write_abort && !wr_queued && wr_held;
-  wire abort_bound = write_abort && !wr_queued && !wr_held && wr_bound;
-  wire abort_unknown = write_abort && !wr_in_use;
   wire write_release = apb_write && hit_release;
-  wire release_ok = write_release && wr_held;
+  wire write_recover = apb_write && hit_recover;
   wire write_unreserve = apb_write && hit_tag_unreserve;
   wire write_apply = apb_write && hit_apply;
   wire write_pop = apb_write && hit_rec_pop;
   wire write_clear = apb_write && hit_count_clear;
 
-  // recovery is not built, so RECOVER always ends with an error
+  wire push_reject;
+  wire release_reject;
+  wire recover_reject;
+
   wire access_error = !(pwrite ? hit_writable : hit_readable) ||
-      (pwrite && hit_job_push && push_reject) || (pwrite && hit_release && !wr_held) ||
-      (pwrite && hit_recover);
+      pwrite && hit_job_push && push_reject || pwrite && hit_release && release_reject ||
+      pwrite && hit_recover && recover_reject;
 
   assign pready  = rst_n;
   assign pslverr = apb_access && access_error;
 
-  // first free queue entry
-  reg [QUEUE_INDEX_W-1:0] push_index;
+  // active sets as parameter buses
+  reg [PARAM_SET_W-1:0] active_normal_flat;
+  reg [PARAM_SET_W-1:0] active_recovery_flat;
   always @* begin
-    push_index = {QUEUE_INDEX_W{1'b0}};
-    for (i = QUEUE_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (!queue_used_q[i]) begin
-        push_index = i[QUEUE_INDEX_W-1:0];
-      end
+    for (i = 0; i < PARAM_REGS; i = i + 1) begin
+      active_normal_flat[32*i+:32]   = active_normal_q[i];
+      active_recovery_flat[32*i+:32] = active_recovery_q[i];
     end
   end
 
-  // first aborted entry, sent to the output as a slotless packet
-  reg [QUEUE_INDEX_W-1:0] qab_index;
-  wire qab_any = |queue_aborted_q;
+  wire [PSET_W-1:0] pset_recovery = pset_bus(active_recovery_flat);
+  assign cfg_pset_normal = pset_bus(active_normal_flat);
+
+  // erasure windows of a recovery job
+  reg [EWIN_W-1:0] ewin;
   always @* begin
-    qab_index = {QUEUE_INDEX_W{1'b0}};
-    for (i = QUEUE_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (queue_aborted_q[i]) begin
-        qab_index = i[QUEUE_INDEX_W-1:0];
-      end
-    end
+    ewin = {EWIN_W{1'b0}};
+    ewin[EW_EN_LSB] = ew_ctrl_q[0];
+    ewin[EW_FIRST_LSB+:POS_W] = ew0_q[POS_W-1:0];
+    ewin[EW_LAST_LSB+:POS_W] = ew0_q[2*POS_W-1:POS_W];
+    ewin[EW_ONE_W+EW_EN_LSB] = ew_ctrl_q[1];
+    ewin[EW_ONE_W+EW_FIRST_LSB+:POS_W] = ew1_q[POS_W-1:0];
+    ewin[EW_ONE_W+EW_LAST_LSB+:POS_W] = ew1_q[2*POS_W-1:POS_W];
   end
-
-  wire qab_in_stop;
-  wire qab_push = qab_any && !qab_in_stop;
-
-  // first slot with a release to send
-  reg [SLOT_W-1:0] release_slot;
-  wire release_any = |release_pend_q;
-  always @* begin
-    release_slot = {SLOT_W{1'b0}};
-    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
-      if (release_pend_q[i]) begin
-        release_slot = i[SLOT_W-1:0];
-      end
-    end
-  end
-
-  // command stream: pending abort, then releases, then lookup answers
-  wire cmd_in_stop;
-  wire cmd_send_abort = abort_cmd_valid_q && !cmd_in_stop;
-  wire cmd_send_release = !abort_cmd_valid_q && release_any && !cmd_in_stop;
-  wire lkp_take = sch_lkp_valid && !abort_cmd_valid_q && !release_any && !cmd_in_stop &&
-      !write_abort;
-  wire lkp_reserved = reserved_q[lkp_tag];
-  wire lkp_job = lkp_take && !lkp_reserved && |lkp_queue_hit;
-  wire lkp_unknown = lkp_take && !lkp_reserved && !(|lkp_queue_hit);
-  wire lkp_unreserve = lkp_take && lkp_reserved;
-
-  assign sch_lkp_stop = !lkp_take;
-
-  reg lkp_in_order;
-  reg lkp_hold;
-  always @* begin
-    lkp_in_order = 1'b0;
-    lkp_hold = 1'b0;
-    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
-      if (lkp_queue_hit[i]) begin
-        lkp_in_order = queue_in_order_q[i];
-        lkp_hold = queue_hold_q[i];
-      end
-    end
-  end
-
-  reg [CMD_W-1:0] cmd_data;
-  always @* begin
-    cmd_data = {CMD_W{1'b0}};
-    if (abort_cmd_valid_q) begin
-      cmd_data[CMD_KIND_LSB+:2] = CMD_ABORT;
-      cmd_data[CMD_TAG_LSB+:TAG_W] = abort_cmd_tag_q;
-    end else if (release_any) begin
-      cmd_data[CMD_KIND_LSB+:2] = CMD_RELEASE;
-      cmd_data[CMD_TAG_LSB+:TAG_W] = held_tag_q[release_slot];
-      cmd_data[CMD_SLOT_LSB+:SLOT_W] = release_slot;
-    end else begin
-      cmd_data[CMD_KIND_LSB+:2] = lkp_job ? CMD_JOB : CMD_UNKNOWN;
-      cmd_data[CMD_TAG_LSB+:TAG_W] = lkp_tag;
-      cmd_data[CMD_SLOT_LSB+:SLOT_W] = lkp_slot;
-      cmd_data[CMD_IN_ORDER_LSB] = lkp_in_order;
-      cmd_data[CMD_HOLD_LSB] = lkp_hold;
-    end
-  end
-
-  mt_eb #(
-      .WIDTH(CMD_W)
-  ) u_cmd_eb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cmd_send_abort || cmd_send_release || lkp_take),
-      .in_stop(cmd_in_stop),
-      .in_data(cmd_data),
-      .out_valid(reg_cmd_valid),
-      .out_stop(reg_cmd_stop),
-      .out_data(reg_cmd_data)
-  );
-
-  mt_eb #(
-      .WIDTH(QAB_W)
-  ) u_qab_eb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(qab_any),
-      .in_stop(qab_in_stop),
-      .in_data(queue_tag_q[qab_index]),
-      .out_valid(reg_qab_valid),
-      .out_stop(reg_qab_stop),
-      .out_data(reg_qab_data)
-  );
 
   // records are always taken, so the tag bookkeeping sees every one
   assign out_rec_stop = 1'b0;
 
-  wire rec_take = out_rec_valid;
-  wire [TAG_W-1:0] rec_tag = out_rec_data[REC_TAG_LSB+:TAG_W];
-  wire [STATUS_W-1:0] rec_status = out_rec_data[REC_STATUS_LSB+:STATUS_W];
-  wire [PASS_W-1:0] rec_passes = out_rec_data[REC_PASSES_LSB+:PASS_W];
-  wire [ITER_W-1:0] rec_iters = out_rec_data[REC_ITERS_LSB+:ITER_W];
-  wire rec_held = out_rec_data[REC_HELD_LSB];
-  wire [SLOT_W-1:0] rec_slot = out_rec_data[REC_SLOT_LSB+:SLOT_W];
-  wire rec_slotted = rec_slot != SLOT_NONE;
+  wire rec_keep_held;
+  wire abort_unknown;
+  wire lkp_job;
+  wire lkp_unknown;
+  wire [QUEUE_COUNT_W-1:0] job_count;
 
-  // A held record whose sector was aborted releases the slot at once, because
-  // the abort met the last beat and the tag has already left.
-  wire rec_abort_seen = rec_slotted && (abort_sent_q[rec_slot] || wr_bound_hit[rec_slot] &&
-      write_abort);
-  wire rec_keep_held = rec_take && rec_slotted && rec_held && !rec_abort_seen;
-  wire rec_auto_release = rec_take && rec_slotted && rec_held && rec_abort_seen;
+  mt_reg_tags #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_tag(wr_tag),
+      .wr_new_tag(wr_new_tag),
+      .wr_in_order(pwdata[8]),
+      .wr_hold(pwdata[9]),
+      .write_push(write_push),
+      .write_abort(write_abort),
+      .write_release(write_release),
+      .write_recover(write_recover),
+      .write_unreserve(write_unreserve),
+      .recover_ewin(ewin),
+      .recover_pset(pset_recovery),
+      .push_reject(push_reject),
+      .release_reject(release_reject),
+      .recover_reject(recover_reject),
+      .abort_unknown(abort_unknown),
+      .lkp_job(lkp_job),
+      .lkp_unknown(lkp_unknown),
+      .job_count(job_count),
+      .sch_lkp_valid(sch_lkp_valid),
+      .sch_lkp_stop(sch_lkp_stop),
+      .sch_lkp_data(sch_lkp_data),
+      .reg_cmd_valid(reg_cmd_valid),
+      .reg_cmd_stop(reg_cmd_stop),
+      .reg_cmd_data(reg_cmd_data),
+      .reg_qab_valid(reg_qab_valid),
+      .reg_qab_stop(reg_qab_stop),
+      .reg_qab_data(reg_qab_data),
+      .reg_rcmd_valid(reg_rcmd_valid),
+      .reg_rcmd_stop(reg_rcmd_stop),
+      .reg_rcmd_data(reg_rcmd_data),
+      .rec_take(out_rec_valid),
+      .rec_tag(out_rec_data[REC_TAG_LSB+:TAG_W]),
+      .rec_slot(out_rec_data[REC_SLOT_LSB+:SLOT_W]),
+      .rec_held(out_rec_data[REC_HELD_LSB]),
+      .rec_keep_held(rec_keep_held)
+  );
 
-  wire record_full = record_count_q == RECORD_DEPTH;
-  wire record_empty = record_count_q == {RECORD_COUNT_W{1'b0}};
-  wire record_pop = write_pop && !record_empty;
-  wire record_push = rec_take && (!record_full || record_pop);
-  wire record_drop = rec_take && !record_push;
+  // records and counters
+  wire record_push;
+  wire record_drop;
+  wire record_empty;
+  wire [RECORD_FIELDS_W-1:0] record_head;
+  wire [31:0] counter_value;
 
-  reg [RECORD_FIELDS_W-1:0] rec_fields;
-  always @* begin
-    rec_fields = out_rec_data[RECORD_FIELDS_W-1:0];
-    rec_fields[REC_HELD_LSB] = rec_keep_held;
-  end
-
-  // queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_used_q <= {QUEUE_DEPTH{1'b0}};
-      queue_aborted_q <= {QUEUE_DEPTH{1'b0}};
-      queue_in_order_q <= {QUEUE_DEPTH{1'b0}};
-      queue_hold_q <= {QUEUE_DEPTH{1'b0}};
-      job_count_q <= {QUEUE_COUNT_W{1'b0}};
-      for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
-        queue_tag_q[i] <= {TAG_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
-        if (lkp_job && lkp_queue_hit[i]) begin
-          queue_used_q[i] <= 1'b0;
-        end
-        if (abort_queued && wr_queue_hit[i]) begin
-          queue_aborted_q[i] <= 1'b1;
-        end
-      end
-      if (qab_push) begin
-        queue_used_q[qab_index] <= 1'b0;
-        queue_aborted_q[qab_index] <= 1'b0;
-      end
-      if (push_ok) begin
-        queue_used_q[push_index] <= 1'b1;
-        queue_tag_q[push_index] <= wr_tag;
-        queue_in_order_q[push_index] <= pwdata[8];
-        queue_hold_q[push_index] <= pwdata[9];
-      end
-      job_count_q <= job_count_q + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_ok} -
-          {{(QUEUE_COUNT_W - 1) {1'b0}}, lkp_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, abort_queued};
-    end
-  end
-
-  // tag bookkeeping
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_q <= {NUM_SLOTS{1'b0}};
-      abort_sent_q <= {NUM_SLOTS{1'b0}};
-      held_q <= {NUM_SLOTS{1'b0}};
-      release_pend_q <= {NUM_SLOTS{1'b0}};
-      reserved_q <= {NUM_TAGS{1'b0}};
-      abort_cmd_valid_q <= 1'b0;
-      abort_cmd_tag_q <= {TAG_W{1'b0}};
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        bound_tag_q[i] <= {TAG_W{1'b0}};
-        held_tag_q[i]  <= {TAG_W{1'b0}};
-      end
-    end else begin
-      if (lkp_job) begin
-        bound_q[lkp_slot] <= 1'b1;
-        bound_tag_q[lkp_slot] <= lkp_tag;
-        abort_sent_q[lkp_slot] <= 1'b0;
-      end
-
-      if (abort_queued) begin
-        reserved_q[wr_tag] <= 1'b1;
-      end
-      if (lkp_unreserve) begin
-        reserved_q[lkp_tag] <= 1'b0;
-      end
-      if (write_unreserve) begin
-        reserved_q[wr_tag] <= 1'b0;
-      end
-
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        if (abort_bound && wr_bound_hit[i]) begin
-          abort_sent_q[i] <= 1'b1;
-        end
-        if ((abort_held || release_ok) && wr_held_hit[i]) begin
-          held_q[i] <= 1'b0;
-          release_pend_q[i] <= 1'b1;
-        end
-      end
-
-      if (cmd_send_release) begin
-        release_pend_q[release_slot] <= 1'b0;
-      end
-
-      if (rec_take && rec_slotted) begin
-        bound_q[rec_slot] <= 1'b0;
-        abort_sent_q[rec_slot] <= 1'b0;
-        held_tag_q[rec_slot] <= rec_tag;
-      end
-      if (rec_keep_held) begin
-        held_q[rec_slot] <= 1'b1;
-      end
-      if (rec_auto_release) begin
-        release_pend_q[rec_slot] <= 1'b1;
-      end
-
-      if (cmd_send_abort) begin
-        abort_cmd_valid_q <= 1'b0;
-      end
-      if (abort_bound && !(|(wr_bound_hit & abort_sent_q))) begin
-        abort_cmd_valid_q <= 1'b1;
-        abort_cmd_tag_q   <= wr_tag;
-      end
-    end
-  end
-
-  // record fifo
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_head_q  <= {RECORD_INDEX_W{1'b0}};
-      record_tail_q  <= {RECORD_INDEX_W{1'b0}};
-      record_count_q <= {RECORD_COUNT_W{1'b0}};
-    end else begin
-      if (record_push) begin
-        record_tail_q <= record_tail_q + 1'b1;
-      end
-      if (record_pop) begin
-        record_head_q <= record_head_q + 1'b1;
-      end
-      record_count_q <= record_count_q + {{(RECORD_COUNT_W - 1) {1'b0}}, record_push} -
-          {{(RECORD_COUNT_W - 1) {1'b0}}, record_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (record_push) begin
-      record_q[record_tail_q] <= rec_fields;
-    end
-  end
+  mt_reg_rec u_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_take(out_rec_valid),
+      .rec_data(out_rec_data),
+      .rec_keep_held(rec_keep_held),
+      .write_pop(write_pop),
+      .write_clear(write_clear),
+      .sector_bound(lkp_job),
+      .sector_unknown(lkp_unknown),
+      .counter_index(counter_index),
+      .record_push(record_push),
+      .record_drop(record_drop),
+      .record_empty(record_empty),
+      .record_head(record_head),
+      .counter_value(counter_value)
+  );
 
   // parameter sets
   always @(posedge clk or negedge rst_n) begin
@@ -647,44 +438,7 @@ module mt_reg #(
 
   assign irq = |(irq_status_q & irq_enable_q);
 
-  // counters
-  reg [NUM_COUNTERS-1:0] counter_inc;
-  always @* begin
-    counter_inc = {NUM_COUNTERS{1'b0}};
-    counter_inc[CNT_SECTORS] = lkp_job;
-    counter_inc[CNT_GOOD] = rec_take && rec_status == ST_GOOD;
-    counter_inc[CNT_FAILED] = rec_take && rec_status == ST_FAILED;
-    counter_inc[CNT_MISCORRECTED] = rec_take && rec_status == ST_MISCORRECTED;
-    counter_inc[CNT_ABORTED] = rec_take && rec_status == ST_ABORTED;
-    counter_inc[CNT_FORMAT_ERROR] = rec_take && rec_status == ST_FORMAT_ERROR;
-    counter_inc[CNT_UNKNOWN] = lkp_unknown;
-    counter_inc[CNT_RECORD_DROPS] = record_drop;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
-        counter_q[i] <= 32'd0;
-      end
-    end else if (write_clear) begin
-      for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
-        counter_q[i] <= 32'd0;
-      end
-    end else begin
-      for (i = 0; i < CNT_ITERATIONS; i = i + 1) begin
-        if (counter_inc[i]) begin
-          counter_q[i] <= counter_q[i] + 32'd1;
-        end
-      end
-      if (rec_take) begin
-        counter_q[CNT_ITERATIONS] <= counter_q[CNT_ITERATIONS] + {{(32 - ITER_W) {1'b0}}, rec_iters};
-        counter_q[CNT_PASSES] <= counter_q[CNT_PASSES] + {{(32 - PASS_W) {1'b0}}, rec_passes};
-      end
-    end
-  end
-
   // read data
-  wire [RECORD_FIELDS_W-1:0] record_head = record_q[record_head_q];
   reg [31:0] read_data;
   always @* begin
     read_data = 32'd0;
@@ -692,7 +446,7 @@ module mt_reg #(
       read_data = ID_VALUE;
     end
     if (hit_status) begin
-      read_data[4:0] = job_count_q;
+      read_data[4:0] = job_count;
       read_data[15:8] = sch_busy_map;
       read_data[23:16] = sch_held_map;
       read_data[24] = !record_empty;
@@ -736,7 +490,7 @@ module mt_reg #(
       read_data[UNSAT_W-1:0] = record_head[REC_UNSAT_LSB+:UNSAT_W];
     end
     if (hit_counter) begin
-      read_data = counter_q[counter_index];
+      read_data = counter_value;
     end
   end
 
@@ -746,29 +500,6 @@ module mt_reg #(
       prdata = read_data;
     end
   end
-
-  // active normal set as the parameter bus
-  reg [PSET_W-1:0] pset_bus;
-  always @* begin
-    pset_bus = {PSET_W{1'b0}};
-    for (i = 0; i < 4; i = i + 1) begin
-      pset_bus[PS_TAPS_LSB+TAP_W*i+:TAP_W] = active_normal_q[PR_TARGET0][8*i+:TAP_W];
-    end
-    pset_bus[PS_TAPS_LSB+TAP_W*4+:TAP_W] = active_normal_q[PR_TARGET1][TAP_W-1:0];
-    for (i = 0; i < NP_SETS; i = i + 1) begin
-      pset_bus[PS_NP_LSB+2*COEF_W*i+:COEF_W] = active_normal_q[2+i/2][16*(i%2)+:COEF_W];
-      pset_bus[PS_NP_LSB+2*COEF_W*i+COEF_W+:COEF_W] = active_normal_q[2+i/2][16*(i%2)+8+:COEF_W];
-    end
-    pset_bus[PS_DSHIFT_LSB+:SHIFT_W]  = active_normal_q[PR_DET_SCALE][2:0];
-    pset_bus[PS_ASHIFT_LSB+:SHIFT_W]  = active_normal_q[PR_DET_SCALE][10:8];
-    pset_bus[PS_OSHIFT_LSB+:OSHIFT_W] = active_normal_q[PR_DET_SCALE][19:16];
-    pset_bus[PS_OFFSET_LSB+:OFFSET_W] = active_normal_q[PR_DEC_CTRL][2:0];
-    pset_bus[PS_PASS_CAP_LSB+:PASS_W] = active_normal_q[PR_DEC_CTRL][10:8];
-    pset_bus[PS_ITER_CAP_LSB+:ITER_W] = active_normal_q[PR_DEC_CTRL][21:16];
-    pset_bus[PS_BUDGET_LSB+:ITER_W]   = active_normal_q[PR_DEC_CTRL][29:24];
-  end
-
-  assign cfg_pset_normal = pset_bus;
 
 endmodule
 

@@ -17,6 +17,9 @@ module mt_sched #(
     reg_cmd_valid,
     reg_cmd_stop,
     reg_cmd_data,
+    rec_rjob_valid,
+    rec_rjob_stop,
+    rec_rjob_data,
     sch_dgo_valid,
     sch_dgo_stop,
     sch_dgo_data,
@@ -75,6 +78,10 @@ module mt_sched #(
   output wire reg_cmd_stop;
   input wire [CMD_W-1:0] reg_cmd_data;
 
+  input wire rec_rjob_valid;
+  output wire rec_rjob_stop;
+  input wire [RJ_W-1:0] rec_rjob_data;
+
   output wire sch_dgo_valid;
   input wire sch_dgo_stop;
   output wire [DGO_W-1:0] sch_dgo_data;
@@ -122,6 +129,8 @@ module mt_sched #(
   output reg sch_live_valid;
   output reg [SEQ_W-1:0] sch_live_seq;
 
+  localparam SLOT_INDEX_W = NUM_SLOTS > 2 ? $clog2(NUM_SLOTS) : 1;
+
   integer i;
   integer j;
   genvar s;
@@ -131,6 +140,8 @@ module mt_sched #(
   wire [TAG_W-1:0] slot_tag[0:NUM_SLOTS-1];
   wire [SEQ_W-1:0] slot_seq[0:NUM_SLOTS-1];
   wire [PSET_W-1:0] slot_pset[0:NUM_SLOTS-1];
+  wire [EWIN_W-1:0] slot_ewin[0:NUM_SLOTS-1];
+  wire [NUM_SLOTS-1:0] slot_recovery;
   wire [NUM_SLOTS-1:0] slot_bound;
   wire [NUM_SLOTS-1:0] slot_killed;
   wire [NUM_SLOTS-1:0] slot_in_order;
@@ -154,6 +165,7 @@ module mt_sched #(
   reg [NUM_SLOTS-1:0] ev_unknown;
   reg [NUM_SLOTS-1:0] ev_abort;
   reg [NUM_SLOTS-1:0] ev_release;
+  reg [NUM_SLOTS-1:0] ev_rjob;
   reg [NUM_SLOTS-1:0] ev_dgo;
   reg [NUM_SLOTS-1:0] ev_ddone;
   reg [NUM_SLOTS-1:0] ev_cgo;
@@ -206,8 +218,10 @@ module mt_sched #(
       .out_data(sch_lkp_data)
   );
 
-  // commands, answers and releases take one cycle each, so they never stop
+  // commands, recovery jobs, answers and releases take one cycle each, so
+  // they never stop
   assign reg_cmd_stop   = 1'b0;
+  assign rec_rjob_stop  = 1'b0;
   assign det_ddone_stop = 1'b0;
   assign dec_cdone_stop = 1'b0;
   assign out_rel_stop   = 1'b0;
@@ -218,6 +232,7 @@ module mt_sched #(
   wire cmd_in_order = reg_cmd_data[CMD_IN_ORDER_LSB];
   wire cmd_hold = reg_cmd_data[CMD_HOLD_LSB];
   wire cmd_job = reg_cmd_valid && cmd_kind == CMD_JOB;
+  wire [SLOT_W-1:0] rjob_slot = rec_rjob_data[RJ_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] ddone_slot = det_ddone_data[DDONE_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] cdone_slot = dec_cdone_data[CDONE_SLOT_LSB+:SLOT_W];
 
@@ -280,11 +295,21 @@ module mt_sched #(
     end
   end
 
+  // No slot is oldest when the waiting numbers lie more than half the space
+  // apart. The lowest waiting slot is taken then, to keep the unit going.
   reg [SLOT_W-1:0] oldest_det_slot;
   reg [SLOT_W-1:0] oldest_dec_slot;
   always @* begin
     oldest_det_slot = {SLOT_W{1'b0}};
     oldest_dec_slot = {SLOT_W{1'b0}};
+    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (wait_det[i]) begin
+        oldest_det_slot = i[SLOT_W-1:0];
+      end
+      if (wait_dec[i]) begin
+        oldest_dec_slot = i[SLOT_W-1:0];
+      end
+    end
     for (i = 0; i < NUM_SLOTS; i = i + 1) begin
       if (oldest_det[i]) begin
         oldest_det_slot = i[SLOT_W-1:0];
@@ -305,34 +330,36 @@ module mt_sched #(
   reg [SLOT_W-1:0] dec_pick_slot_q;
   wire dgo_in_stop;
   wire cgo_in_stop;
+  wire [SLOT_INDEX_W-1:0] det_pick = det_pick_slot_q[SLOT_INDEX_W-1:0];
+  wire [SLOT_INDEX_W-1:0] dec_pick = dec_pick_slot_q[SLOT_INDEX_W-1:0];
 
-  wire det_pick_live = slot_state[det_pick_slot_q] == SS_WAIT_DET && !slot_killed[det_pick_slot_q];
-  wire dec_pick_live = slot_state[dec_pick_slot_q] == SS_WAIT_DEC && !slot_killed[dec_pick_slot_q];
+  wire det_pick_live = slot_state[det_pick] == SS_WAIT_DET && !slot_killed[det_pick];
+  wire dec_pick_live = slot_state[dec_pick] == SS_WAIT_DEC && !slot_killed[dec_pick];
   wire dgo_push = det_pick_q && det_pick_live && !dgo_in_stop;
   wire cgo_push = dec_pick_q && dec_pick_live && !cgo_in_stop;
 
   // detector go
-  wire [DET_PARAM_W-1:0] det_param = slot_pset[det_pick_slot_q][DET_PARAM_W-1:0];
-  wire [PASS_W-1:0] det_pass = slot_pass[det_pick_slot_q] + 1'b1;
+  wire [DET_PARAM_W-1:0] det_param = slot_pset[det_pick][DET_PARAM_W-1:0];
+  wire [PASS_W-1:0] det_pass = slot_pass[det_pick] + 1'b1;
 
-  // normal jobs carry no erasure windows
   reg [DGO_W-1:0] dgo_data;
   always @* begin
     dgo_data = {DGO_W{1'b0}};
     dgo_data[DGO_SLOT_LSB+:SLOT_W] = det_pick_slot_q;
     dgo_data[DGO_PASS_LSB+:PASS_W] = det_pass;
     dgo_data[DGO_PARAM_LSB+:DET_PARAM_W] = det_param;
+    dgo_data[DGO_EWIN_LSB+:EWIN_W] = slot_ewin[det_pick];
   end
 
   // decoder go
-  wire [PSET_W-DET_PARAM_W-1:0] dec_pset = slot_pset[dec_pick_slot_q][PSET_W-1:DET_PARAM_W];
-  wire [PASS_W-1:0] dec_pass = slot_pass[dec_pick_slot_q];
+  wire [PSET_W-DET_PARAM_W-1:0] dec_pset = slot_pset[dec_pick][PSET_W-1:DET_PARAM_W];
+  wire [PASS_W-1:0] dec_pass = slot_pass[dec_pick];
   wire [PASS_W-1:0] pass_field = dec_pset[PS_PASS_CAP_LSB-DET_PARAM_W+:PASS_W];
   wire [PASS_W-1:0] pass_cap = pass_field == {PASS_W{1'b0}} ? {{(PASS_W - 1) {1'b0}}, 1'b1} :
       pass_field;
   wire [ITER_W-1:0] iter_cap = at_least_one(dec_pset[PS_ITER_CAP_LSB-DET_PARAM_W+:ITER_W]);
   wire [ITER_W-1:0] budget_cap = at_least_one(dec_pset[PS_BUDGET_LSB-DET_PARAM_W+:ITER_W]);
-  wire [ITER_W-1:0] iters_left = iter_cap - slot_iters[dec_pick_slot_q];
+  wire [ITER_W-1:0] iters_left = iter_cap - slot_iters[dec_pick];
   wire budget_covers = budget_cap >= iters_left;
   wire [ITER_W-1:0] dec_budget = budget_covers ? iters_left : budget_cap;
   wire dec_final = dec_pass == pass_cap || budget_covers;
@@ -417,23 +444,28 @@ module mt_sched #(
 
   wire cpl_in_stop;
   wire cpl_push = cpl_any && !cpl_in_stop;
-  wire [STATUS_W-1:0] cpl_status = slot_status[cpl_slot];
+  wire [SLOT_INDEX_W-1:0] cpl_index = cpl_slot[SLOT_INDEX_W-1:0];
+  wire [STATUS_W-1:0] cpl_status = slot_status[cpl_index];
   wire cpl_has_data = cpl_status == ST_GOOD || cpl_status == ST_FAILED ||
       cpl_status == ST_MISCORRECTED;
-  wire [UNSAT_W-1:0] cpl_unsat = cpl_status == ST_FAILED ? slot_unsat[cpl_slot] : {UNSAT_W{1'b0}};
+  wire [UNSAT_W-1:0] cpl_unsat = cpl_status == ST_FAILED ? slot_unsat[cpl_index] : {UNSAT_W{1'b0}};
+
+  // A recovery job is ordered at the output by the time it completes, so it
+  // takes the number that the next bound sector will get.
+  wire [SEQ_W-1:0] cpl_seq = slot_recovery[cpl_index] ? seq_next_q : slot_seq[cpl_index];
 
   reg [CPL_W-1:0] cpl_data;
   always @* begin
     cpl_data = {CPL_W{1'b0}};
     cpl_data[CPL_SLOT_LSB+:SLOT_W] = cpl_slot;
-    cpl_data[CPL_TAG_LSB+:TAG_W] = slot_tag[cpl_slot];
-    cpl_data[CPL_SEQ_LSB+:SEQ_W] = slot_seq[cpl_slot];
+    cpl_data[CPL_TAG_LSB+:TAG_W] = slot_tag[cpl_index];
+    cpl_data[CPL_SEQ_LSB+:SEQ_W] = cpl_seq;
     cpl_data[CPL_STATUS_LSB+:STATUS_W] = cpl_status;
-    cpl_data[CPL_PASSES_LSB+:PASS_W] = slot_pass[cpl_slot];
-    cpl_data[CPL_ITERS_LSB+:ITER_W] = slot_iters[cpl_slot];
+    cpl_data[CPL_PASSES_LSB+:PASS_W] = slot_pass[cpl_index];
+    cpl_data[CPL_ITERS_LSB+:ITER_W] = slot_iters[cpl_index];
     cpl_data[CPL_UNSAT_LSB+:UNSAT_W] = cpl_unsat;
-    cpl_data[CPL_IN_ORDER_LSB] = slot_in_order[cpl_slot];
-    cpl_data[CPL_HELD_LSB] = slot_hold[cpl_slot];
+    cpl_data[CPL_IN_ORDER_LSB] = slot_in_order[cpl_index];
+    cpl_data[CPL_HELD_LSB] = slot_hold[cpl_index];
     cpl_data[CPL_DATA_LSB] = cpl_has_data;
   end
 
@@ -512,6 +544,7 @@ module mt_sched #(
       ev_job[i] = cmd_job && cmd_slot == i[SLOT_W-1:0];
       ev_unknown[i] = reg_cmd_valid && cmd_kind == CMD_UNKNOWN && cmd_slot == i[SLOT_W-1:0];
       ev_release[i] = reg_cmd_valid && cmd_kind == CMD_RELEASE && cmd_slot == i[SLOT_W-1:0];
+      ev_rjob[i] = rec_rjob_valid && rjob_slot == i[SLOT_W-1:0];
       ev_abort[i] = reg_cmd_valid && cmd_kind == CMD_ABORT && slot_bound[i] &&
           slot_tag[i] == cmd_tag && !slot_killed[i] && slot_state[i] != SS_FREE &&
           slot_state[i] != SS_HELD;
@@ -547,6 +580,10 @@ module mt_sched #(
           .ev_unknown(ev_unknown[s]),
           .ev_abort(ev_abort[s]),
           .ev_release(ev_release[s]),
+          .ev_rjob(ev_rjob[s]),
+          .rjob_tag(rec_rjob_data[RJ_TAG_LSB+:TAG_W]),
+          .rjob_ewin(rec_rjob_data[RJ_EWIN_LSB+:EWIN_W]),
+          .rjob_pset(rec_rjob_data[RJ_PSET_LSB+:PSET_W]),
           .ev_dgo(ev_dgo[s]),
           .ev_ddone(ev_ddone[s]),
           .ev_cgo(ev_cgo[s]),
@@ -564,6 +601,8 @@ module mt_sched #(
           .tag(slot_tag[s]),
           .seq(slot_seq[s]),
           .pset(slot_pset[s]),
+          .ewin(slot_ewin[s]),
+          .recovery(slot_recovery[s]),
           .bound(slot_bound[s]),
           .killed(slot_killed[s]),
           .in_order(slot_in_order[s]),
@@ -579,14 +618,15 @@ module mt_sched #(
     end
   endgenerate
 
-  // oldest bound sector whose packet has not left
+  // oldest bound sector whose packet has not left, recovery jobs aside
   reg [NUM_SLOTS-1:0] live;
   reg [NUM_SLOTS-1:0] live_oldest;
   reg live_any;
   reg [SEQ_W-1:0] live_seq;
   always @* begin
     for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      live[i] = slot_bound[i] && slot_state[i] != SS_FREE && slot_state[i] != SS_HELD;
+      live[i] = slot_bound[i] && !slot_recovery[i] && slot_state[i] != SS_FREE &&
+          slot_state[i] != SS_HELD;
     end
     live_any = |live;
     live_seq = {SEQ_W{1'b0}};

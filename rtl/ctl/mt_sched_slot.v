@@ -16,6 +16,10 @@ module mt_sched_slot (
     ev_unknown,
     ev_abort,
     ev_release,
+    ev_rjob,
+    rjob_tag,
+    rjob_ewin,
+    rjob_pset,
     ev_dgo,
     ev_ddone,
     ev_cgo,
@@ -33,6 +37,8 @@ module mt_sched_slot (
     tag,
     seq,
     pset,
+    ewin,
+    recovery,
     bound,
     killed,
     in_order,
@@ -65,6 +71,10 @@ module mt_sched_slot (
   input wire ev_unknown;
   input wire ev_abort;
   input wire ev_release;
+  input wire ev_rjob;
+  input wire [TAG_W-1:0] rjob_tag;
+  input wire [EWIN_W-1:0] rjob_ewin;
+  input wire [PSET_W-1:0] rjob_pset;
   input wire ev_dgo;
   input wire ev_ddone;
   input wire ev_cgo;
@@ -83,6 +93,8 @@ module mt_sched_slot (
   output wire [TAG_W-1:0] tag;
   output wire [SEQ_W-1:0] seq;
   output wire [PSET_W-1:0] pset;
+  output wire [EWIN_W-1:0] ewin;
+  output wire recovery;
   output wire bound;
   output wire killed;
   output wire in_order;
@@ -99,6 +111,8 @@ module mt_sched_slot (
   reg [TAG_W-1:0] tag_q;
   reg [SEQ_W-1:0] seq_q;
   reg [PSET_W-1:0] pset_q;
+  reg [EWIN_W-1:0] ewin_q;
+  reg recovery_q;
   reg answered_q;
   reg bound_q;
   reg discard_q;
@@ -128,6 +142,7 @@ module mt_sched_slot (
   reg kill_acted_n;
   reg in_order_n;
   reg hold_n;
+  reg recovery_n;
   reg final_n;
   reg released_n;
   reg [PASS_W-1:0] pass_n;
@@ -143,6 +158,11 @@ module mt_sched_slot (
   assign tag = tag_q;
   assign seq = seq_q;
   assign pset = pset_q;
+  assign ewin = ewin_q;
+  assign recovery = recovery_q;
+
+  // a held slot restarts at pass 1 under the tag of its recovery job
+  wire recover = ev_rjob && state_q == SS_HELD && !ev_release;
   assign bound = bound_q;
   assign killed = killed_q;
   assign in_order = in_order_q;
@@ -168,6 +188,7 @@ module mt_sched_slot (
     kill_acted_n = kill_acted_q;
     in_order_n = in_order_q;
     hold_n = hold_q;
+    recovery_n = recovery_q;
     final_n = final_q;
     released_n = released_q;
     pass_n = pass_q;
@@ -205,6 +226,7 @@ module mt_sched_slot (
           kill_acted_n = 1'b0;
           in_order_n = 1'b0;
           hold_n = 1'b0;
+          recovery_n = 1'b0;
           final_n = 1'b0;
           released_n = 1'b0;
           pass_n = {PASS_W{1'b0}};
@@ -290,6 +312,26 @@ module mt_sched_slot (
       SS_HELD: begin
         if (ev_release) begin
           state_n = SS_FREE;
+        end
+        if (recover) begin
+          state_n = SS_WAIT_DET;
+          answered_n = 1'b1;
+          bound_n = 1'b1;
+          discard_n = 1'b0;
+          filled_n = 1'b1;
+          len_ok_n = 1'b1;
+          killed_n = 1'b0;
+          kill_acted_n = 1'b0;
+          in_order_n = 1'b0;
+          hold_n = 1'b1;
+          recovery_n = 1'b1;
+          final_n = 1'b0;
+          released_n = 1'b0;
+          pass_n = {PASS_W{1'b0}};
+          iters_n = {ITER_W{1'b0}};
+          status_n = ST_GOOD;
+          unsat_n = {UNSAT_W{1'b0}};
+          cpl_pend_n = 1'b0;
         end
       end
 
@@ -379,6 +421,7 @@ module mt_sched_slot (
       kill_acted_q <= 1'b0;
       in_order_q <= 1'b0;
       hold_q <= 1'b0;
+      recovery_q <= 1'b0;
       final_q <= 1'b0;
       released_q <= 1'b0;
       pass_q <= {PASS_W{1'b0}};
@@ -401,6 +444,7 @@ module mt_sched_slot (
       kill_acted_q <= kill_acted_n;
       in_order_q <= in_order_n;
       hold_q <= hold_n;
+      recovery_q <= recovery_n;
       final_q <= final_n;
       released_q <= released_n;
       pass_q <= pass_n;
@@ -413,16 +457,25 @@ module mt_sched_slot (
       if (ev_start) begin
         tag_q <= start_tag;
       end
-      if (ev_job) begin
+      if (recover) begin
+        tag_q <= rjob_tag;
+      end
+      if (ev_job || recover) begin
         seq_q <= job_seq;
       end
     end
   end
 
-  // the parameter shadow is data, taken with the start event
+  // The parameter shadow and the windows are data, taken with the start or
+  // the recovery job. Normal sectors carry no windows.
   always @(posedge clk) begin
     if (ev_start) begin
       pset_q <= start_pset;
+      ewin_q <= {EWIN_W{1'b0}};
+    end
+    if (recover) begin
+      pset_q <= rjob_pset;
+      ewin_q <= rjob_ewin;
     end
   end
 

@@ -107,9 +107,18 @@ module mt_top #(
   wire reg_qab_valid;
   wire reg_qab_stop;
   wire [QAB_W-1:0] reg_qab_data;
+  wire reg_rcmd_valid;
+  wire reg_rcmd_stop;
+  wire [RC_W-1:0] reg_rcmd_data;
+  wire rec_rjob_valid;
+  wire rec_rjob_stop;
+  wire [RJ_W-1:0] rec_rjob_data;
   wire sch_dgo_valid;
   wire sch_dgo_stop;
   wire [DGO_W-1:0] sch_dgo_data;
+  wire rec_dgo_valid;
+  wire rec_dgo_stop;
+  wire [DGO_W-1:0] rec_dgo_data;
   wire det_ddone_valid;
   wire det_ddone_stop;
   wire [DDONE_W-1:0] det_ddone_data;
@@ -146,6 +155,12 @@ module mt_top #(
   wire sbf_srd_rsp_valid;
   wire sbf_srd_rsp_stop;
   wire [SMP_BANKS_W-1:0] sbf_srd_rsp_data;
+  wire rec_srd_req_valid;
+  wire rec_srd_req_stop;
+  wire [BA_REQ_W-1:0] rec_srd_req_data;
+  wire rec_srd_rsp_valid;
+  wire rec_srd_rsp_stop;
+  wire [SMP_BANKS_W-1:0] rec_srd_rsp_data;
   wire det_lrd_req_valid;
   wire det_lrd_req_stop;
   wire [BA_REQ_W-1:0] det_lrd_req_data;
@@ -215,6 +230,9 @@ module mt_top #(
       .reg_qab_valid(reg_qab_valid),
       .reg_qab_stop(reg_qab_stop),
       .reg_qab_data(reg_qab_data),
+      .reg_rcmd_valid(reg_rcmd_valid),
+      .reg_rcmd_stop(reg_rcmd_stop),
+      .reg_rcmd_data(reg_rcmd_data),
       .out_rec_valid(out_rec_valid),
       .out_rec_stop(out_rec_stop),
       .out_rec_data(out_rec_data),
@@ -240,6 +258,9 @@ module mt_top #(
       .reg_cmd_valid(reg_cmd_valid),
       .reg_cmd_stop(reg_cmd_stop),
       .reg_cmd_data(reg_cmd_data),
+      .rec_rjob_valid(rec_rjob_valid),
+      .rec_rjob_stop(rec_rjob_stop),
+      .rec_rjob_data(rec_rjob_data),
       .sch_dgo_valid(sch_dgo_valid),
       .sch_dgo_stop(sch_dgo_stop),
       .sch_dgo_data(sch_dgo_data),
@@ -297,9 +318,9 @@ module mt_top #(
       .sch_kill_sbf_valid(sch_kill_sbf_valid),
       .sch_kill_sbf_stop(sch_kill_sbf_stop),
       .sch_kill_sbf_data(sch_kill_sbf_data),
-      .det_srd_req_valid(det_srd_req_valid),
-      .det_srd_req_stop(det_srd_req_stop),
-      .det_srd_req_data(det_srd_req_data),
+      .det_srd_req_valid(rec_srd_req_valid),
+      .det_srd_req_stop(rec_srd_req_stop),
+      .det_srd_req_data(rec_srd_req_data),
       .sbf_srd_rsp_valid(sbf_srd_rsp_valid),
       .sbf_srd_rsp_stop(sbf_srd_rsp_stop),
       .sbf_srd_rsp_data(sbf_srd_rsp_data),
@@ -332,12 +353,41 @@ module mt_top #(
       .sbf_hrd_rsp_data(sbf_hrd_rsp_data)
   );
 
-  mt_det u_det (
+  mt_rec u_rec (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .reg_rcmd_valid(reg_rcmd_valid),
+      .reg_rcmd_stop(reg_rcmd_stop),
+      .reg_rcmd_data(reg_rcmd_data),
+      .rec_rjob_valid(rec_rjob_valid),
+      .rec_rjob_stop(rec_rjob_stop),
+      .rec_rjob_data(rec_rjob_data),
       .sch_dgo_valid(sch_dgo_valid),
       .sch_dgo_stop(sch_dgo_stop),
       .sch_dgo_data(sch_dgo_data),
+      .rec_dgo_valid(rec_dgo_valid),
+      .rec_dgo_stop(rec_dgo_stop),
+      .rec_dgo_data(rec_dgo_data),
+      .det_srd_req_valid(det_srd_req_valid),
+      .det_srd_req_stop(det_srd_req_stop),
+      .det_srd_req_data(det_srd_req_data),
+      .rec_srd_req_valid(rec_srd_req_valid),
+      .rec_srd_req_stop(rec_srd_req_stop),
+      .rec_srd_req_data(rec_srd_req_data),
+      .sbf_srd_rsp_valid(sbf_srd_rsp_valid),
+      .sbf_srd_rsp_stop(sbf_srd_rsp_stop),
+      .sbf_srd_rsp_data(sbf_srd_rsp_data),
+      .rec_srd_rsp_valid(rec_srd_rsp_valid),
+      .rec_srd_rsp_stop(rec_srd_rsp_stop),
+      .rec_srd_rsp_data(rec_srd_rsp_data)
+  );
+
+  mt_det u_det (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .sch_dgo_valid(rec_dgo_valid),
+      .sch_dgo_stop(rec_dgo_stop),
+      .sch_dgo_data(rec_dgo_data),
       .det_ddone_valid(det_ddone_valid),
       .det_ddone_stop(det_ddone_stop),
       .det_ddone_data(det_ddone_data),
@@ -347,9 +397,9 @@ module mt_top #(
       .det_srd_req_valid(det_srd_req_valid),
       .det_srd_req_stop(det_srd_req_stop),
       .det_srd_req_data(det_srd_req_data),
-      .sbf_srd_rsp_valid(sbf_srd_rsp_valid),
-      .sbf_srd_rsp_stop(sbf_srd_rsp_stop),
-      .sbf_srd_rsp_data(sbf_srd_rsp_data),
+      .sbf_srd_rsp_valid(rec_srd_rsp_valid),
+      .sbf_srd_rsp_stop(rec_srd_rsp_stop),
+      .sbf_srd_rsp_data(rec_srd_rsp_data),
       .det_lrd_req_valid(det_lrd_req_valid),
       .det_lrd_req_stop(det_lrd_req_stop),
       .det_lrd_req_data(det_lrd_req_data),

@@ -130,6 +130,9 @@ class Sector:
     order: int = None
     wait_det: int = None
     wait_dec: int = None
+    windows: int = 0
+    recovery: bool = False
+    dgo_cycles: list = field(default_factory=list)
 
 
 @dataclass
@@ -230,7 +233,7 @@ class CtlEnv:
         self.hrd_rsp = Source(self, "sbf_hrd_rsp")
         self.sources = [self.sev, self.ddone, self.cdone, self.hrd_rsp]
         self.grant = Sink(self, "sch_grant", 0.2)
-        self.dgo = Sink(self, "sch_dgo", 0.2)
+        self.dgo = Sink(self, "rec_dgo", 0.2)
         self.cgo = Sink(self, "sch_cgo", 0.2)
         self.kill_sbf = Sink(self, "sch_kill_sbf", 0.2)
         self.kill_det = Sink(self, "sch_kill_det", 0.2)
@@ -242,6 +245,9 @@ class CtlEnv:
         # register model
         self.stage_regs = list(RESET_REGS)
         self.apply_log = [(-1, list(RESET_REGS))]
+        self.stage_recovery = list(RESET_REGS)
+        self.active_recovery = list(RESET_REGS)
+        self.ew_regs = [0, 0, 0]
 
         # scoreboard
         self.pending = collections.deque()
@@ -258,6 +264,8 @@ class CtlEnv:
         self.watch_records = False
         self.record_cycles = []
         self.aborted_tags = set()
+        self.recovery_scripts = {}
+        self.recovered = {}
         self.start_count = 0
         self.beats = []
         self._soft_reset()
@@ -455,10 +463,11 @@ class CtlEnv:
         slot = bits(payload, P["DGO_SLOT_LSB"], P["SLOT_W"])
         pass_number = bits(payload, P["DGO_PASS_LSB"], P["PASS_W"])
         param = bits(payload, P["DGO_PARAM_LSB"], P["DET_PARAM_W"])
-        windows = payload >> (P["DGO_PARAM_LSB"] + P["DET_PARAM_W"])
-        if windows:
-            self.error(f"detector go for slot {slot} with erasure windows {windows:#x}")
+        windows = bits(payload, P["DGO_EWIN_LSB"], P["EWIN_W"])
         sector = self.slot_sector.get(slot)
+        if sector is not None and windows != sector.windows:
+            self.error(f"tag {sector.tag}: detector go with erasure windows {windows:#x}, "
+                       f"expected {sector.windows:#x}")
         if self.det_job is not None:
             self.error(f"detector go for slot {slot} while busy")
         if sector is None:
@@ -468,6 +477,7 @@ class CtlEnv:
         if param != expected_param:
             self.error(f"tag {sector.tag}: detector parameters {param:#x}, expected {expected_param:#x}")
         sector.det_passes = getattr(sector, "det_passes", 0) + 1
+        sector.dgo_cycles.append(self.cycle)
         if pass_number != sector.det_passes:
             self.error(f"tag {sector.tag}: detector pass {pass_number}, expected {sector.det_passes}")
         latency = sector.det_latency if sector.det_latency is not None else self.rng.randint(*self.det_latency)
@@ -644,9 +654,18 @@ class CtlEnv:
             if data & 1:
                 regs = list(self.stage_regs)
             self.apply_log.append((access_cycle + 1, regs))
+        if write and addr == APPLY and not slverr and data & 2:
+            self.active_recovery = list(self.stage_recovery)
         if write and STAGE_NORMAL <= addr < STAGE_NORMAL + 32 and not slverr:
             index = (addr - STAGE_NORMAL) // 4
             self.stage_regs[index] = data & param_mask(index)
+        if write and STAGE_RECOVERY <= addr < STAGE_RECOVERY + 32 and not slverr:
+            index = (addr - STAGE_RECOVERY) // 4
+            self.stage_recovery[index] = data & param_mask(index)
+        if write and addr in (EW0, EW1, EW_CTRL) and not slverr:
+            self.ew_regs[(addr - EW0) // 4] = data & (0x3 if addr == EW_CTRL else 0xFFFFFFFF)
+        if write and addr == RECOVER and not slverr:
+            self._recovery_started(data & 0xFF, data >> 8 & 0xFF, access_cycle)
         await RisingEdge(dut.clk)
         dut.psel.value = 0
         dut.penable.value = 0
@@ -667,6 +686,46 @@ class CtlEnv:
             self.error(f"push of tag {tag}: PSLVERR {slverr}, expected {int(not expect_ok)}")
         if hold and not slverr:
             self.hold_tags.add(tag)
+        return slverr
+
+    def window_bus(self):
+        """Erasure windows of the EW registers as the channel field."""
+        bus = 0
+        for window in range(2):
+            enable = self.ew_regs[2] >> window & 1
+            first = self.ew_regs[window] & 0xFFFF
+            last = self.ew_regs[window] >> 16
+            one = (enable << P["EW_EN_LSB"] | first << P["EW_FIRST_LSB"] | last << P["EW_LAST_LSB"])
+            bus |= one << (window * P["EW_ONE_W"])
+        return bus
+
+    def _recovery_started(self, held_tag, new_tag, cycle):
+        """An accepted RECOVER: the held slot restarts under the new tag."""
+        held = self.sectors.get(held_tag)
+        job = self.recovery_scripts.pop(new_tag, None)
+        if held is None or held.slot is None or job is None:
+            self.error(f"RECOVER {held_tag} to {new_tag} accepted without a held sector or a script")
+            return
+        script, latencies = job
+        sector = Sector(tag=new_tag, script=script, slot=held.slot, recovery=True, started=True, filled=True,
+                        **latencies)
+        sector.pset = ParamSet.from_regs(self.active_recovery)
+        sector.windows = self.window_bus()
+        sector.start_cycle = cycle
+        sector.order = self.start_count
+        sector.wait_det = cycle
+        self.slot_sector[held.slot] = sector
+        self.sectors[new_tag] = sector
+        self.hold_tags.add(new_tag)
+        self.recovered[held_tag] = sector
+
+    async def recover(self, held_tag, new_tag, script=None, expect_ok=True, **latencies):
+        """RECOVER write; the script is what the decoder stand-in answers for the new job."""
+        self.recovery_scripts[new_tag] = (script if script is not None else [("conv", 3, True)], latencies)
+        slverr = await self.write(RECOVER, held_tag | new_tag << 8)
+        if bool(slverr) == expect_ok:
+            self.error(f"RECOVER {held_tag} to {new_tag}: PSLVERR {slverr}, expected {int(not expect_ok)}")
+        self.recovery_scripts.pop(new_tag, None)
         return slverr
 
     async def drain_records(self):

@@ -37,9 +37,9 @@ module tb_mt_ctl #(
     sch_grant_valid,
     sch_grant_stop,
     sch_grant_data,
-    sch_dgo_valid,
-    sch_dgo_stop,
-    sch_dgo_data,
+    rec_dgo_valid,
+    rec_dgo_stop,
+    rec_dgo_data,
     sch_cgo_valid,
     sch_cgo_stop,
     sch_cgo_data,
@@ -99,9 +99,9 @@ module tb_mt_ctl #(
   output wire sch_grant_valid;
   input wire sch_grant_stop;
   output wire [GRANT_W-1:0] sch_grant_data;
-  output wire sch_dgo_valid;
-  input wire sch_dgo_stop;
-  output wire [DGO_W-1:0] sch_dgo_data;
+  output wire rec_dgo_valid;
+  input wire rec_dgo_stop;
+  output wire [DGO_W-1:0] rec_dgo_data;
   output wire sch_cgo_valid;
   input wire sch_cgo_stop;
   output wire [CGO_W-1:0] sch_cgo_data;
@@ -135,6 +135,21 @@ module tb_mt_ctl #(
   wire reg_qab_valid;
   wire reg_qab_stop;
   wire [QAB_W-1:0] reg_qab_data;
+  wire reg_rcmd_valid;
+  wire reg_rcmd_stop;
+  wire [RC_W-1:0] reg_rcmd_data;
+  wire rec_rjob_valid;
+  wire rec_rjob_stop;
+  wire [RJ_W-1:0] rec_rjob_data;
+  wire sch_dgo_valid;
+  wire sch_dgo_stop;
+  wire [DGO_W-1:0] sch_dgo_data;
+  wire rec_srd_req_valid;
+  wire [BA_REQ_W-1:0] rec_srd_req_data;
+  wire det_srd_req_stop;
+  wire sbf_srd_rsp_stop;
+  wire rec_srd_rsp_valid;
+  wire [SMP_BANKS_W-1:0] rec_srd_rsp_data;
   wire sch_kill_out_valid;
   wire sch_kill_out_stop;
   wire [KILL_W-1:0] sch_kill_out_data;
@@ -183,12 +198,45 @@ module tb_mt_ctl #(
       .reg_qab_valid(reg_qab_valid),
       .reg_qab_stop(reg_qab_stop),
       .reg_qab_data(reg_qab_data),
+      .reg_rcmd_valid(reg_rcmd_valid),
+      .reg_rcmd_stop(reg_rcmd_stop),
+      .reg_rcmd_data(reg_rcmd_data),
       .out_rec_valid(out_rec_valid),
       .out_rec_stop(out_rec_stop),
       .out_rec_data(out_rec_data),
       .sch_busy_map(sch_busy_map),
       .sch_held_map(sch_held_map),
       .enc_error(enc_error)
+  );
+
+  // the recovery unit without sample traffic: recovery jobs and detector goes
+  mt_rec u_rec (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .reg_rcmd_valid(reg_rcmd_valid),
+      .reg_rcmd_stop(reg_rcmd_stop),
+      .reg_rcmd_data(reg_rcmd_data),
+      .rec_rjob_valid(rec_rjob_valid),
+      .rec_rjob_stop(rec_rjob_stop),
+      .rec_rjob_data(rec_rjob_data),
+      .sch_dgo_valid(sch_dgo_valid),
+      .sch_dgo_stop(sch_dgo_stop),
+      .sch_dgo_data(sch_dgo_data),
+      .rec_dgo_valid(rec_dgo_valid),
+      .rec_dgo_stop(rec_dgo_stop),
+      .rec_dgo_data(rec_dgo_data),
+      .det_srd_req_valid(1'b0),
+      .det_srd_req_stop(det_srd_req_stop),
+      .det_srd_req_data({BA_REQ_W{1'b0}}),
+      .rec_srd_req_valid(rec_srd_req_valid),
+      .rec_srd_req_stop(1'b0),
+      .rec_srd_req_data(rec_srd_req_data),
+      .sbf_srd_rsp_valid(1'b0),
+      .sbf_srd_rsp_stop(sbf_srd_rsp_stop),
+      .sbf_srd_rsp_data({SMP_BANKS_W{1'b0}}),
+      .rec_srd_rsp_valid(rec_srd_rsp_valid),
+      .rec_srd_rsp_stop(1'b0),
+      .rec_srd_rsp_data(rec_srd_rsp_data)
   );
 
   mt_sched #(
@@ -208,6 +256,9 @@ module tb_mt_ctl #(
       .reg_cmd_valid(reg_cmd_valid),
       .reg_cmd_stop(reg_cmd_stop),
       .reg_cmd_data(reg_cmd_data),
+      .rec_rjob_valid(rec_rjob_valid),
+      .rec_rjob_stop(rec_rjob_stop),
+      .rec_rjob_data(rec_rjob_data),
       .sch_dgo_valid(sch_dgo_valid),
       .sch_dgo_stop(sch_dgo_stop),
       .sch_dgo_data(sch_dgo_data),
@@ -338,6 +389,36 @@ module tb_mt_ctl #(
       .valid(sch_dgo_valid),
       .stop (sch_dgo_stop),
       .data (sch_dgo_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(DGO_W)
+  ) u_chk_rec_dgo (
+      .clk  (clk),
+      .rst_n(rst_n_sync),
+      .valid(rec_dgo_valid),
+      .stop (rec_dgo_stop),
+      .data (rec_dgo_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(RC_W)
+  ) u_chk_reg_rcmd (
+      .clk  (clk),
+      .rst_n(rst_n_sync),
+      .valid(reg_rcmd_valid),
+      .stop (reg_rcmd_stop),
+      .data (reg_rcmd_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(RJ_W)
+  ) u_chk_rec_rjob (
+      .clk  (clk),
+      .rst_n(rst_n_sync),
+      .valid(rec_rjob_valid),
+      .stop (rec_rjob_stop),
+      .data (rec_rjob_data)
   );
 
   mt_chan_chk #(

@@ -103,9 +103,9 @@ async def test_registers(dut):
     await expect_reg(env, EW1, 0x00FF1234)
     await expect_reg(env, EW_CTRL, 0x3)
 
-    # recovery is not built: RECOVER ends with PSLVERR
+    # RECOVER of a tag that is not held ends with PSLVERR
     if not await env.write(RECOVER, 0x0201):
-        env.error("RECOVER without PSLVERR")
+        env.error("RECOVER of a tag that is not held without PSLVERR")
 
     # interrupts: status bits, enables, W1C and the irq level
     await env.write(IRQ_ENABLE, 0xFFFFFFFF)
@@ -759,3 +759,258 @@ async def test_random_traffic(dut):
 async def late_abort(env, tag, delay):
     await env.cycles(delay)
     await env.write(ABORT, tag)
+
+
+def window(first, last):
+    return first | last << 16
+
+
+async def set_recovery(env, offset=2, pass_cap=7, iter_cap=63, budget=20):
+    """Recovery set with raised caps, and a normal set with low ones."""
+    for index, value in enumerate(RESET_REGS):
+        await env.write(STAGE_RECOVERY + 4 * index, value)
+    await env.write(STAGE_RECOVERY + 0x00, 0x01020304)
+    await env.write(STAGE_RECOVERY + 0x18, 0x00030201)
+    await env.write(STAGE_RECOVERY + 0x1C, dec_ctrl(offset, pass_cap, iter_cap, budget))
+    await env.write(STAGE_NORMAL + 0x1C, dec_ctrl(1, 2, 8, 4))
+    await env.write(APPLY, 3)
+
+
+async def hold(env, tags, script=None, **kwargs):
+    """Sectors that fail under the normal set and are held."""
+    for tag in tags:
+        await env.push(tag, hold=True)
+        env.add_sector(Sector(tag=tag, fill=10, script=script or [("fail", 300 + tag)] * 7, **kwargs))
+    await env.settle()
+    status, _ = await env.read(STATUS)
+    held = bin(status >> 16 & 0xFF).count("1")
+    if held != len(tags):
+        env.error(f"{held} held slots, expected {len(tags)}")
+    return status >> 16 & 0xFF
+
+
+@cocotb.test()
+async def test_recovery(dut):
+    """RECOVER with raised caps, held again on failure, RELEASE after recovery."""
+    env = await start_env(dut, timeout=150000)
+    await set_recovery(env)
+    await hold(env, [5, 6, 7])
+    for tag in (5, 6, 7):
+        packet = env.packets_of(tag)
+        if len(packet) != 1 or packet[0].status != FAILED or packet[0].passes != 2:
+            env.error(f"tag {tag}: expected one FAILED packet after two passes")
+
+    # converges at pass 4, beyond the normal cap of two passes
+    await env.write(EW0, window(100, 2000))
+    await env.write(EW_CTRL, 1)
+    await env.recover(5, 105, [("fail", 0)] * 3 + [("conv", 12, True)])
+    # fails again under the recovery caps and is held under the new tag
+    await env.recover(6, 106, [("fail", 900)] * 7)
+    # miscorrects, so it is held too
+    await env.recover(7, 107, [("fail", 0), ("conv", 2, False)])
+    await env.settle()
+    for tag, status in ((105, GOOD), (106, FAILED), (107, MISCORRECTED)):
+        packets = env.packets_of(tag)
+        if len(packets) != 1 or packets[0].status != status:
+            env.error(f"tag {tag}: packets {[p.status for p in packets]}, expected {status}")
+    if env.packets_of(105) and env.packets_of(105)[0].passes != 4:
+        env.error("tag 105 should converge at pass 4 under the recovery caps")
+
+    # the held tags were freed, the new ones are held
+    status, _ = await env.read(STATUS)
+    if bin(status >> 16 & 0xFF).count("1") != 2:
+        env.error(f"STATUS {status:#x}: expected two held slots")
+    for tag in (5, 6, 7):
+        if await env.write(RELEASE, tag) == 0:
+            env.error(f"RELEASE of the recovered tag {tag} accepted")
+    await env.push(106, expect_ok=False)
+    await env.push(107, expect_ok=False)
+    freed = [5, 6, 7, 105]
+
+    # a second recovery of a recovered tag, then RELEASE
+    await env.write(EW_CTRL, 0)
+    await env.recover(106, 116, [("fail", 0), ("fail", 0), ("conv", 40, True)])
+    if await env.write(RELEASE, 107):
+        env.error("RELEASE of a held recovery tag with PSLVERR")
+    await env.settle()
+    status, _ = await env.read(STATUS)
+    if status >> 8 & 0xFFFF:
+        env.error(f"STATUS {status:#x} after the last recovery and release")
+    freed += [106, 107]
+
+    # every freed tag can be pushed again, here as slotless aborts
+    for tag in freed:
+        await env.push(tag)
+        await env.write(ABORT, tag)
+        await env.write(TAG_UNRESERVE, tag)
+    await env.settle()
+    env.record_poll = False
+    await env.drain_records()
+    env.check_records()
+    await env.check_counters(sectors=3, unknown=0)
+    slotless = [p for p in env.packets if p.tag in freed and p.status == ABORTED]
+    if len(slotless) != len(freed):
+        env.error(f"{len(slotless)} slotless aborts for {len(freed)} freed tags")
+    env.packets = [p for p in env.packets if p not in slotless]
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_recover_reject(dut):
+    """RECOVER is rejected, with no effect, for a tag not held and a new tag in use."""
+    env = await start_env(dut, timeout=150000)
+    await set_recovery(env)
+    held_map = await hold(env, [20, 21])
+
+    # new tags in use: queued, bound, held, reserved, and the held tag itself
+    await env.push(30)
+    await env.push(31)
+    env.add_sector(Sector(tag=31, fill=10, det_latency=3000))
+    await env.until(lambda: env.det_job and env.det_job["tag"] == 31, what="tag 31 in the detector")
+    await env.push(32)
+    await env.write(ABORT, 32)
+    await env.until(lambda: env.packets_of(32), what="slotless abort of tag 32")
+    await env.cycles(20)
+    await env.write(IRQ_STATUS, 0x3F)
+    status_before, _ = await env.read(STATUS)
+    status_before &= 0xFFFFFF
+    for new_tag in (30, 31, 21, 32, 20):
+        await env.recover(20, new_tag, expect_ok=False)
+
+    # held tags that are not held: free, queued, bound, reserved, and a recovered one
+    for held_tag in (40, 30, 31, 32):
+        await env.recover(held_tag, 41, expect_ok=False)
+    status_after, _ = await env.read(STATUS)
+    status_after &= 0xFFFFFF
+    if status_after != status_before:
+        env.error(f"STATUS {status_before:#x} became {status_after:#x} after rejected RECOVER writes")
+    if await irq_bits(env):
+        env.error("a rejected RECOVER set an interrupt status bit")
+    if status_after >> 16 & 0xFF != held_map:
+        env.error("a rejected RECOVER changed the held slots")
+
+    # the tags in use are still in use, and the held ones still recover
+    await env.push(30, expect_ok=False)
+    await env.push(41)
+    await env.recover(20, 42, [("conv", 5, True)])
+    await env.recover(42, 43, expect_ok=False)
+    await env.recover(21, 41, expect_ok=False)
+    await env.recover(21, 44, [("fail", 0), ("conv", 5, True)])
+    await env.write(ABORT, 30)
+    await env.write(ABORT, 41)
+    await env.write(TAG_UNRESERVE, 32)
+    await env.write(TAG_UNRESERVE, 30)
+    await env.write(TAG_UNRESERVE, 41)
+    if env.det_job and env.det_job["tag"] == 31:
+        env.det_job["due"] = env.cycle + 5
+    await env.settle()
+    env.record_poll = False
+    await env.drain_records()
+    env.check_records()
+    env.packets = [p for p in env.packets if p.tag not in (30, 32, 41)]
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_recovery_windows(dut):
+    """Two recoveries in flight with different windows; each go carries its own."""
+    env = await start_env(dut, timeout=200000)
+    await set_recovery(env)
+    await hold(env, [5, 9, 11, 13])
+
+    # the window for tag 5 and its recovery, then another window for tag 9 and its recovery
+    slow = [("fail", 0)] * 4 + [("conv", 7, True)]
+    await env.write(EW0, window(4000, 4100))
+    await env.write(EW1, window(30000, 36863))
+    await env.write(EW_CTRL, 1)
+    await env.recover(5, 55, slow, det_latency=60)
+    second = env.cycle
+    await env.write(EW0, window(0, 65535))
+    await env.write(EW_CTRL, 3)
+    await env.recover(9, 99, slow, det_latency=30)
+    await env.write(EW1, window(7, 7))
+    await env.write(EW_CTRL, 2)
+    await env.recover(11, 111, [("fail", 0), ("conv", 2, False)])
+    await env.settle()
+    late = [cycle for cycle in env.sectors[55].dgo_cycles if cycle > second + 4]
+    if len(late) < 2:
+        env.error(f"tag 55 had {len(late)} passes after the second RECOVER")
+    for tag in (55, 99, 111):
+        if len(env.sectors[tag].dgo_cycles) < 2:
+            env.error(f"tag {tag}: {len(env.sectors[tag].dgo_cycles)} detector passes")
+
+    # a slow recovery never holds back in-order sectors
+    await env.write(EW_CTRL, 0)
+    await env.recover(111, 112, [("fail", 0)] * 6 + [("conv", 1, True)], det_latency=300)
+    await env.push(112, expect_ok=False)
+    for tag in (60, 61):
+        await env.push(tag, in_order=True)
+        env.add_sector(Sector(tag=tag, fill=5, det_latency=5, script=[("conv", 1, True)]))
+    await env.settle()
+    order = [p.tag for p in env.packets[-3:]]
+    if order != [60, 61, 112]:
+        env.error(f"in-order sectors beside a recovery left as {order}")
+
+    # a recovery leaves in completion order, ahead of an older in-order sector
+    await env.push(70, in_order=True)
+    env.add_sector(Sector(tag=70, fill=1500, script=[("conv", 1, True)]))
+    await env.until(lambda: env.sectors[70].started, what="tag 70 start")
+    await env.cycles(20)
+    await env.recover(13, 113, [("conv", 1, True)], det_latency=5)
+    await env.settle()
+    order = [p.tag for p in env.packets[-2:]]
+    if order != [113, 70]:
+        env.error(f"a recovery and an older in-order sector left as {order}")
+    env.record_poll = False
+    await env.drain_records()
+    env.check_records()
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_recovery_abort(dut):
+    """ABORT of a recovery job in each state, and of a held recovery tag."""
+    env = await start_env(dut, timeout=200000)
+    await set_recovery(env)
+    await hold(env, [80, 81, 82, 83])
+    slow = [("fail", 0)] * 3 + [("conv", 4, True)]
+
+    # waiting for the detector, behind another recovery
+    await env.recover(80, 90, slow, det_latency=800)
+    await env.recover(81, 91, slow)
+    await env.until(lambda: env.det_job and env.det_job["tag"] == 90, what="tag 90 in the detector")
+    await env.cycles(20)
+    await env.write(ABORT, 91)
+    # inside the detector
+    await env.write(ABORT, 90)
+    await env.settle()
+
+    # inside the decoder
+    await env.recover(82, 92, slow, dec_latency=800)
+    await env.until(lambda: env.dec_job and env.dec_job["tag"] == 92, what="tag 92 in the decoder")
+    await env.cycles(20)
+    await env.write(ABORT, 92)
+    await env.settle()
+    for kind in ("kill_det", "kill_dec"):
+        if not env.events[kind]:
+            env.error(f"no {kind} for an aborted recovery")
+
+    # completed and held again: the abort releases it with no packet
+    await env.recover(83, 93, [("fail", 5)] * 7)
+    await env.settle()
+    if await env.write(ABORT, 93):
+        env.error("ABORT of a held recovery tag with PSLVERR")
+    await env.cycles(20)
+    status, _ = await env.read(STATUS)
+    if status >> 8 & 0xFFFF:
+        env.error(f"STATUS {status:#x} after aborting every recovery")
+    for tag in (90, 91, 92, 93):
+        await env.push(tag)
+    env.record_poll = False
+    await env.drain_records()
+    env.check_records()
+    env.check_all(aborted={90, 91, 92})
+    env.finish()

@@ -1,0 +1,407 @@
+`default_nettype none
+
+module mt_sched_formal #(
+    parameter int NUM_SLOTS = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [2:0] slot_state[NUM_SLOTS],
+    input wire [7:0] slot_tag[NUM_SLOTS],
+    input wire [NUM_SLOTS-1:0] slot_bound,
+    input wire [NUM_SLOTS-1:0] slot_killed,
+    input wire [NUM_SLOTS-1:0] slot_cpl_pend,
+    input wire [NUM_SLOTS-1:0] slot_recovery,
+    input wire [3:0] slot_kill_pend[NUM_SLOTS],
+    input wire [3:0] slot_kill_flight[NUM_SLOTS],
+
+    input wire grant_valid,
+    input wire grant_stop,
+    input wire [2:0] grant_slot,
+    input wire sev_valid,
+    input wire sev_stop,
+    input wire [13:0] sev_head,
+    input wire lkp_valid,
+    input wire lkp_stop,
+    input wire [10:0] lkp_data,
+    input wire cmd_valid,
+    input wire cmd_stop,
+    input wire [14:0] cmd_data,
+    input wire rjob_valid,
+    input wire rjob_stop,
+    input wire [10:0] rjob_head,
+    input wire dgo_valid,
+    input wire dgo_stop,
+    input wire [2:0] dgo_slot,
+    input wire ddone_valid,
+    input wire ddone_stop,
+    input wire [2:0] ddone_slot,
+    input wire cgo_valid,
+    input wire cgo_stop,
+    input wire [2:0] cgo_slot,
+    input wire cdone_valid,
+    input wire cdone_stop,
+    input wire [2:0] cdone_slot,
+    input wire cpl_valid,
+    input wire cpl_stop,
+    input wire [2:0] cpl_slot,
+    input wire rel_valid,
+    input wire rel_stop,
+    input wire [2:0] rel_slot
+);
+
+  localparam logic [2:0] SS_FREE = 3'd0;
+  localparam logic [2:0] SS_FILLING = 3'd1;
+  localparam logic [2:0] SS_WAIT_DET = 3'd2;
+  localparam logic [2:0] SS_IN_DET = 3'd3;
+  localparam logic [2:0] SS_WAIT_DEC = 3'd4;
+  localparam logic [2:0] SS_IN_DEC = 3'd5;
+  localparam logic [2:0] SS_DONE = 3'd6;
+  localparam logic [2:0] SS_HELD = 3'd7;
+
+  localparam logic [1:0] CMD_JOB = 2'd0;
+  localparam logic [1:0] CMD_UNKNOWN = 2'd1;
+  localparam logic [1:0] CMD_ABORT = 2'd2;
+  localparam logic [1:0] CMD_RELEASE = 2'd3;
+
+  // Progress bounds in cycles, while the environment answers. An abort can
+  // take a picked slot away, so the go bounds hold between aborts.
+  localparam int GRANT_BOUND = 3;
+  localparam int GO_BOUND = 4;
+  localparam int CPL_BOUND = 3;
+  localparam int COUNT_W = 3;
+
+  // field views
+  wire sev_filled = sev_head[0];
+  wire [2:0] sev_slot = sev_head[3:1];
+  wire [1:0] cmd_kind = cmd_data[1:0];
+  wire [2:0] cmd_slot = cmd_data[12:10];
+  wire [2:0] lkp_slot = lkp_data[10:8];
+  wire [2:0] rjob_slot = rjob_head[2:0];
+  wire [7:0] rjob_tag = rjob_head[10:3];
+
+  wire grant_xfer = grant_valid && !grant_stop;
+  wire sev_xfer = sev_valid && !sev_stop;
+  wire start_xfer = sev_xfer && !sev_filled;
+  wire filled_xfer = sev_xfer && sev_filled;
+  wire lkp_xfer = lkp_valid && !lkp_stop;
+  wire cmd_xfer = cmd_valid && !cmd_stop;
+  wire answer_xfer = cmd_xfer && (cmd_kind == CMD_JOB || cmd_kind == CMD_UNKNOWN);
+  wire abort_xfer = cmd_xfer && cmd_kind == CMD_ABORT;
+  wire rjob_xfer = rjob_valid && !rjob_stop;
+  wire dgo_xfer = dgo_valid && !dgo_stop;
+  wire ddone_xfer = ddone_valid && !ddone_stop;
+  wire cgo_xfer = cgo_valid && !cgo_stop;
+  wire cdone_xfer = cdone_valid && !cdone_stop;
+  wire cpl_xfer = cpl_valid && !cpl_stop;
+  wire rel_xfer = rel_valid && !rel_stop;
+
+  // reset in the first cycle
+  logic started_q;
+  initial started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+
+  always @(*) begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // tokens of every unit, the sample buffer's grants and starts, lookups
+  logic [NUM_SLOTS-1:0] sbf_token;
+  logic [NUM_SLOTS-1:0] sbf_started;
+  logic [NUM_SLOTS-1:0] det_token;
+  logic [NUM_SLOTS-1:0] dec_token;
+  logic [NUM_SLOTS-1:0] out_token;
+  logic [NUM_SLOTS-1:0] lkp_open;
+
+  // jobs started (START or an accepted recovery job) and not yet completed
+  logic [NUM_SLOTS-1:0] job_open;
+  logic [NUM_SLOTS-1:0] job_discarded;
+
+  // last-cycle channel state for the retry rule
+  logic sev_retry_q;
+  logic [13:0] sev_head_q;
+
+  logic [COUNT_W-1:0] grant_wait_q;
+  logic [COUNT_W-1:0] det_wait_q;
+  logic [COUNT_W-1:0] dec_wait_q;
+  logic [COUNT_W-1:0] cpl_wait_q;
+
+  wire [NUM_SLOTS-1:0] rjob_accept;
+  wire [NUM_SLOTS-1:0] slot_free;
+  wire [NUM_SLOTS-1:0] wait_det;
+  wire [NUM_SLOTS-1:0] wait_dec;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_view
+    assign rjob_accept[s] = rjob_xfer && rjob_slot == s && slot_state[s] == SS_HELD &&
+        !(cmd_xfer && cmd_kind == CMD_RELEASE && cmd_slot == s);
+    assign slot_free[s] = slot_state[s] == SS_FREE;
+    assign wait_det[s] = slot_state[s] == SS_WAIT_DET && !slot_killed[s];
+    assign wait_dec[s] = slot_state[s] == SS_WAIT_DEC && !slot_killed[s];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbf_token <= '0;
+      sbf_started <= '0;
+      det_token <= '0;
+      dec_token <= '0;
+      out_token <= '0;
+      lkp_open <= '0;
+      job_open <= '0;
+      job_discarded <= '0;
+      sev_retry_q <= 1'b0;
+      sev_head_q <= '0;
+    end else begin
+      sev_retry_q <= sev_valid && sev_stop;
+      sev_head_q  <= sev_head;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (grant_xfer && grant_slot == s) begin
+          sbf_token[s] <= 1'b1;
+        end
+        if (start_xfer && sev_slot == s) begin
+          sbf_started[s] <= 1'b1;
+          job_open[s] <= 1'b1;
+          job_discarded[s] <= 1'b0;
+        end
+        if (filled_xfer && sev_slot == s) begin
+          sbf_token[s]   <= 1'b0;
+          sbf_started[s] <= 1'b0;
+        end
+        if (lkp_xfer && lkp_slot == s) begin
+          lkp_open[s] <= 1'b1;
+        end
+        if (answer_xfer && cmd_slot == s) begin
+          lkp_open[s] <= 1'b0;
+          if (cmd_kind == CMD_UNKNOWN) begin
+            job_discarded[s] <= 1'b1;
+          end
+        end
+        if (rjob_accept[s]) begin
+          job_open[s] <= 1'b1;
+          job_discarded[s] <= 1'b0;
+        end
+        if (dgo_xfer && dgo_slot == s) begin
+          det_token[s] <= 1'b1;
+        end
+        if (ddone_xfer && ddone_slot == s) begin
+          det_token[s] <= 1'b0;
+        end
+        if (cgo_xfer && cgo_slot == s) begin
+          dec_token[s] <= 1'b1;
+        end
+        if (cdone_xfer && cdone_slot == s) begin
+          dec_token[s] <= 1'b0;
+        end
+        if (cpl_xfer && cpl_slot == s) begin
+          out_token[s] <= 1'b1;
+          job_open[s]  <= 1'b0;
+        end
+        if (rel_xfer && rel_slot == s) begin
+          out_token[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // a tag is in use in a slot that is bound and not free, held included
+  function automatic logic tag_in_use(input logic [7:0] tag, input int skip);
+    tag_in_use = 1'b0;
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      if (t != skip && slot_bound[t] && slot_state[t] != SS_FREE && slot_tag[t] == tag) begin
+        tag_in_use = 1'b1;
+      end
+    end
+  endfunction
+
+  // environment: the channel rules of the sample buffer, the register block,
+  // the recovery unit, the detector, the decoder and the output unit
+  always @(*) begin
+    if (rst_n) begin
+      if (sev_retry_q) begin
+        assume (sev_valid && sev_head == sev_head_q);
+      end
+      if (sev_valid && !sev_filled) begin
+        assume (sev_slot < NUM_SLOTS && sbf_token[sev_slot] && !sbf_started[sev_slot]);
+      end
+      if (sev_valid && sev_filled) begin
+        assume (sev_slot < NUM_SLOTS && sbf_started[sev_slot]);
+      end
+      if (cmd_valid && (cmd_kind == CMD_JOB || cmd_kind == CMD_UNKNOWN)) begin
+        assume (cmd_slot < NUM_SLOTS && lkp_open[cmd_slot]);
+      end
+      if (cmd_valid && cmd_kind == CMD_JOB && cmd_slot < NUM_SLOTS) begin
+        assume (!tag_in_use(slot_tag[cmd_slot], cmd_slot));
+      end
+      if (cmd_valid && cmd_kind == CMD_RELEASE) begin
+        assume (cmd_slot < NUM_SLOTS);
+      end
+      if (rjob_valid) begin
+        assume (rjob_slot < NUM_SLOTS && !tag_in_use(rjob_tag, NUM_SLOTS));
+      end
+      // a recovery job and a job answer never carry the same tag
+      if (rjob_valid && cmd_valid && cmd_kind == CMD_JOB && cmd_slot < NUM_SLOTS) begin
+        assume (rjob_tag != slot_tag[cmd_slot]);
+      end
+      if (ddone_valid) begin
+        assume (ddone_slot < NUM_SLOTS && det_token[ddone_slot]);
+      end
+      if (cdone_valid) begin
+        assume (cdone_slot < NUM_SLOTS && dec_token[cdone_slot]);
+      end
+      if (rel_valid) begin
+        assume (rel_slot < NUM_SLOTS && out_token[rel_slot]);
+      end
+    end
+  end
+
+  // cycles that a unit is free, the channel open and work waiting, without a go
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_wait_q <= '0;
+      det_wait_q   <= '0;
+      dec_wait_q   <= '0;
+      cpl_wait_q   <= '0;
+    end else begin
+      grant_wait_q <= |slot_free && sbf_token == sbf_started && !grant_stop && !grant_xfer ?
+          grant_wait_q + 1'b1 : '0;
+      det_wait_q <= |wait_det && det_token == '0 && !dgo_stop && !dgo_xfer && !abort_xfer ?
+          det_wait_q + 1'b1 : '0;
+      dec_wait_q <= |wait_dec && dec_token == '0 && !cgo_stop && !cgo_xfer && !abort_xfer ?
+          dec_wait_q + 1'b1 : '0;
+      cpl_wait_q <= |slot_cpl_pend && !cpl_stop && !cpl_xfer ? cpl_wait_q + 1'b1 : '0;
+    end
+  end
+
+  // properties
+  always @(*) begin
+    if (rst_n) begin
+      // every go and every completion is answered before the next
+      if (grant_xfer) begin
+        a_grant_once : assert (grant_slot < NUM_SLOTS && !sbf_token[grant_slot]);
+      end
+      if (dgo_xfer) begin
+        a_dgo_once : assert (dgo_slot < NUM_SLOTS && det_token == '0);
+      end
+      if (cgo_xfer) begin
+        a_cgo_once : assert (cgo_slot < NUM_SLOTS && dec_token == '0);
+      end
+      if (cpl_xfer) begin
+        a_cpl_once : assert (cpl_slot < NUM_SLOTS && !out_token[cpl_slot]);
+        // a completion only for a started job, and one only
+        a_cpl_started : assert (job_open[cpl_slot] && !job_discarded[cpl_slot]);
+      end
+
+      // bounded progress
+      a_grant_progress : assert (grant_wait_q < GRANT_BOUND);
+      a_det_progress : assert (det_wait_q < GO_BOUND);
+      a_dec_progress : assert (dec_wait_q < GO_BOUND);
+      a_cpl_progress : assert (cpl_wait_q < CPL_BOUND);
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    wire [3:0] owners = {sbf_token[s], det_token[s], dec_token[s], out_token[s]};
+    wire one_owner = owners == 4'b0000 || owners == 4'b0001 || owners == 4'b0010 ||
+        owners == 4'b0100 || owners == 4'b1000;
+
+    always @(*) begin
+      if (rst_n) begin
+        // exactly one owner, the one the slot table names
+        a_one_owner : assert (one_owner);
+        a_sbf_owner : assert (!sbf_token[s] || slot_state[s] == SS_FILLING);
+        a_det_owner : assert (!det_token[s] || slot_state[s] == SS_IN_DET);
+        a_dec_owner : assert (!dec_token[s] || slot_state[s] == SS_IN_DEC);
+        a_out_owner : assert (!out_token[s] || slot_state[s] == SS_DONE);
+
+        // free or held only after every unit answered and every kill left
+        if (slot_state[s] == SS_FREE || slot_state[s] == SS_HELD) begin
+          a_free_quiet :
+          assert (owners == 4'b0000 && slot_kill_pend[s] == 4'b0000 &&
+                  slot_kill_flight[s] == 4'b0000);
+        end
+
+        // every start has its completion or its discard before the slot is free
+        if (slot_state[s] == SS_FREE) begin
+          a_free_resolved : assert (!job_open[s] || job_discarded[s]);
+        end
+        if (slot_state[s] == SS_HELD) begin
+          a_held_completed : assert (!job_open[s]);
+        end
+
+      end
+    end
+
+    // no tag in two live slots
+    for (genvar t = s + 1; t < NUM_SLOTS; t++) begin : g_pair
+      always @(*) begin
+        if (rst_n && slot_bound[s] && slot_bound[t] && slot_state[s] != SS_FREE &&
+            slot_state[t] != SS_FREE) begin
+          a_tag_unique : assert (slot_tag[s] != slot_tag[t]);
+        end
+      end
+    end
+  end
+
+  // reachability
+  always @(*) begin
+    if (rst_n) begin
+      c_held : cover (slot_state[0] == SS_HELD);
+      c_recovery : cover (|rjob_accept);
+      c_recovery_done : cover (slot_recovery[1] && cpl_xfer && cpl_slot == 1);
+      c_all_busy : cover (slot_free == '0 && det_token != '0 && dec_token != '0);
+    end
+  end
+
+endmodule
+
+bind mt_sched mt_sched_formal #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_formal (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_state(slot_state),
+    .slot_tag(slot_tag),
+    .slot_bound(slot_bound),
+    .slot_killed(slot_killed),
+    .slot_cpl_pend(slot_cpl_pend),
+    .slot_recovery(slot_recovery),
+    .slot_kill_pend(slot_kill_pend),
+    .slot_kill_flight(slot_kill_flight),
+    .grant_valid(sch_grant_valid),
+    .grant_stop(sch_grant_stop),
+    .grant_slot(sch_grant_data),
+    .sev_valid(sbf_sev_valid),
+    .sev_stop(sbf_sev_stop),
+    .sev_head(sbf_sev_data[13:0]),
+    .lkp_valid(sch_lkp_valid),
+    .lkp_stop(sch_lkp_stop),
+    .lkp_data(sch_lkp_data),
+    .cmd_valid(reg_cmd_valid),
+    .cmd_stop(reg_cmd_stop),
+    .cmd_data(reg_cmd_data),
+    .rjob_valid(rec_rjob_valid),
+    .rjob_stop(rec_rjob_stop),
+    .rjob_head(rec_rjob_data[10:0]),
+    .dgo_valid(sch_dgo_valid),
+    .dgo_stop(sch_dgo_stop),
+    .dgo_slot(sch_dgo_data[2:0]),
+    .ddone_valid(det_ddone_valid),
+    .ddone_stop(det_ddone_stop),
+    .ddone_slot(det_ddone_data[2:0]),
+    .cgo_valid(sch_cgo_valid),
+    .cgo_stop(sch_cgo_stop),
+    .cgo_slot(sch_cgo_data[2:0]),
+    .cdone_valid(dec_cdone_valid),
+    .cdone_stop(dec_cdone_stop),
+    .cdone_slot(dec_cdone_data[2:0]),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_stop(sch_cpl_stop),
+    .cpl_slot(sch_cpl_data[2:0]),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_slot(out_rel_data)
+);
+
+`default_nettype wire

@@ -1,0 +1,436 @@
+`default_nettype none
+
+module mt_reg_tags #(
+    parameter NUM_SLOTS = 6
+) (
+    clk,
+    rst_n,
+    wr_tag,
+    wr_new_tag,
+    wr_in_order,
+    wr_hold,
+    write_push,
+    write_abort,
+    write_release,
+    write_recover,
+    write_unreserve,
+    recover_ewin,
+    recover_pset,
+    push_reject,
+    release_reject,
+    recover_reject,
+    abort_unknown,
+    lkp_job,
+    lkp_unknown,
+    job_count,
+    sch_lkp_valid,
+    sch_lkp_stop,
+    sch_lkp_data,
+    reg_cmd_valid,
+    reg_cmd_stop,
+    reg_cmd_data,
+    reg_qab_valid,
+    reg_qab_stop,
+    reg_qab_data,
+    reg_rcmd_valid,
+    reg_rcmd_stop,
+    reg_rcmd_data,
+    rec_take,
+    rec_tag,
+    rec_slot,
+    rec_held,
+    rec_keep_held
+);
+
+  `include "mt_params.vh"
+
+  localparam QUEUE_INDEX_W = 4;
+  localparam QUEUE_COUNT_W = 5;
+  localparam NUM_TAGS = 256;
+  localparam SLOT_INDEX_W = NUM_SLOTS > 2 ? $clog2(NUM_SLOTS) : 1;
+
+  // a record from the slotless abort queue carries this slot number
+  localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [TAG_W-1:0] wr_tag;
+  input wire [TAG_W-1:0] wr_new_tag;
+  input wire wr_in_order;
+  input wire wr_hold;
+  input wire write_push;
+  input wire write_abort;
+  input wire write_release;
+  input wire write_recover;
+  input wire write_unreserve;
+  input wire [EWIN_W-1:0] recover_ewin;
+  input wire [PSET_W-1:0] recover_pset;
+
+  output wire push_reject;
+  output wire release_reject;
+  output wire recover_reject;
+  output wire abort_unknown;
+  output wire lkp_job;
+  output wire lkp_unknown;
+  output reg [QUEUE_COUNT_W-1:0] job_count;
+
+  input wire sch_lkp_valid;
+  output wire sch_lkp_stop;
+  input wire [LKP_W-1:0] sch_lkp_data;
+
+  output wire reg_cmd_valid;
+  input wire reg_cmd_stop;
+  output wire [CMD_W-1:0] reg_cmd_data;
+
+  output wire reg_qab_valid;
+  input wire reg_qab_stop;
+  output wire [QAB_W-1:0] reg_qab_data;
+
+  output wire reg_rcmd_valid;
+  input wire reg_rcmd_stop;
+  output wire [RC_W-1:0] reg_rcmd_data;
+
+  input wire rec_take;
+  input wire [TAG_W-1:0] rec_tag;
+  input wire [SLOT_W-1:0] rec_slot;
+  input wire rec_held;
+  output wire rec_keep_held;
+
+  integer i;
+
+  // job queue
+  reg [QUEUE_DEPTH-1:0] queue_used_q;
+  reg [QUEUE_DEPTH-1:0] queue_aborted_q;
+  reg [TAG_W-1:0] queue_tag_q[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] queue_in_order_q;
+  reg [QUEUE_DEPTH-1:0] queue_hold_q;
+
+  // tag bookkeeping per slot, and reserved tags
+  reg [NUM_SLOTS-1:0] bound_q;
+  reg [TAG_W-1:0] bound_tag_q[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] abort_sent_q;
+  reg [NUM_SLOTS-1:0] held_q;
+  reg [TAG_W-1:0] held_tag_q[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] release_pend_q;
+  reg [NUM_TAGS-1:0] reserved_q;
+
+  // abort command waiting for the command stream
+  reg abort_cmd_valid_q;
+  reg [TAG_W-1:0] abort_cmd_tag_q;
+
+  // tag searches
+  reg [QUEUE_DEPTH-1:0] wr_queue_hit;
+  reg [QUEUE_DEPTH-1:0] new_queue_hit;
+  reg [QUEUE_DEPTH-1:0] lkp_queue_hit;
+  reg [NUM_SLOTS-1:0] wr_bound_hit;
+  reg [NUM_SLOTS-1:0] wr_held_hit;
+  reg [NUM_SLOTS-1:0] new_bound_hit;
+  reg [NUM_SLOTS-1:0] new_held_hit;
+  wire [TAG_W-1:0] lkp_tag = sch_lkp_data[LKP_TAG_LSB+:TAG_W];
+  wire [SLOT_W-1:0] lkp_slot = sch_lkp_data[LKP_SLOT_LSB+:SLOT_W];
+  wire [SLOT_INDEX_W-1:0] lkp_index = lkp_slot[SLOT_INDEX_W-1:0];
+  wire [SLOT_INDEX_W-1:0] rec_index = rec_slot[SLOT_INDEX_W-1:0];
+
+  always @* begin
+    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+      wr_queue_hit[i]  = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == wr_tag;
+      new_queue_hit[i] = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == wr_new_tag;
+      lkp_queue_hit[i] = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == lkp_tag;
+    end
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      wr_bound_hit[i]  = bound_q[i] && bound_tag_q[i] == wr_tag;
+      wr_held_hit[i]   = held_q[i] && held_tag_q[i] == wr_tag;
+      new_bound_hit[i] = bound_q[i] && bound_tag_q[i] == wr_new_tag;
+      new_held_hit[i]  = held_q[i] && held_tag_q[i] == wr_new_tag;
+    end
+  end
+
+  wire wr_queued = |wr_queue_hit;
+  wire wr_bound = |wr_bound_hit;
+  wire wr_held = |wr_held_hit;
+  wire wr_in_use = wr_queued || wr_bound || wr_held || reserved_q[wr_tag];
+  wire new_in_use = |new_queue_hit || |new_bound_hit || |new_held_hit || reserved_q[wr_new_tag];
+  wire queue_full = &queue_used_q;
+
+  // held slot of a RECOVER or RELEASE
+  reg [SLOT_W-1:0] held_slot;
+  always @* begin
+    held_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      if (wr_held_hit[i]) begin
+        held_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // The recovery command is rejected while its buffer is full. That never
+  // happens in the block, because mt_rec and mt_sched take it every cycle.
+  wire rcmd_in_stop;
+  assign push_reject = wr_in_use || queue_full;
+  assign release_reject = !wr_held;
+  assign recover_reject = !wr_held || new_in_use || rcmd_in_stop;
+
+  // write requests
+  wire push_ok = write_push && !push_reject;
+  wire abort_queued = write_abort && wr_queued;
+  wire abort_held = write_abort && !wr_queued && wr_held;
+  wire abort_bound = write_abort && !wr_queued && !wr_held && wr_bound;
+  wire release_ok = write_release && wr_held;
+  wire recover_ok = write_recover && !recover_reject;
+  assign abort_unknown = write_abort && !wr_in_use;
+
+  // first free queue entry
+  reg [QUEUE_INDEX_W-1:0] push_index;
+  always @* begin
+    push_index = {QUEUE_INDEX_W{1'b0}};
+    for (i = QUEUE_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (!queue_used_q[i]) begin
+        push_index = i[QUEUE_INDEX_W-1:0];
+      end
+    end
+  end
+
+  // first aborted entry, sent to the output as a slotless packet
+  reg [QUEUE_INDEX_W-1:0] qab_index;
+  wire qab_any = |queue_aborted_q;
+  always @* begin
+    qab_index = {QUEUE_INDEX_W{1'b0}};
+    for (i = QUEUE_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (queue_aborted_q[i]) begin
+        qab_index = i[QUEUE_INDEX_W-1:0];
+      end
+    end
+  end
+
+  wire qab_in_stop;
+  wire qab_push = qab_any && !qab_in_stop;
+
+  // first slot with a release to send
+  reg [SLOT_W-1:0] release_slot;
+  wire release_any = |release_pend_q;
+  always @* begin
+    release_slot = {SLOT_W{1'b0}};
+    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (release_pend_q[i]) begin
+        release_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+  wire [SLOT_INDEX_W-1:0] release_index = release_slot[SLOT_INDEX_W-1:0];
+
+  // command stream: pending abort, then releases, then lookup answers
+  wire cmd_in_stop;
+  wire cmd_send_abort = abort_cmd_valid_q && !cmd_in_stop;
+  wire cmd_send_release = !abort_cmd_valid_q && release_any && !cmd_in_stop;
+  wire lkp_take = sch_lkp_valid && !abort_cmd_valid_q && !release_any && !cmd_in_stop &&
+      !write_abort;
+  wire lkp_reserved = reserved_q[lkp_tag];
+  wire lkp_unreserve = lkp_take && lkp_reserved;
+  assign lkp_job = lkp_take && !lkp_reserved && |lkp_queue_hit;
+  assign lkp_unknown = lkp_take && !lkp_reserved && !(|lkp_queue_hit);
+
+  assign sch_lkp_stop = !lkp_take;
+
+  reg lkp_in_order;
+  reg lkp_hold;
+  always @* begin
+    lkp_in_order = 1'b0;
+    lkp_hold = 1'b0;
+    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+      if (lkp_queue_hit[i]) begin
+        lkp_in_order = queue_in_order_q[i];
+        lkp_hold = queue_hold_q[i];
+      end
+    end
+  end
+
+  reg [CMD_W-1:0] cmd_data;
+  always @* begin
+    cmd_data = {CMD_W{1'b0}};
+    if (abort_cmd_valid_q) begin
+      cmd_data[CMD_KIND_LSB+:2] = CMD_ABORT;
+      cmd_data[CMD_TAG_LSB+:TAG_W] = abort_cmd_tag_q;
+    end else if (release_any) begin
+      cmd_data[CMD_KIND_LSB+:2] = CMD_RELEASE;
+      cmd_data[CMD_TAG_LSB+:TAG_W] = held_tag_q[release_index];
+      cmd_data[CMD_SLOT_LSB+:SLOT_W] = release_slot;
+    end else begin
+      cmd_data[CMD_KIND_LSB+:2] = lkp_job ? CMD_JOB : CMD_UNKNOWN;
+      cmd_data[CMD_TAG_LSB+:TAG_W] = lkp_tag;
+      cmd_data[CMD_SLOT_LSB+:SLOT_W] = lkp_slot;
+      cmd_data[CMD_IN_ORDER_LSB] = lkp_in_order;
+      cmd_data[CMD_HOLD_LSB] = lkp_hold;
+    end
+  end
+
+  mt_eb #(
+      .WIDTH(CMD_W)
+  ) u_cmd_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cmd_send_abort || cmd_send_release || lkp_take),
+      .in_stop(cmd_in_stop),
+      .in_data(cmd_data),
+      .out_valid(reg_cmd_valid),
+      .out_stop(reg_cmd_stop),
+      .out_data(reg_cmd_data)
+  );
+
+  mt_eb #(
+      .WIDTH(QAB_W)
+  ) u_qab_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(qab_any),
+      .in_stop(qab_in_stop),
+      .in_data(queue_tag_q[qab_index]),
+      .out_valid(reg_qab_valid),
+      .out_stop(reg_qab_stop),
+      .out_data(reg_qab_data)
+  );
+
+  // The held slot restarts under the new tag. The command reaches mt_sched
+  // two cycles after the write, ahead of any abort of the new tag, which
+  // needs another APB access and then the command stream.
+  reg [RC_W-1:0] rcmd_data;
+  always @* begin
+    rcmd_data = {RC_W{1'b0}};
+    rcmd_data[RC_SLOT_LSB+:SLOT_W] = held_slot;
+    rcmd_data[RC_TAG_LSB+:TAG_W] = wr_new_tag;
+    rcmd_data[RC_EWIN_LSB+:EWIN_W] = recover_ewin;
+    rcmd_data[RC_PSET_LSB+:PSET_W] = recover_pset;
+  end
+
+  mt_eb #(
+      .WIDTH(RC_W)
+  ) u_rcmd_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(recover_ok),
+      .in_stop(rcmd_in_stop),
+      .in_data(rcmd_data),
+      .out_valid(reg_rcmd_valid),
+      .out_stop(reg_rcmd_stop),
+      .out_data(reg_rcmd_data)
+  );
+
+  // A held record whose sector was aborted releases the slot at once, because
+  // the abort met the last beat and the tag has already left.
+  wire rec_slotted = rec_slot != SLOT_NONE;
+  wire rec_abort_seen = rec_slotted && (abort_sent_q[rec_index] || wr_bound_hit[rec_index] &&
+      write_abort);
+  wire rec_auto_release = rec_take && rec_slotted && rec_held && rec_abort_seen;
+  assign rec_keep_held = rec_take && rec_slotted && rec_held && !rec_abort_seen;
+
+  // queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_used_q <= {QUEUE_DEPTH{1'b0}};
+      queue_aborted_q <= {QUEUE_DEPTH{1'b0}};
+      queue_in_order_q <= {QUEUE_DEPTH{1'b0}};
+      queue_hold_q <= {QUEUE_DEPTH{1'b0}};
+      job_count <= {QUEUE_COUNT_W{1'b0}};
+      for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+        queue_tag_q[i] <= {TAG_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+        if (lkp_job && lkp_queue_hit[i]) begin
+          queue_used_q[i] <= 1'b0;
+        end
+        if (abort_queued && wr_queue_hit[i]) begin
+          queue_aborted_q[i] <= 1'b1;
+        end
+      end
+      if (qab_push) begin
+        queue_used_q[qab_index] <= 1'b0;
+        queue_aborted_q[qab_index] <= 1'b0;
+      end
+      if (push_ok) begin
+        queue_used_q[push_index] <= 1'b1;
+        queue_tag_q[push_index] <= wr_tag;
+        queue_in_order_q[push_index] <= wr_in_order;
+        queue_hold_q[push_index] <= wr_hold;
+      end
+      job_count <= job_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_ok} -
+          {{(QUEUE_COUNT_W - 1) {1'b0}}, lkp_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, abort_queued};
+    end
+  end
+
+  // tag bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_q <= {NUM_SLOTS{1'b0}};
+      abort_sent_q <= {NUM_SLOTS{1'b0}};
+      held_q <= {NUM_SLOTS{1'b0}};
+      release_pend_q <= {NUM_SLOTS{1'b0}};
+      reserved_q <= {NUM_TAGS{1'b0}};
+      abort_cmd_valid_q <= 1'b0;
+      abort_cmd_tag_q <= {TAG_W{1'b0}};
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        bound_tag_q[i] <= {TAG_W{1'b0}};
+        held_tag_q[i]  <= {TAG_W{1'b0}};
+      end
+    end else begin
+      if (lkp_job) begin
+        bound_q[lkp_index] <= 1'b1;
+        bound_tag_q[lkp_index] <= lkp_tag;
+        abort_sent_q[lkp_index] <= 1'b0;
+      end
+
+      if (abort_queued) begin
+        reserved_q[wr_tag] <= 1'b1;
+      end
+      if (lkp_unreserve) begin
+        reserved_q[lkp_tag] <= 1'b0;
+      end
+      if (write_unreserve) begin
+        reserved_q[wr_tag] <= 1'b0;
+      end
+
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        if (abort_bound && wr_bound_hit[i]) begin
+          abort_sent_q[i] <= 1'b1;
+        end
+        if ((abort_held || release_ok) && wr_held_hit[i]) begin
+          held_q[i] <= 1'b0;
+          release_pend_q[i] <= 1'b1;
+        end
+        if (recover_ok && wr_held_hit[i]) begin
+          held_q[i] <= 1'b0;
+          bound_q[i] <= 1'b1;
+          bound_tag_q[i] <= wr_new_tag;
+          abort_sent_q[i] <= 1'b0;
+        end
+      end
+
+      if (cmd_send_release) begin
+        release_pend_q[release_index] <= 1'b0;
+      end
+
+      if (rec_take && rec_slotted) begin
+        bound_q[rec_index] <= 1'b0;
+        abort_sent_q[rec_index] <= 1'b0;
+        held_tag_q[rec_index] <= rec_tag;
+      end
+      if (rec_keep_held) begin
+        held_q[rec_index] <= 1'b1;
+      end
+      if (rec_auto_release) begin
+        release_pend_q[rec_index] <= 1'b1;
+      end
+
+      if (cmd_send_abort) begin
+        abort_cmd_valid_q <= 1'b0;
+      end
+      if (abort_bound && !(|(wr_bound_hit & abort_sent_q))) begin
+        abort_cmd_valid_q <= 1'b1;
+        abort_cmd_tag_q   <= wr_tag;
+      end
+    end
+  end
+
+endmodule
+
+`default_nettype wire
