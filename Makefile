@@ -56,6 +56,8 @@ MODEL_TESTS := dv/model/tests
 
 -include $(wildcard dv/tests/unit/*/test.mk)
 -include $(wildcard dv/tests/top/test.mk)
+-include dv/mutants/test.mk
+-include dv/cov/cov.mk
 
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval LIST_$(notdir $(t)) := $(t).f))
 test_top = $(or $($(1)_TOP),$(1))

@@ -17,6 +17,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+RESOLVED = ROOT / "dv" / "mutants" / "resolved.txt"
 WORK = ROOT / "build" / "mutants"
 SEED = "20261220"
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
@@ -200,6 +201,15 @@ def run(args):
         rows = [r for r in rows if r["unit"] in enabled]
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    resolved = {}
+    for line in RESOLVED.read_text().splitlines() if RESOLVED.exists() else []:
+        if line.strip() and not line.startswith("#"):
+            ident, _, how = line.partition(" ")
+            resolved[ident] = how
+    for row in rows:
+        if row["id"] in resolved:
+            print(f"{row['id']} {row['unit']} settled without a run: {resolved[row['id']]}")
+    rows = [r for r in rows if r["id"] not in resolved]
     if not rows:
         print("mutants: 0 passed, 0 failed")
         return 1

@@ -99,6 +99,29 @@ module mt_lseq_chk #(
 
 endmodule
 
+module mt_synd_chk #(
+    parameter int LANES = 256
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire start,
+    input wire w2_valid,
+    input wire w2_parity_set,
+    input wire [LANES-1:0] w2_flip,
+    input wire [1:0] changed_any
+);
+
+  // a write that changed a hard decision keeps its iteration from converging
+  a_change_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w2_valid && (|w2_flip) && !start |=> changed_any[$past(w2_parity_set)])
+  else $error("%m: changed hard decision not recorded for parity set %0d", $past(w2_parity_set));
+
+  c_change_recorded :
+  cover property (@(posedge clk) disable iff (!rst_n) w2_valid && (|w2_flip));
+
+endmodule
+
 `default_nettype wire
 
 bind mt_lseq mt_lseq_chk #(
@@ -133,6 +156,18 @@ bind mt_lseq mt_lseq_chk #(
     .done_push(done_push),
     .done_in_stop(done_in_stop),
     .writer_waits(wr_active_q[wr_slot_q] && writer_held && !w0_drop)
+);
+
+bind mt_synd mt_synd_chk #(
+    .LANES(LANES)
+) u_mt_synd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .w2_valid(w2_valid),
+    .w2_parity_set(w2_parity_set),
+    .w2_flip(w2_flip),
+    .changed_any(changed_any)
 );
 
 bind mt_dec mt_chan_chk #(
