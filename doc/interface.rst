@@ -149,7 +149,9 @@ block leaves reset on the second rising edge of ``clk`` at which ``rst_n`` is
 sampled high. Before that edge ``pready``, ``s_axis_tready`` and
 ``s_axis_enc_tready`` are low, ``m_axis_tvalid`` and ``m_axis_enc_tvalid``
 are low, and ``irq`` is low. An APB access or a stream beat presented in the
-first cycle after reset completes normally. A packet in progress on
+first cycle after reset completes normally. An access phase that completes
+in the first cycle after the block leaves reset, with its setup phase before
+that edge, ends with PSLVERR and has no effect. A packet in progress on
 ``m_axis`` or ``m_axis_enc`` when reset is asserted is cut off without
 TLAST, and the receiver must drop its partial packet. A sector in progress on
 ``s_axis`` is lost, and its beats after reset are discarded up to the next
@@ -373,7 +375,11 @@ Registers
 ---------
 
 All registers are 32 bits wide at word-aligned byte addresses. PREADY is high
-in every access phase after reset, so accesses take two cycles. An access to
+in every access phase after reset, so accesses take two cycles. An access is
+decided on the clock edge that ends its setup phase. Read data, PSLVERR and
+the acceptance of a push, RECOVER or RELEASE reflect the state before that
+edge, and an accepted write takes effect on the edge that ends its access
+phase. An access to
 an address not in the table, a write to a read-only register, and a read of
 a write-only register end with PSLVERR and have no effect (reads return
 zero). Fields not listed read as zero.

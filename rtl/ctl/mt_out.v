@@ -258,14 +258,46 @@ module mt_out #(
   wire [SLOT_INDEX_W-1:0] pick_index = pick_slot_q[SLOT_INDEX_W-1:0];
   wire [SLOT_INDEX_W-1:0] cur_index = cur_slot_q[SLOT_INDEX_W-1:0];
 
+  // entry of the pick, reads by slot index stop at the last slot
+  reg pick_ready;
+  reg pick_killed;
+  reg [TAG_W-1:0] pick_tag;
+  reg [STATUS_W-1:0] pick_status;
+  reg [PASS_W-1:0] pick_passes;
+  reg [ITER_W-1:0] pick_iters;
+  reg [UNSAT_W-1:0] pick_unsat;
+  reg pick_held;
+  reg pick_data;
+  always @* begin
+    pick_ready = 1'b0;
+    pick_killed = 1'b0;
+    pick_tag = {TAG_W{1'b0}};
+    pick_status = {STATUS_W{1'b0}};
+    pick_passes = {PASS_W{1'b0}};
+    pick_iters = {ITER_W{1'b0}};
+    pick_unsat = {UNSAT_W{1'b0}};
+    pick_held = 1'b0;
+    pick_data = 1'b0;
+    if (pick_index < NUM_SLOTS) begin
+      pick_ready = ent_valid_q[pick_index] && !ent_active_q[pick_index];
+      pick_killed = ent_killed_q[pick_index];
+      pick_tag = ent_tag_q[pick_index];
+      pick_status = ent_status_q[pick_index];
+      pick_passes = ent_passes_q[pick_index];
+      pick_iters = ent_iters_q[pick_index];
+      pick_unsat = ent_unsat_q[pick_index];
+      pick_held = ent_held_q[pick_index];
+      pick_data = ent_data_q[pick_index];
+    end
+  end
+
   // The pick is a cycle old, so it is confirmed before the start.
-  wire pick_ok = pick_valid_q && (pick_qab_q ? !qab_empty :
-      ent_valid_q[pick_index] && !ent_active_q[pick_index]);
+  wire pick_ok = pick_valid_q && (pick_qab_q ? !qab_empty : pick_ready);
   wire start = eng_q == ENG_IDLE && pick_ok;
   wire start_qab = start && pick_qab_q;
   wire start_slot = start && !pick_qab_q;
   wire kill_hit_pick = sch_kill_out_valid && kill_slot == pick_slot_q;
-  wire start_killed = ent_killed_q[pick_index] || kill_hit_pick;
+  wire start_killed = pick_killed || kill_hit_pick;
 
   // kill: cut the packet in progress, or mark an entry that has not started
   wire kill_cur = sch_kill_out_valid && eng_q == ENG_SEND && !cur_slotless_q &&
@@ -485,13 +517,13 @@ module mt_out #(
         eng_q <= ENG_SEND;
         cur_slot_q <= pick_slot_q;
         cur_slotless_q <= 1'b0;
-        cur_tag_q <= ent_tag_q[pick_index];
-        cur_status_q <= start_killed ? ST_ABORTED : ent_status_q[pick_index];
-        cur_passes_q <= ent_passes_q[pick_index];
-        cur_iters_q <= ent_iters_q[pick_index];
-        cur_unsat_q <= start_killed ? {UNSAT_W{1'b0}} : ent_unsat_q[pick_index];
-        cur_held_q <= ent_held_q[pick_index];
-        cur_data_q <= ent_data_q[pick_index] && !start_killed;
+        cur_tag_q <= pick_tag;
+        cur_status_q <= start_killed ? ST_ABORTED : pick_status;
+        cur_passes_q <= pick_passes;
+        cur_iters_q <= pick_iters;
+        cur_unsat_q <= start_killed ? {UNSAT_W{1'b0}} : pick_unsat;
+        cur_held_q <= pick_held;
+        cur_data_q <= pick_data && !start_killed;
         cur_cut_q <= 1'b0;
       end
       if (start) begin

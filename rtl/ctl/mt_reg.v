@@ -84,6 +84,24 @@ module mt_reg #(
   localparam IRQ_RECORD_OVERFLOW = 4;
   localparam IRQ_ENC_ERROR = 5;
 
+  // write targets
+  localparam WRITE_KINDS = 15;
+  localparam WR_IRQ_STATUS = 0;
+  localparam WR_IRQ_ENABLE = 1;
+  localparam WR_STAGE_NORMAL = 2;
+  localparam WR_STAGE_RECOVERY = 3;
+  localparam WR_APPLY = 4;
+  localparam WR_JOB_PUSH = 5;
+  localparam WR_ABORT = 6;
+  localparam WR_RECOVER = 7;
+  localparam WR_RELEASE = 8;
+  localparam WR_TAG_UNRESERVE = 9;
+  localparam WR_EW0 = 10;
+  localparam WR_EW1 = 11;
+  localparam WR_EW_CTRL = 12;
+  localparam WR_REC_POP = 13;
+  localparam WR_COUNT_CLEAR = 14;
+
   localparam NUM_COUNTERS = 10;
   localparam COUNTER_INDEX_W = 4;
   localparam QUEUE_COUNT_W = 5;
@@ -187,10 +205,11 @@ module mt_reg #(
     end
   endfunction
 
-  // apb decode
+  // apb phases
+  wire apb_setup = psel && !penable;
   wire apb_access = psel && penable && pready;
-  wire apb_write = apb_access && pwrite;
-  wire apb_read = apb_access && !pwrite;
+
+  // address decode
   wire aligned = paddr[1:0] == 2'b00;
   wire [6:0] bank = paddr[11:5];
   wire [PARAM_INDEX_W-1:0] param_index = paddr[4:2];
@@ -225,10 +244,27 @@ module mt_reg #(
   wire hit_readable = hit_id || hit_status || hit_irq_status || hit_irq_enable ||
       hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
       hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_rec0 || hit_rec1 || hit_counter;
-  wire hit_writable = hit_irq_status || hit_irq_enable || hit_stage_normal ||
-      hit_stage_recovery || hit_apply || hit_job_push || hit_abort || hit_recover ||
-      hit_release || hit_tag_unreserve || hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_rec_pop ||
-      hit_count_clear;
+
+  reg [WRITE_KINDS-1:0] write_hit;
+  always @* begin
+    write_hit = {WRITE_KINDS{1'b0}};
+    write_hit[WR_IRQ_STATUS] = hit_irq_status;
+    write_hit[WR_IRQ_ENABLE] = hit_irq_enable;
+    write_hit[WR_STAGE_NORMAL] = hit_stage_normal;
+    write_hit[WR_STAGE_RECOVERY] = hit_stage_recovery;
+    write_hit[WR_APPLY] = hit_apply;
+    write_hit[WR_JOB_PUSH] = hit_job_push;
+    write_hit[WR_ABORT] = hit_abort;
+    write_hit[WR_RECOVER] = hit_recover;
+    write_hit[WR_RELEASE] = hit_release;
+    write_hit[WR_TAG_UNRESERVE] = hit_tag_unreserve;
+    write_hit[WR_EW0] = hit_ew0;
+    write_hit[WR_EW1] = hit_ew1;
+    write_hit[WR_EW_CTRL] = hit_ew_ctrl;
+    write_hit[WR_REC_POP] = hit_rec_pop;
+    write_hit[WR_COUNT_CLEAR] = hit_count_clear;
+  end
+  wire hit_writable = |write_hit;
 
   // registers
   reg [31:0] stage_normal_q[0:PARAM_REGS-1];
@@ -241,15 +277,26 @@ module mt_reg #(
   reg [31:0] ew1_q;
   reg [1:0] ew_ctrl_q;
 
+  // An access is decided in its setup phase, where prdata and pslverr are
+  // registered, and an accepted write acts at the end of its access phase. The
+  // decision still holds then, because only APB writes make a tag busy, fill
+  // the queue or clear a held slot.
+  reg [WRITE_KINDS-1:0] write_kind_q;
+  reg [PARAM_INDEX_W-1:0] write_index_q;
+  reg push_rejected_q;
+  reg pslverr_q;
+  reg reset_exit_q;
+  wire [WRITE_KINDS-1:0] write_go = {WRITE_KINDS{apb_access}} & write_kind_q;
+
   // write requests
-  wire write_push = apb_write && hit_job_push;
-  wire write_abort = apb_write && hit_abort;
-  wire write_release = apb_write && hit_release;
-  wire write_recover = apb_write && hit_recover;
-  wire write_unreserve = apb_write && hit_tag_unreserve;
-  wire write_apply = apb_write && hit_apply;
-  wire write_pop = apb_write && hit_rec_pop;
-  wire write_clear = apb_write && hit_count_clear;
+  wire write_push = write_go[WR_JOB_PUSH];
+  wire write_abort = write_go[WR_ABORT];
+  wire write_release = write_go[WR_RELEASE];
+  wire write_recover = write_go[WR_RECOVER];
+  wire write_unreserve = write_go[WR_TAG_UNRESERVE];
+  wire write_apply = write_go[WR_APPLY];
+  wire write_pop = write_go[WR_REC_POP];
+  wire write_clear = write_go[WR_COUNT_CLEAR];
 
   wire push_reject;
   wire release_reject;
@@ -259,8 +306,11 @@ module mt_reg #(
       pwrite && hit_job_push && push_reject || pwrite && hit_release && release_reject ||
       pwrite && hit_recover && recover_reject;
 
+  // An access phase in the first cycle after reset had its setup phase in
+  // reset, so nothing was decided for it. It ends with PSLVERR and has no
+  // effect, not even JOB_REJECT.
   assign pready  = rst_n;
-  assign pslverr = apb_access && access_error;
+  assign pslverr = pslverr_q || reset_exit_q;
 
   // active sets as parameter buses
   reg [PARAM_SET_W-1:0] active_normal_flat;
@@ -373,11 +423,11 @@ module mt_reg #(
         active_recovery_q[i] <= param_reset(i[PARAM_INDEX_W-1:0]);
       end
     end else begin
-      if (apb_write && hit_stage_normal) begin
-        stage_normal_q[param_index] <= pwdata & param_mask(param_index);
+      if (write_go[WR_STAGE_NORMAL]) begin
+        stage_normal_q[write_index_q] <= pwdata & param_mask(write_index_q);
       end
-      if (apb_write && hit_stage_recovery) begin
-        stage_recovery_q[param_index] <= pwdata & param_mask(param_index);
+      if (write_go[WR_STAGE_RECOVERY]) begin
+        stage_recovery_q[write_index_q] <= pwdata & param_mask(write_index_q);
       end
       if (write_apply && pwdata[0]) begin
         for (i = 0; i < PARAM_REGS; i = i + 1) begin
@@ -400,16 +450,16 @@ module mt_reg #(
       ew_ctrl_q <= 2'd0;
       irq_enable_q <= {IRQ_W{1'b0}};
     end else begin
-      if (apb_write && hit_ew0) begin
+      if (write_go[WR_EW0]) begin
         ew0_q <= pwdata;
       end
-      if (apb_write && hit_ew1) begin
+      if (write_go[WR_EW1]) begin
         ew1_q <= pwdata;
       end
-      if (apb_write && hit_ew_ctrl) begin
+      if (write_go[WR_EW_CTRL]) begin
         ew_ctrl_q <= pwdata[1:0];
       end
-      if (apb_write && hit_irq_enable) begin
+      if (write_go[WR_IRQ_ENABLE]) begin
         irq_enable_q <= pwdata[IRQ_W-1:0];
       end
     end
@@ -420,7 +470,7 @@ module mt_reg #(
   always @* begin
     irq_set = {IRQ_W{1'b0}};
     irq_set[IRQ_RECORD] = record_push;
-    irq_set[IRQ_JOB_REJECT] = write_push && push_reject;
+    irq_set[IRQ_JOB_REJECT] = apb_access && push_rejected_q;
     irq_set[IRQ_UNKNOWN_TAG] = lkp_unknown;
     irq_set[IRQ_ABORT_UNKNOWN] = abort_unknown;
     irq_set[IRQ_RECORD_OVERFLOW] = record_drop;
@@ -431,7 +481,7 @@ module mt_reg #(
     if (!rst_n) begin
       irq_status_q <= {IRQ_W{1'b0}};
     end else begin
-      irq_status_q <= (irq_status_q & ~({IRQ_W{apb_write && hit_irq_status}} &
+      irq_status_q <= (irq_status_q & ~({IRQ_W{write_go[WR_IRQ_STATUS]}} &
           pwdata[IRQ_W-1:0])) | irq_set;
     end
   end
@@ -494,10 +544,24 @@ module mt_reg #(
     end
   end
 
-  always @* begin
-    prdata = 32'd0;
-    if (apb_read && !access_error) begin
-      prdata = read_data;
+  // setup phase decision
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata <= 32'd0;
+      pslverr_q <= 1'b0;
+      write_kind_q <= {WRITE_KINDS{1'b0}};
+      write_index_q <= {PARAM_INDEX_W{1'b0}};
+      push_rejected_q <= 1'b0;
+      reset_exit_q <= 1'b1;
+    end else begin
+      reset_exit_q <= 1'b0;
+      if (apb_setup) begin
+        prdata <= pwrite || access_error ? 32'd0 : read_data;
+        pslverr_q <= access_error;
+        write_kind_q <= pwrite && !access_error ? write_hit : {WRITE_KINDS{1'b0}};
+        write_index_q <= param_index;
+        push_rejected_q <= pwrite && hit_job_push && push_reject;
+      end
     end
   end
 

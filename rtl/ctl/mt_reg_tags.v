@@ -164,20 +164,22 @@ module mt_reg_tags #(
     end
   end
 
-  // The recovery command is rejected while its buffer is full. That never
-  // happens in the block, because mt_rec and mt_sched take it every cycle.
+  // The rejects are read in the setup phase, and a push, RELEASE or RECOVER
+  // arrives here only once accepted. The recovery command is rejected while
+  // its buffer is full, which never happens in the block, because mt_rec and
+  // mt_sched take it every cycle.
   wire rcmd_in_stop;
   assign push_reject = wr_in_use || queue_full;
   assign release_reject = !wr_held;
   assign recover_reject = !wr_held || new_in_use || rcmd_in_stop;
 
   // write requests
-  wire push_ok = write_push && !push_reject;
+  wire push_ok = write_push;
   wire abort_queued = write_abort && wr_queued;
   wire abort_held = write_abort && !wr_queued && wr_held;
   wire abort_bound = write_abort && !wr_queued && !wr_held && wr_bound;
-  wire release_ok = write_release && wr_held;
-  wire recover_ok = write_recover && !recover_reject;
+  wire release_ok = write_release;
+  wire recover_ok = write_recover;
   assign abort_unknown = write_abort && !wr_in_use;
 
   // first free queue entry
@@ -253,7 +255,8 @@ module mt_reg_tags #(
       cmd_data[CMD_TAG_LSB+:TAG_W] = abort_cmd_tag_q;
     end else if (release_any) begin
       cmd_data[CMD_KIND_LSB+:2] = CMD_RELEASE;
-      cmd_data[CMD_TAG_LSB+:TAG_W] = held_tag_q[release_index];
+      cmd_data[CMD_TAG_LSB+:TAG_W] = release_index < NUM_SLOTS ? held_tag_q[release_index] :
+          {TAG_W{1'b0}};
       cmd_data[CMD_SLOT_LSB+:SLOT_W] = release_slot;
     end else begin
       cmd_data[CMD_KIND_LSB+:2] = lkp_job ? CMD_JOB : CMD_UNKNOWN;
@@ -318,8 +321,8 @@ module mt_reg_tags #(
   // A held record whose sector was aborted releases the slot at once, because
   // the abort met the last beat and the tag has already left.
   wire rec_slotted = rec_slot != SLOT_NONE;
-  wire rec_abort_seen = rec_slotted && (abort_sent_q[rec_index] || wr_bound_hit[rec_index] &&
-      write_abort);
+  wire rec_abort_seen = rec_index < NUM_SLOTS ? rec_slotted && (abort_sent_q[rec_index] ||
+      wr_bound_hit[rec_index] && write_abort) : 1'b0;
   wire rec_auto_release = rec_take && rec_slotted && rec_held && rec_abort_seen;
   assign rec_keep_held = rec_take && rec_slotted && rec_held && !rec_abort_seen;
 

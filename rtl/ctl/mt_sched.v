@@ -333,14 +333,19 @@ module mt_sched #(
   wire [SLOT_INDEX_W-1:0] det_pick = det_pick_slot_q[SLOT_INDEX_W-1:0];
   wire [SLOT_INDEX_W-1:0] dec_pick = dec_pick_slot_q[SLOT_INDEX_W-1:0];
 
-  wire det_pick_live = slot_state[det_pick] == SS_WAIT_DET && !slot_killed[det_pick];
-  wire dec_pick_live = slot_state[dec_pick] == SS_WAIT_DEC && !slot_killed[dec_pick];
+  // reads by slot index stop at the last slot
+  wire det_pick_live = det_pick < NUM_SLOTS ? slot_state[det_pick] == SS_WAIT_DET &&
+      !slot_killed[det_pick] : 1'b0;
+  wire dec_pick_live = dec_pick < NUM_SLOTS ? slot_state[dec_pick] == SS_WAIT_DEC &&
+      !slot_killed[dec_pick] : 1'b0;
   wire dgo_push = det_pick_q && det_pick_live && !dgo_in_stop;
   wire cgo_push = dec_pick_q && dec_pick_live && !cgo_in_stop;
 
   // detector go
-  wire [DET_PARAM_W-1:0] det_param = slot_pset[det_pick][DET_PARAM_W-1:0];
-  wire [PASS_W-1:0] det_pass = slot_pass[det_pick] + 1'b1;
+  wire [DET_PARAM_W-1:0] det_param = det_pick < NUM_SLOTS ?
+      slot_pset[det_pick][DET_PARAM_W-1:0] : {DET_PARAM_W{1'b0}};
+  wire [PASS_W-1:0] det_pass = det_pick < NUM_SLOTS ? slot_pass[det_pick] + 1'b1 : {PASS_W{1'b0}};
+  wire [EWIN_W-1:0] det_ewin = det_pick < NUM_SLOTS ? slot_ewin[det_pick] : {EWIN_W{1'b0}};
 
   reg [DGO_W-1:0] dgo_data;
   always @* begin
@@ -348,18 +353,20 @@ module mt_sched #(
     dgo_data[DGO_SLOT_LSB+:SLOT_W] = det_pick_slot_q;
     dgo_data[DGO_PASS_LSB+:PASS_W] = det_pass;
     dgo_data[DGO_PARAM_LSB+:DET_PARAM_W] = det_param;
-    dgo_data[DGO_EWIN_LSB+:EWIN_W] = slot_ewin[det_pick];
+    dgo_data[DGO_EWIN_LSB+:EWIN_W] = det_ewin;
   end
 
   // decoder go
-  wire [PSET_W-DET_PARAM_W-1:0] dec_pset = slot_pset[dec_pick][PSET_W-1:DET_PARAM_W];
-  wire [PASS_W-1:0] dec_pass = slot_pass[dec_pick];
+  wire [PSET_W-DET_PARAM_W-1:0] dec_pset = dec_pick < NUM_SLOTS ?
+      slot_pset[dec_pick][PSET_W-1:DET_PARAM_W] : {(PSET_W - DET_PARAM_W) {1'b0}};
+  wire [PASS_W-1:0] dec_pass = dec_pick < NUM_SLOTS ? slot_pass[dec_pick] : {PASS_W{1'b0}};
+  wire [ITER_W-1:0] dec_iters = dec_pick < NUM_SLOTS ? slot_iters[dec_pick] : {ITER_W{1'b0}};
   wire [PASS_W-1:0] pass_field = dec_pset[PS_PASS_CAP_LSB-DET_PARAM_W+:PASS_W];
   wire [PASS_W-1:0] pass_cap = pass_field == {PASS_W{1'b0}} ? {{(PASS_W - 1) {1'b0}}, 1'b1} :
       pass_field;
   wire [ITER_W-1:0] iter_cap = at_least_one(dec_pset[PS_ITER_CAP_LSB-DET_PARAM_W+:ITER_W]);
   wire [ITER_W-1:0] budget_cap = at_least_one(dec_pset[PS_BUDGET_LSB-DET_PARAM_W+:ITER_W]);
-  wire [ITER_W-1:0] iters_left = iter_cap - slot_iters[dec_pick];
+  wire [ITER_W-1:0] iters_left = iter_cap - dec_iters;
   wire budget_covers = budget_cap >= iters_left;
   wire [ITER_W-1:0] dec_budget = budget_covers ? iters_left : budget_cap;
   wire dec_final = dec_pass == pass_cap || budget_covers;
@@ -445,28 +452,34 @@ module mt_sched #(
   wire cpl_in_stop;
   wire cpl_push = cpl_any && !cpl_in_stop;
   wire [SLOT_INDEX_W-1:0] cpl_index = cpl_slot[SLOT_INDEX_W-1:0];
-  wire [STATUS_W-1:0] cpl_status = slot_status[cpl_index];
+  wire [STATUS_W-1:0] cpl_status = cpl_index < NUM_SLOTS ? slot_status[cpl_index] :
+      {STATUS_W{1'b0}};
   wire cpl_has_data = cpl_status == ST_GOOD || cpl_status == ST_FAILED ||
       cpl_status == ST_MISCORRECTED;
-  wire [UNSAT_W-1:0] cpl_unsat = cpl_status == ST_FAILED ? slot_unsat[cpl_index] : {UNSAT_W{1'b0}};
-
-  // A recovery job is ordered at the output by the time it completes, so it
-  // takes the number that the next bound sector will get.
-  wire [SEQ_W-1:0] cpl_seq = slot_recovery[cpl_index] ? seq_next_q : slot_seq[cpl_index];
 
   reg [CPL_W-1:0] cpl_data;
   always @* begin
     cpl_data = {CPL_W{1'b0}};
     cpl_data[CPL_SLOT_LSB+:SLOT_W] = cpl_slot;
-    cpl_data[CPL_TAG_LSB+:TAG_W] = slot_tag[cpl_index];
-    cpl_data[CPL_SEQ_LSB+:SEQ_W] = cpl_seq;
     cpl_data[CPL_STATUS_LSB+:STATUS_W] = cpl_status;
-    cpl_data[CPL_PASSES_LSB+:PASS_W] = slot_pass[cpl_index];
-    cpl_data[CPL_ITERS_LSB+:ITER_W] = slot_iters[cpl_index];
-    cpl_data[CPL_UNSAT_LSB+:UNSAT_W] = cpl_unsat;
-    cpl_data[CPL_IN_ORDER_LSB] = slot_in_order[cpl_index];
-    cpl_data[CPL_HELD_LSB] = slot_hold[cpl_index];
     cpl_data[CPL_DATA_LSB] = cpl_has_data;
+    if (cpl_index < NUM_SLOTS) begin
+      cpl_data[CPL_TAG_LSB+:TAG_W] = slot_tag[cpl_index];
+      cpl_data[CPL_SEQ_LSB+:SEQ_W] = slot_seq[cpl_index];
+      cpl_data[CPL_PASSES_LSB+:PASS_W] = slot_pass[cpl_index];
+      cpl_data[CPL_ITERS_LSB+:ITER_W] = slot_iters[cpl_index];
+      cpl_data[CPL_IN_ORDER_LSB] = slot_in_order[cpl_index];
+      cpl_data[CPL_HELD_LSB] = slot_hold[cpl_index];
+      if (cpl_status == ST_FAILED) begin
+        cpl_data[CPL_UNSAT_LSB+:UNSAT_W] = slot_unsat[cpl_index];
+      end
+
+      // A recovery job is ordered at the output by the time it completes, so
+      // it takes the number that the next bound sector will get.
+      if (slot_recovery[cpl_index]) begin
+        cpl_data[CPL_SEQ_LSB+:SEQ_W] = seq_next_q;
+      end
+    end
   end
 
   mt_eb #(

@@ -521,6 +521,53 @@ async def test_abort_races(dut):
 
 
 @cocotb.test()
+async def test_push_meets_last_beat(dut):
+    """A push of a tag near the last beat of its packet acts exactly as its PSLVERR says."""
+    env = await start_env(dut, poll=False, timeout=200000)
+    env.tready_chance = 1.0
+    env.hrd_latency = (1, 1)
+    env.hrd_req.stop_chance = 0.0
+    accepted = set()
+    outcomes = set()
+    for offset in range(-3, 9):
+        tag = 200 + offset
+        await env.push(tag)
+        sector = env.add_sector(Sector(tag=tag, fill=5, script=[("conv", 1, True)]))
+        await env.until(lambda: env.beats and env.beats[0][1] & 0xFF == sector.tag, what="first beat")
+        await env.cycles(max(263 + offset, 0))
+        _, slverr, access_cycle = await env.apb(JOB_PUSH, True, tag)
+        await env.until(lambda: env.packets_of(tag), what=f"packet of tag {tag}")
+        after_last = access_cycle - env.packets_of(tag)[0].cycle
+        status, _ = await env.read(STATUS)
+        irq = await irq_bits(env)
+        await env.write(IRQ_STATUS, 0x3F)
+        queued = status & 0x1F
+        rejected = bool(irq & IRQ_JOB_REJECT)
+        if slverr and (queued or not rejected):
+            env.error(f"offset {offset}: push rejected, yet {queued} queued and JOB_REJECT {int(rejected)}")
+        if not slverr and (queued != 1 or rejected):
+            env.error(f"offset {offset}: push accepted, yet {queued} queued and JOB_REJECT {int(rejected)}")
+        if slverr and after_last > 8:
+            env.error(f"offset {offset}: push rejected {after_last} cycles after the last beat")
+        outcomes.add(bool(slverr))
+        if not slverr:
+            accepted.add(tag)
+            await env.write(ABORT, tag)
+            await env.write(TAG_UNRESERVE, tag)
+        await env.settle()
+    if outcomes != {False, True}:
+        env.error(f"pushes near the last beat ended only {'rejected' if True in outcomes else 'accepted'}")
+    for tag, sector in env.sectors.items():
+        packets = env.packets_of(tag)
+        want = [GOOD, ABORTED] if tag in accepted else [GOOD]
+        if [p.status for p in packets] != want:
+            env.error(f"tag {tag}: packets {[p.status for p in packets]}, expected {want}")
+            continue
+        env.check_packet(packets[0], sector, aborted=False)
+    env.finish()
+
+
+@cocotb.test()
 async def test_abort_lookup_race(dut):
     """Abort against the lookup of its own tag: the tag leaves once, as ABORTED."""
     env = await start_env(dut, timeout=200000)
