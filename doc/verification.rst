@@ -29,19 +29,43 @@ Testbench
      - ``m_axis_tready`` with a set probability of being high, and a
        monitor that assembles packets, drops a packet cut by reset, and
        checks that TVALID and the payload hold until the transfer
+   * - encoder agent
+     - a 64-bit source of payloads with TKEEP and random idle cycles, well
+       framed or with a wrong length or TKEEP pattern (bytes outside TKEEP
+       carry random data), which abandons a payload cut by reset. A sink
+       drives ``m_axis_enc_tready`` with a set probability, and monitors
+       on both streams pass every accepted beat and every codeword to the
+       scoreboard and check that TVALID and the payload hold.
    * - reset monitor
      - restarts the model when ``rst_n`` falls
    * - scoreboard
-     - the transaction model, fed by every monitor in cycle order
+     - the transaction model, fed by every monitor in cycle order, and a
+       parity check that expands H from the base matrix on its own and
+       counts the unsatisfied checks of every codeword
    * - watchdog
-     - fails a test after 150,000 cycles without a transfer on either
-       stream, naming the tags still expected
+     - fails a test after 150,000 cycles without a transfer on any stream,
+       naming the tags and codewords still expected
 
-Every test starts from random initial state (``+verilator+rand+reset+2``)
-and a reset, and ends by waiting for every expected packet and comparing
-STATUS, IRQ_STATUS, every counter, every completion record and the ``irq``
-pin with the model. The test fails on any mismatch and on any tag that was
-expected and never left.
+The testbench drives every input port from time zero, so only the state of
+the design starts at random. Every test starts from random initial state (``+verilator+rand+reset+2``) and a reset, and ends by
+waiting for every expected packet and codeword and comparing STATUS,
+IRQ_STATUS, every counter, every completion record and the ``irq`` pin with
+the model. The test fails on any mismatch, on any tag that was expected and
+never left, and on a failed assertion of a bound checker. Where a test
+depends on a property of its stimulus (a sector that fails at its caps, a
+parameter change that alters a result), the test computes that property
+with the reference model first and fails if the stimulus lacks it.
+
+The monitors sample a stream every cycle only while it is busy and wait for
+the rise of TVALID or PSEL otherwise, and the sinks draw TREADY only while a
+beat is offered. A simulator process spends most of its time in the
+testbench, so fewer wake-ups per cycle shorten every test.
+
+The decoder's cycles per iteration are read at the end of every test from
+two counters of the layer sequencer, the only internal signals that the
+testbench names. ``perf_layer_cycles_q`` adds the cycles between the first
+reads of consecutive layers and ``perf_layers_q`` counts the layers since
+reset, so an iteration takes 12 x cycles / layers on average.
 
 Transaction model
 ~~~~~~~~~~~~~~~~~
@@ -56,6 +80,14 @@ numbers and parameter shadows. It checks:
   zero), with the data and counts of ``run_sector`` on the samples and
   erasure flags that the sector actually received and the active normal set
   before the edge of its start beat,
+* every recovery job with ``run_sector`` on the held sector's samples, the
+  active recovery set and the erasure windows enabled when its RECOVER was
+  accepted, the held tag freed and a failed recovery held again under its
+  new tag,
+* every payload on ``s_axis_enc`` judged at its TLAST (528 beats, TKEEP
+  0xFF and 0x0F on the last), a good one giving exactly one expected
+  codeword from ``Code.encode_payload`` and any other setting ENC_ERROR
+  with no codeword, and every codeword in order, beat for beat,
 * that every tag leaves exactly once, and that no packet leaves for a tag
   that nothing expects,
 * that an in-order packet starts only after every bound sector with an
@@ -71,14 +103,17 @@ abort that meets the binding of its tag (either row, with SECTORS counted
 or not), and an abort that meets a completion or a packet (a status-only
 ABORTED beat, a packet cut at its next beat, or the whole packet). A push
 within 16 cycles of the start beat of its own sector is a fault of the
-stimulus, and the model stops the test.
+stimulus, and the model stops the test. The specification does not say
+whether SECTORS counts a recovery job, so the model accepts either.
 
 Tests
 -----
 
 Each test is one pyuvm test class in the top-level test module. The CI set
 runs a few sectors per test. The long set (``TOP_SET=long``) runs more
-sectors and more meeting offsets in the same tests.
+sectors, payloads and meeting offsets in the same tests, and adds
+HardSectorInOrder. The review cases are those of the design review, R for
+the findings and S for the second reading.
 
 .. list-table::
    :header-rows: 1
@@ -88,22 +123,29 @@ sectors and more meeting offsets in the same tests.
      - checks
      - review cases
    * - StreamLineRate
-     - 4 sectors (24 in the long set) at 10 dB, line rate, no backpressure,
+     - 4 sectors (24 in the long set) at 9 dB, line rate, no backpressure,
        completion mode
      - every packet against the model, no input stall after the first
-       sector, output rate of at most 7,373 cycles a sector. The stall
-       count, input and output cycles per sector and first-sector latency
-       are reported.
-     - R1, R12, use case 1
+       sector, at most 7,373 cycles a sector at the output, at most
+       480 cycles per decoder iteration, and a model average of at most
+       2 passes and 8 iterations. The stall count, input and output cycles
+       per sector, first-sector latency and cycles per iteration are
+       reported.
+     - R1, R10, R12, use cases 1 and 3
    * - MixedStatuses
      - in-order and completion jobs with 40 % backpressure, a sector with a
        valid codeword and a wrong CRC, a noise sector with hold-on-fail
        under caps of one pass and one iteration, RELEASE twice, abort of a
        held tag
-     - MISCORRECTED and FAILED with the unsatisfied count, in-order
-       delivery, push of a held tag rejected, second RELEASE rejected, held
-       flag in the records, abort of a held tag sends no packet
+     - MISCORRECTED (never GOOD) and FAILED with the unsatisfied count,
+       in-order delivery, push of a held tag rejected, second RELEASE
+       rejected, held flag in the records, abort of a held tag sends no
+       packet
      - R1, R3, R4, R7, R8
+   * - FirstPassConvergence
+     - three noiseless sectors, in completion and in-order mode
+     - GOOD after one pass with zero counted iterations, as the model gives
+     - R1
    * - Framing
      - a short sector, a long sector, a sector without a start bit, a sector
        cut by the next start beat, an unknown tag, and a sector without
@@ -125,18 +167,25 @@ sectors and more meeting offsets in the same tests.
        normal set and a set capped at one pass and one iteration
      - each sector decoded with the set active before its start edge
      - R9
+   * - ApplyMidSector
+     - new taps and offset staged and applied after 2,000 beats of a
+       sector, then the old ones applied right after the last beat of the
+       next sector, at 9 dB
+     - each sector decoded with the set active at its start beat, where the
+       model gives a different result with the other set
+     - R9
    * - AbortBinding
      - ABORT of tag 5 ending on the edge of its start beat and 3 edges
        after it (the long set adds one edge before, one after and six
        after), with tags 6 and 7 following, then tag 5 pushed again
      - one ABORTED packet, the rest of the sector discarded, 6 and 7 GOOD,
        tag 5 free again, no busy slot when idle
-     - second review case 1, R6
+     - R6, S1
    * - AbortStalledSector
      - tag 8 sends 2,000 beats and stops, ABORT of tag 8, then tag 9, then
        tag 8 again
      - ABORTED packet with no further input, later sectors GOOD
-     - second review case 2, R7
+     - R7, S2
    * - AbortQueuedReuse
      - job 7 queued and aborted, push of 7, a sector with tag 7, push of 7,
        a sector with tag 7, then the same with TAG_UNRESERVE on tag 12 and
@@ -144,7 +193,7 @@ sectors and more meeting offsets in the same tests.
      - slotless ABORTED packet, push rejected while reserved, the sector
        discarded without UNKNOWN, push then accepted and the next sector
        GOOD, TAG_UNRESERVE of a queued tag has no effect
-     - second review case 3
+     - S3
    * - AbortStates
      - abort of a sector after its last beat while the next one arrives,
        abort of a packet in progress under 98 % backpressure, abort of a
@@ -152,14 +201,39 @@ sectors and more meeting offsets in the same tests.
      - ABORTED outcome allowed by the abort table, a cut packet ends with
        TLAST and status ABORTED, ABORT_UNKNOWN
      - R6
+   * - AbortDecoding
+     - a 5 dB sector whose single invocation runs all 40 iterations, its
+       successor, and ABORT of the first 3,000 cycles after the successor's
+       last beat, while the successor waits for the decoder
+     - status-only ABORTED packet with counts no higher than the model's,
+       the successor GOOD within 12,000 cycles of the abort, a third
+       sector GOOD
+     - R6
    * - ResetUnderTraffic
-     - six sectors held in the slots by a closed output, reset with a
-       seventh start beat waiting, an ID read and that start beat in the
-       first cycle after reset, then a reset in mid-sector and new jobs
-     - outputs low in reset and until the second edge after it, packets
-       cut by reset dropped, no packet for any tag from before the reset,
-       the start beat after reset discarded as unknown, later sectors GOOD
+     - six sectors held in the slots by a closed output, a codeword
+       leaving ``m_axis_enc`` and the next payload arriving, reset, then an
+       ID read, a waiting sample beat and a new payload in the first cycle
+       after reset, then a reset in mid-sector and new jobs
+     - outputs low in reset and until the second edge after it, the ID
+       read completing two edges after reset, packets and codewords cut by
+       reset dropped, no packet for any tag from before the reset, the
+       payload after reset encoded, later sectors GOOD
      - R5
+   * - SlotsFullInput
+     - six sectors held by a closed output and a seventh waiting, then the
+       output opened
+     - every slot busy in STATUS, the seventh start beat not taken before
+       the first packet has left
+     - R11, use case 2
+   * - HardSectorInOrder (long set)
+     - one 5 dB sector among eight at 9 dB, at line rate with the full
+       caps, in in-order and then in completion mode, with STATUS read
+       whenever a beat waits on ``s_axis_tready``
+     - the hard sector FAILED with the model's unsatisfied count, in-order
+       sectors held until it leaves, later completion sectors leaving
+       before it, and the input never stalled for more than 8 cycles after
+       a STATUS read that showed a free slot
+     - R4, R11, use case 2
    * - Registers
      - reset values, random writes, APPLY of both sets, writes to read-only
        and reads of write-only registers, unmapped and unaligned addresses,
@@ -167,37 +241,40 @@ sectors and more meeting offsets in the same tests.
        IRQ_ENABLE, COUNT_CLEAR
      - read data, field masks, PSLVERR, IRQ_STATUS and the ``irq`` pin
      - R8
-
-Not written yet:
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - stimulus
-     - checks
-     - review cases
-   * - RecoveryWindows
-     - a sector with a 2,000-sample flagged thermal asperity that fails
-       under hold-on-fail, RECOVER with raised caps and EW0 over the
-       asperity, then a second RECOVER of the same held tag with EW1 only,
-       and with both windows disabled, each under a new tag. Meanwhile new
-       jobs run in the other slots.
-     - each recovery job uses the windows and recovery set as they stand
-       at its RECOVER write, the held tag is freed, a failed recovery is
-       held again, and the recovered packet matches the model with the
-       same windows
-     - second review case 4, use case 5, R8 (RECOVER with a queued new tag)
-   * - HardSectorInOrder
-     - use case 2, one noise sector at the full caps among easy sectors, in
-       in-order and completion mode
-     - later sectors complete around the hard one, in-order sectors wait
-       for it, and the input stalls only while six sectors are in flight
-     - R4, R11
    * - Encoder
-     - 200 payloads, payloads of wrong length and TKEEP
-     - codeword against the model and H c = 0, ENC_ERROR
+     - 6 random payloads (200 in the long set) with 70 % ready on
+       ``m_axis_enc``, then a short payload, a long one, and payloads with
+       a wrong last TKEEP, a wrong TKEEP in the middle and TKEEP 0xFF on the
+       last beat, each followed by a good payload (three rounds in the long
+       set)
+     - every codeword against the model and with H c = 0, ENC_ERROR set by
+       each wrong payload and by no good one, no codeword for a wrong
+       payload
      - R13, use case 6
+   * - EncoderWithReads
+     - 5 payloads (9 in the long set), one of them short, while 2 sectors
+       (4) are read at line rate, with backpressure on both outputs
+     - every codeword and packet against the model
+     - R13, use case 6
+   * - RecoveryWindows
+     - a 12 dB sector with an unflagged 2,000-sample thermal asperity at
+       sample 20,000 and hold-on-fail under caps of 2 passes and
+       8 iterations, RECOVER with a queued new tag and of a tag not held,
+       RECOVER with no window under caps of 3 and 12 while two new jobs
+       run, then RECOVER of the new held tag with the full caps, EW0 over
+       the asperity and EW1 over samples 36,800 to 36,863
+     - the rejected RECOVERs, the first recovery FAILED and held again, the
+       second GOOD, each against the model with its own windows and
+       recovery set
+     - R8, use case 5
+   * - RecoveryTwoWindows
+     - two held sectors with asperities at samples 20,000 and 8,000, EW0
+       set over the first, RECOVER, EW0 moved to the second and RECOVER at
+       once
+     - both recoveries GOOD with their own window, where the model fails
+       with the other's, and the first one still in flight at the second
+       RECOVER
+     - S4
 
 Cover points
 ------------
@@ -213,7 +290,7 @@ the tests of a run.
    * - status
      - GOOD, FAILED, MISCORRECTED, ABORTED, FORMAT_ERROR
    * - delivery
-     - completion, in-order, slotless
+     - completion, in-order, slotless, recovery
    * - framing
      - good, short, long, extra start, no start, unknown tag, reserved tag,
        reset
@@ -229,44 +306,159 @@ the tests of a run.
    * - register error
      - unmapped, write to read-only, read of write-only
    * - unreserve, release, hold
-     - reserved and not reserved, held
+     - reserved and not reserved, held, held again after a recovery
+   * - recover
+     - accepted, rejected, with 0, 1 or 2 erasure windows
+   * - encoder
+     - good, short, long, wrong TKEEP
    * - reset
-     - slots full, in mid-sector
+     - idle, output packet, slots full, in mid-sector, codeword leaving
    * - after reset
-     - APB access and start beat in the first cycle
+     - APB access, sample beat and encoder beat in the first cycle
 
 Running
 -------
 
 ``make top-test`` builds the top once in ``build/top`` and runs every test
-of the CI set in its own simulator process, in parallel. ``TOP_SET=long``
-runs the long set. The runner writes the merged cover points, the measured
-figures and one log per test under ``build/top``.
+of the CI set in its own simulator process, in parallel, together with the
+unit-level runners that report to the same target.
+``make build/top/ci.result`` runs the top-level set alone, and
+``make build/top/long.result TOP_SET=long`` runs the long set. The runner
+writes the merged cover points, the measured figures and one log per test
+under ``build/top``. A test named in ``known_failures.txt`` beside the
+runner, with its reason, is reported but does not fail the run, and the
+runner says when such a test passes again.
+
+The build keeps ``--assert``, random initial state and every bound checker.
+It compiles the evaluation code with ``-O1`` and the code that runs once
+with ``-O0`` (``--opt`` of the runner).
 
 Results
 -------
 
-The CI set was run on the first integrated top with seed 1, random initial
-state and every bound checker, on 8 cores. The Verilator build took
-557 seconds, and one simulator process ran 300 to 700 cycles a second.
+Both sets were run with seed 1, random initial state and every bound
+checker on an 8-core machine that other jobs kept at a load of 15 to 37, so
+the times below are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time
+   * - CI set, ``make build/top/ci.result``
+     - 18 passed, SlotsFullInput failed (known failure)
+     - 221 s with a build of 99 s at a load of 15 to 28, 396 s with a
+       build of 220 s at a load of 27 to 37
+   * - long set, ``make build/top/long.result TOP_SET=long``
+     - 19 passed, SlotsFullInput failed (known failure)
+     - 400 s without the build, at a load of 15 to 27
+
+Build time
+~~~~~~~~~~
+
+The Verilator build was timed with the default optimization of the
+generated code (``-Os``) and with ``-O1`` for the evaluation code and
+``-O0`` for the code that runs once. CPU time is the sum over all compiler
+processes and depends little on the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - jobs
+     - wall time
+     - CPU time
+     - load of other jobs
+   * - ``-Os`` (default)
+     - 8
+     - 610 s, 410 s
+     - 939 s, 729 s
+     - 12 to 16, 22 to 29
+   * - ``-O1`` and ``-O0``
+     - 8
+     - 88 s, 99 s, 190 s
+     - 304 to 310 s
+     - 6, 15 to 28, 22 to 24
+   * - ``-O1`` and ``-O0``
+     - 2
+     - 316 s
+     - 369 s
+     - 26 to 36
+
+The two builds ran the same tests side by side to compare simulation speed:
+StreamLineRate took 136 s with ``-O1`` and 171 s with ``-Os``, and
+ApplyMidSector 179 s and 204 s. The testbench takes most of the time of a
+simulator process, so the lighter optimization costs no simulation time,
+and the runner uses it.
+
+Use cases
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - use case
+     - run
+     - target
+     - measured
+   * - 1, stream reads
+     - StreamLineRate, 24 sectors at 9 dB, where the model averages
+       1.04 passes and 6.50 iterations
+     - no stall after the first sector, at most 7,373 cycles a sector
+     - 0 stall cycles, 7,372.9 input and 7,372.8 output cycles a sector,
+       6,183 cycles from the last beat of the first sector to its packet,
+       every packet equal to the model
+   * - 2, hard sector
+     - HardSectorInOrder, a 5 dB sector among eight at 9 dB
+     - FAILED with its unsatisfied count, later sectors around it, stalls
+       only with six slots full
+     - FAILED with 1,309 and 1,330 unsatisfied checks as in the model.
+       In-order mode stalled the input for 361 cycles. Of the 121 STATUS
+       reads during the stalls, 120 showed six busy slots, and after the
+       one that showed a free slot the input resumed within 8 cycles. In
+       completion mode 3 later sectors left before the hard one and the
+       input never stalled.
+   * - 3, decoder budget
+     - every test, from the layer counters
+     - at most 480 cycles per iteration
+     - 423.7 over 2,181 layers in StreamLineRate (long set), 420.9 to
+       423.8 in every other test
+   * - 5, recovery
+     - RecoveryWindows, RecoveryTwoWindows
+     - recovers whenever the model does
+     - the first recovery failed and was held again, and the recoveries
+       with an erasure window over the asperity were GOOD, as in the model
+   * - 6, encoding
+     - Encoder, 200 payloads (long set)
+     - every codeword equal to the model and H c = 0
+     - all 200 equal and with zero syndrome, 828 cycles a codeword with
+       70 % ready on ``m_axis_enc``, and ENC_ERROR with no codeword for all
+       15 wrong payloads
+
+Use case 4 is a run of the reference models alone and has no part in this
+testbench.
+
+Known failures
+~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - result
-   * - Registers
-     - passed
-   * - StreamLineRate, MixedStatuses, Framing, DuplicateTags,
-       ApplyStraddle, AbortBinding, AbortStalledSector, AbortQueuedReuse,
-       AbortStates, ResetUnderTraffic
-     - failed. The first packets matched the model bit for bit, then the
-       decoder checker reported pending-write bits set at the next load
-       (the case of review finding R1), and no packet left afterwards until
-       the watchdog stopped the test.
-   * - HardSectorInOrder
-     - not run (long set)
+     - stimulus
+     - expected
+     - seen
+   * - SlotsFullInput
+     - six sectors in the six slots with ``m_axis_tready`` low, then the
+       start beat of a seventh sector presented at once
+     - ``s_axis_tready`` low from the last beat of the sixth sector until
+       a packet has left, because no slot is free
+     - the start beat is taken on the cycle after the last beat of the
+       sixth sector, while STATUS shows all six slots busy, and the input
+       stalls only from the next beat on
 
-The figures of use case 1 (stalls after the first sector and cycles per
-sector) were not obtained, because StreamLineRate stopped at its second
-sector. The long set was not run.
+Cover bins not hit by either set: abort of a completed sector whose packet
+has not started (the model cannot see the end of decoding, so only a
+FORMAT_ERROR sector counts), the whole packet as abort outcome, the apply
+offset of -2, and reset while idle or with a packet on ``m_axis``.

@@ -3,6 +3,7 @@ from typing import Optional
 
 import numpy as np
 
+from .code import PAYLOAD_BYTES, bytes_from_bits
 from .params import RESET_REGS, ParamSet
 from .sector import ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, STATUS_NAMES, run_sector
 
@@ -13,6 +14,13 @@ SAMPLES_PER_BEAT = 8
 OUT_BEATS = 264
 BYTES_PER_BEAT = 16
 KEEP_ALL = 0xFFFF
+
+# encoder streams
+ENC_BYTES_PER_BEAT = 8
+ENC_PAYLOAD_BEATS = 528
+ENC_LAST_KEEP = 0x0F
+ENC_KEEP_ALL = 0xFF
+ENC_CODEWORD_BEATS = 576
 
 # meeting windows of the interface specification, in cycles
 PUSH_SETUP = 16
@@ -153,6 +161,8 @@ class Sector:
     first_cycle: Optional[int] = None
     left_cycle: Optional[int] = None
     result: object = None
+    recovery: bool = False
+    windows: tuple = ()
 
     @property
     def in_order(self):
@@ -180,6 +190,13 @@ class Packet:
 
 
 @dataclass
+class Codeword:
+    data: list
+    keep: list
+    cycles: list
+
+
+@dataclass
 class Record:
     tag: int
     status: int
@@ -196,6 +213,8 @@ class TopModel:
         self.code = code
         self.cover = cover or (lambda kind, value: None)
         self.errors = []
+        self.enc_checked = 0
+        self.enc_errors = 0
         self.reset(0)
 
     # state
@@ -213,6 +232,7 @@ class TopModel:
         self.reserved = {}
         self.released = {}
         self.held = {}
+        self.held_sectors = {}
         self.expected = {}
         self.sectors = []
         self.open = None
@@ -223,6 +243,8 @@ class TopModel:
         self.reset_cycle = cycle
         self.quiescent = False
         self.delivered = []
+        self.enc_beats = []
+        self.enc_expected = []
 
     def error(self, text):
         self.errors.append(text)
@@ -318,18 +340,12 @@ class TopModel:
         elif addr == ABORT:
             self.abort(cycle, wdata & 0xFF)
         elif addr == RECOVER:
-            held_tag = wdata & 0xFF
-            new_tag = (wdata >> 8) & 0xFF
-            if held_tag in self.held and self.tag_in_use(new_tag, cycle) is False:
-                found.append(self.error(f"cycle {cycle}: RECOVER of held tag {held_tag} is not modelled"))
-                return found
-            expect_error(True)
+            self.recover(cycle, wdata & 0xFF, (wdata >> 8) & 0xFF, slverr, found)
             return found
         elif addr == RELEASE:
             tag = wdata & 0xFF
             if tag in self.held:
-                del self.held[tag]
-                self.released[tag] = cycle
+                self.free_held(tag, cycle)
                 self.cover("release", "held")
                 expect_error(False)
             else:
@@ -450,8 +466,7 @@ class TopModel:
             self.cover("abort", "queued")
             return
         if tag in self.held:
-            del self.held[tag]
-            self.released[tag] = cycle
+            self.free_held(tag, cycle)
             self.cover("abort", "held")
             return
         sector = self.expected.get(tag)
@@ -477,6 +492,44 @@ class TopModel:
             self.cover("abort", "completed")
         else:
             self.cover("abort", "processing")
+
+    def free_held(self, tag, cycle):
+        del self.held[tag]
+        self.held_sectors.pop(tag, None)
+        self.released[tag] = cycle
+
+    def windows(self):
+        """Enabled erasure windows as (first, last) sample pairs."""
+        return tuple((self.ew[index] & 0xFFFF, self.ew[index] >> 16 & 0xFFFF)
+                     for index in range(2) if self.ew[2] >> index & 1)
+
+    def recover(self, cycle, held_tag, new_tag, slverr, found):
+        held = held_tag in self.held
+        in_use = self.tag_in_use(new_tag, cycle)
+        if not held or in_use is True:
+            expected = True
+        elif in_use is None:
+            expected = None
+        else:
+            expected = False
+        if expected is not None and bool(slverr) != expected:
+            reason = "not held" if not held else ("new tag in use" if in_use else "held, new tag free")
+            found.append(self.error(f"cycle {cycle}: RECOVER of tag {held_tag} as {new_tag} ({reason}) "
+                                    f"PSLVERR {int(slverr)}, expected {int(expected)}"))
+        self.cover("recover", "rejected" if slverr else "accepted")
+        if slverr or not held:
+            return
+        source = self.held_sectors[held_tag]
+        self.free_held(held_tag, cycle)
+        job = Job(new_tag, False, True, cycle)
+        sector = Sector(new_tag, None, job, ParamSet.from_regs(self.active[1]), cycle, data=source.data,
+                        user=source.user, state="filled", end_cycle=cycle, recovery=True,
+                        windows=self.windows())
+        self.sectors.append(sector)
+        self.expected[new_tag] = sector
+        # the specification does not say whether SECTORS counts a recovery job
+        self.count("SECTORS", 0, 1)
+        self.cover("recover_windows", len(sector.windows))
 
     # sample input
 
@@ -563,7 +616,8 @@ class TopModel:
     def result(self, sector):
         if sector.result is None:
             samples, erased = unpack_beats(sector.data, sector.user)
-            sector.result = run_sector(samples, erased, sector.params, code=self.code, keep_debug=False)
+            sector.result = run_sector(samples, erased, sector.params, erasure_windows=sector.windows,
+                                       code=self.code, keep_debug=False)
         return sector.result
 
     def expected_tuser(self, sector):
@@ -573,6 +627,12 @@ class TopModel:
         return make_tuser(sector.tag, result.status, 0, result.passes, result.iterations, result.unsat)
 
     # output
+
+    def packet_started(self, cycle, tag):
+        """First beat of a packet, so that an abort can tell a packet in progress."""
+        sector = self.expected.get(tag)
+        if sector is not None and sector.first_cycle is None:
+            sector.first_cycle = cycle
 
     def packet(self, packet: Packet):
         """Check one packet that left m_axis; returns the errors found."""
@@ -616,7 +676,10 @@ class TopModel:
 
         outcome = self.check_outcome(sector, packet, fail)
         self.cover("status", STATUS_NAMES.get(last["status"], "illegal"))
-        self.cover("delivery", "slotless" if sector.slotless else ("in_order" if sector.in_order else "completion"))
+        if sector.recovery:
+            self.cover("delivery", "recovery")
+        else:
+            self.cover("delivery", "slotless" if sector.slotless else ("in_order" if sector.in_order else "completion"))
         if outcome:
             self.cover("abort_outcome", outcome)
 
@@ -629,7 +692,8 @@ class TopModel:
                 and not sector.slotless)
         if held:
             self.held[tag] = packet.last_cycle
-            self.cover("hold", "held")
+            self.held_sectors[tag] = sector
+            self.cover("hold", "recovery" if sector.recovery else "held")
         record = Record(tag, status, last["passes"], last["iterations"], last["unsat"], held)
         if len(self.records) >= RECORD_DEPTH:
             self.count("RECORD_DROPS", 1)
@@ -713,9 +777,61 @@ class TopModel:
             return None
         return "cut" if cut else "original"
 
+    # encoder
+
+    def enc_beat(self, cycle, tdata, tkeep, tlast):
+        """One accepted encoder input beat; a payload is judged at its TLAST."""
+        self.quiescent = False
+        self.enc_beats.append((tdata, tkeep))
+        if not tlast:
+            return
+        beats, self.enc_beats = self.enc_beats, []
+        keeps = [keep for _, keep in beats]
+        good = (len(beats) == ENC_PAYLOAD_BEATS and keeps[-1] == ENC_LAST_KEEP
+                and all(keep == ENC_KEEP_ALL for keep in keeps[:-1]))
+        if not good:
+            self.enc_errors += 1
+            self.set_irq(IRQ_ENC_ERROR)
+            kind = "short" if len(beats) < ENC_PAYLOAD_BEATS else ("long" if len(beats) > ENC_PAYLOAD_BEATS
+                                                                    else "keep")
+            self.cover("encoder", kind)
+            return
+        payload = b"".join(data.to_bytes(ENC_BYTES_PER_BEAT, "little") for data, _ in beats)[:PAYLOAD_BYTES]
+        bits, _ = self.code.encode_payload(payload)
+        self.enc_expected.append((cycle, bytes_from_bits(bits)))
+        self.cover("encoder", "good")
+
+    def enc_codeword(self, codeword: Codeword):
+        """Check one codeword that left m_axis_enc against the oldest good payload."""
+        found = []
+        where = f"codeword cycles {codeword.cycles[0]} to {codeword.cycles[-1]}"
+        if not self.enc_expected:
+            found.append(self.error(f"{where}: no good payload is waiting for a codeword"))
+            return found
+        _, expected = self.enc_expected.pop(0)
+        if len(codeword.data) != ENC_CODEWORD_BEATS:
+            found.append(self.error(f"{where}: {len(codeword.data)} beats, expected {ENC_CODEWORD_BEATS}"))
+        bad_keep = [index for index, keep in enumerate(codeword.keep) if keep != ENC_KEEP_ALL]
+        if bad_keep:
+            found.append(self.error(f"{where}: beat {bad_keep[0]} TKEEP 0x{codeword.keep[bad_keep[0]]:02X}"))
+        for index, data in enumerate(codeword.data[:ENC_CODEWORD_BEATS]):
+            want = int.from_bytes(expected[ENC_BYTES_PER_BEAT * index:ENC_BYTES_PER_BEAT * (index + 1)], "little")
+            if data != want:
+                found.append(self.error(f"{where}: beat {index} TDATA 0x{data:016X}, expected 0x{want:016X}"))
+                break
+        self.enc_checked += 1
+        return found
+
+    def enc_idle(self):
+        return not self.enc_expected and not self.enc_beats
+
     def finish(self):
         """Tags that never left; called when a test ends with the block idle."""
         found = []
+        if self.enc_expected:
+            found.append(self.error(f"{len(self.enc_expected)} codewords never left m_axis_enc"))
+        if self.enc_beats:
+            found.append(self.error(f"{len(self.enc_beats)} encoder beats accepted after the last TLAST"))
         for tag, sector in sorted(self.expected.items()):
             if sector.state == "arriving":
                 continue

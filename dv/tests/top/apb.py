@@ -87,6 +87,9 @@ class ApbMonitor(uvm_monitor):
     async def run_phase(self):
         dut = self.dut
         while True:
+            # the bus is only sampled while it is selected
+            if dut.psel.value != 1:
+                await RisingEdge(dut.psel)
             await RisingEdge(dut.clk)
             if dut.psel.value == 1 and dut.penable.value == 1 and dut.pready.value == 1 and dut.rst_n.value == 1:
                 item = ApbItem("observed", dut.paddr.value.to_unsigned(), bool(dut.pwrite.value),

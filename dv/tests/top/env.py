@@ -1,3 +1,4 @@
+import json
 import os
 
 import cocotb
@@ -7,6 +8,7 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_subscriber, uvm_test
 
 from apb import ApbAgent
+from encoder import EncoderAgent, ParityCheck
 from mtmodel import tlm
 from mtmodel.code import default_code
 from mtmodel.tlm import TopModel
@@ -16,7 +18,7 @@ from timing import CLOCK_PS, cycle_now
 # cover points and their bins
 COVER_BINS = {
     "status": ["GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR"],
-    "delivery": ["completion", "in_order", "slotless"],
+    "delivery": ["completion", "in_order", "slotless", "recovery"],
     "bind": ["completion", "in_order"],
     "framing": ["good", "short", "long", "extra_start", "no_start", "unknown_tag", "reserved_tag", "reset"],
     "abort": ["queued", "binding", "arriving", "processing", "completed", "packet", "held", "not_in_use"],
@@ -27,9 +29,12 @@ COVER_BINS = {
     "register_error": ["unmapped", "RO_write", "WO_read"],
     "unreserve": ["reserved", "not_reserved"],
     "release": ["held"],
-    "hold": ["held"],
-    "reset": ["idle", "input", "output", "slots_full"],
-    "after_reset": ["apb", "stream"],
+    "hold": ["held", "recovery"],
+    "recover": ["accepted", "rejected"],
+    "recover_windows": [0, 1, 2],
+    "encoder": ["good", "short", "long", "keep"],
+    "reset": ["idle", "input", "output", "slots_full", "encoder"],
+    "after_reset": ["apb", "stream", "encoder"],
 }
 
 
@@ -59,12 +64,20 @@ class Scoreboard(uvm_component):
         self.apb_in = _Forward("apb_in", self)
         self.sample_in = _Forward("sample_in", self)
         self.packet_in = _Forward("packet_in", self)
+        self.start_in = _Forward("start_in", self)
         self.reset_in = _Forward("reset_in", self)
+        self.enc_in = _Forward("enc_in", self)
+        self.codeword_in = _Forward("codeword_in", self)
         self.apb_in.target = self.on_apb
         self.sample_in.target = self.on_beat
         self.packet_in.target = self.on_packet
+        self.start_in.target = self.on_packet_start
         self.reset_in.target = self.on_reset
+        self.enc_in.target = self.on_enc_beat
+        self.codeword_in.target = self.on_codeword
+        self.parity = ParityCheck()
         self.packets = []
+        self.codewords = []
         self.reported = 0
 
     def report(self, found):
@@ -85,8 +98,26 @@ class Scoreboard(uvm_component):
         self.packets.append((packet.first_cycle, packet.last_cycle, packet.user[-1], len(packet.data)))
         self.report(self.model.packet(packet))
 
+    def on_packet_start(self, start):
+        self.model.packet_started(*start)
+
+    def on_enc_beat(self, beat):
+        self.model.enc_beat(*beat)
+
+    def on_codeword(self, codeword):
+        self.codewords.append((codeword.cycles[0], codeword.cycles[-1]))
+        found = self.model.enc_codeword(codeword)
+        data = b"".join(word.to_bytes(8, "little") for word in codeword.data)
+        unsatisfied = self.parity.unsatisfied(data)
+        if unsatisfied != 0:
+            found.append(self.model.error(f"codeword ending at cycle {codeword.cycles[-1]}: "
+                                          f"{unsatisfied} unsatisfied checks of H c"))
+        self.report(found)
+
     def describe(self):
         waiting = ", ".join(f"tag {tag} {sector.state}" for tag, sector in sorted(self.model.expected.items()))
+        if self.model.enc_expected:
+            waiting += f"{', ' if waiting else ''}{len(self.model.enc_expected)} codewords"
         return f"waiting for {waiting or 'nothing'}"
 
     def on_reset(self, cycle):
@@ -126,6 +157,7 @@ class TopEnv(uvm_env):
         self.apb = ApbAgent("apb", self)
         self.samples = SampleAgent("samples", self)
         self.output = OutputAgent("output", self)
+        self.encoder = EncoderAgent("encoder", self)
         self.resets = ResetMonitor("resets", self)
         self.scoreboard = Scoreboard("scoreboard", self)
         self.watchdog = Watchdog("watchdog", self)
@@ -134,11 +166,16 @@ class TopEnv(uvm_env):
         self.apb.monitor.ap.connect(self.scoreboard.apb_in.analysis_export)
         self.samples.monitor.ap.connect(self.scoreboard.sample_in.analysis_export)
         self.output.monitor.ap.connect(self.scoreboard.packet_in.analysis_export)
+        self.output.monitor.started.connect(self.scoreboard.start_in.analysis_export)
         self.resets.ap.connect(self.scoreboard.reset_in.analysis_export)
+        self.encoder.input_monitor.ap.connect(self.scoreboard.enc_in.analysis_export)
+        self.encoder.output_monitor.ap.connect(self.scoreboard.codeword_in.analysis_export)
         self.watchdog.describe = self.scoreboard.describe
         self.watchdog.sources = [
             lambda: self.samples.monitor.beats,
             lambda: self.output.monitor.beats,
+            lambda: self.encoder.input_monitor.beats,
+            lambda: self.encoder.output_monitor.beats,
         ]
 
 
@@ -155,6 +192,19 @@ def save_coverage():
         coverage_db.export_to_yaml(coverage_file())
 
 
+def save_metrics(name, values):
+    path = os.environ.get("MT_TOP_METRICS")
+    if not path:
+        return
+    data = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            data = json.load(handle)
+    data.setdefault(name, {}).update(values)
+    with open(path, "w") as handle:
+        json.dump(data, handle, indent=1)
+
+
 class TopTest(uvm_test):
     """Clock, reset, helpers and the end-of-test checks shared by every top-level test."""
 
@@ -163,15 +213,17 @@ class TopTest(uvm_test):
         ConfigDB().set(None, "*", "dut", self.dut)
         self.env = TopEnv("env", self)
         self.long = test_set() == "long"
+        # before any agent starts, so their own first values win
+        self.drive_inputs()
 
     def end_of_elaboration_phase(self):
         self.model = self.env.scoreboard.model
         self.apb = self.env.apb
         self.source = self.env.samples.driver
+        self.encoder = self.env.encoder
 
     async def run_phase(self):
         self.raise_objection()
-        self.dut.rst_n.value = 0
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
         await self.reset(first=True)
         await self.body()
@@ -180,6 +232,16 @@ class TopTest(uvm_test):
 
     async def body(self):
         raise NotImplementedError
+
+    def drive_inputs(self):
+        """Every input gets a value at time zero, so no port starts from the random initial state."""
+        dut = self.dut
+        for name in ("rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "pprot", "s_axis_tvalid",
+                     "s_axis_tdata", "s_axis_tuser", "s_axis_tid", "s_axis_tlast", "m_axis_tready",
+                     "s_axis_enc_tvalid", "s_axis_enc_tdata", "s_axis_enc_tkeep", "s_axis_enc_tlast",
+                     "m_axis_enc_tready"):
+            getattr(dut, name).value = 0
+        dut.pstrb.value = 0xF
 
     # reset
 
@@ -263,7 +325,8 @@ class TopTest(uvm_test):
 
         def done():
             return all(sector.state == "arriving" for sector in model.expected.values()) \
-                and not self.source.busy and self.dut.m_axis_tvalid.value == 0
+                and not self.source.busy and self.dut.m_axis_tvalid.value == 0 \
+                and not self.encoder.source.busy and model.enc_idle() and self.dut.m_axis_enc_tvalid.value == 0
 
         await self.wait_for(done, limit, 16)
         await self.cycles(64)
@@ -293,10 +356,32 @@ class TopTest(uvm_test):
         self.expect(int(self.dut.irq.value) == 0, "irq stays high after IRQ_STATUS was cleared")
         await self.write(tlm.IRQ_ENABLE, 0)
 
+    def decoder_counters(self):
+        """Cycles and layers counted by the layer sequencer since reset."""
+        sequencer = self.dut.u_dec.u_lseq
+        return (int(sequencer.perf_layer_cycles_q.value), int(sequencer.perf_layers_q.value))
+
+    def iteration_cycles(self):
+        cycles, layers = self.decoder_counters()
+        return cycles, layers, (12.0 * cycles / layers if layers else None)
+
+    def record_decoder_figures(self):
+        try:
+            cycles, layers, per_iteration = self.iteration_cycles()
+        except (AttributeError, ValueError) as error:
+            self.expect(False, f"decoder layer counters cannot be read: {error}")
+            return None
+        save_metrics(type(self).__name__, {"decoder_layer_cycles": cycles, "decoder_layers": layers,
+                                           "cycles_per_iteration": per_iteration})
+        self.logger.info(f"decoder: {layers} layers in {cycles} cycles, "
+                         f"{per_iteration if per_iteration is None else round(per_iteration, 1)} cycles per iteration")
+        return per_iteration
+
     async def finish(self):
         await self.check_registers()
+        self.record_decoder_figures()
         self.env.scoreboard.report(self.model.finish())
-        for text in self.env.output.monitor.protocol_errors:
+        for text in self.env.output.monitor.protocol_errors + self.env.encoder.output_monitor.protocol_errors:
             self.model.error(text)
         save_coverage()
         errors = self.model.errors

@@ -1,4 +1,8 @@
 `verilator_config
 
-// cocotb drives and reads the ports of the top only
+// cocotb drives and reads the ports of the top
 public_flat_rw -module "mt_top" -var "*"
+
+// decoder layer counters for the cycles-per-iteration figure
+public_flat_rd -module "mt_lseq" -var "perf_layer_cycles_q"
+public_flat_rd -module "mt_lseq" -var "perf_layers_q"

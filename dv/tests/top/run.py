@@ -65,7 +65,8 @@ def run_one(args, build_dir, name):
     test_dir = build_dir / "run" / name
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
-    results.unlink(missing_ok=True)
+    for stale in (results, test_dir / "metrics.json", test_dir / "coverage.yml"):
+        stale.unlink(missing_ok=True)
     env = {
         "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"), os.environ.get("PYTHONPATH", "")]),
         "MT_TOP_SET": args.set,
@@ -153,7 +154,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tests", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--opt", default="")
+    # -O1 on the evaluation code and -O0 on the run-once code build several times faster than the
+    # default -Os and simulate no slower, because the testbench takes most of the time
+    parser.add_argument("--opt", default="-O1")
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--no-checkers", action="store_true")
     # random initial state; 0 starts every flop at zero, for diagnosis only

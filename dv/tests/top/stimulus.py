@@ -1,6 +1,6 @@
 import numpy as np
 
-from mtmodel.channel import ChannelModel, pick_registers
+from mtmodel.channel import ChannelModel, ThermalAsperity, pick_registers
 from mtmodel.code import INFO_COLS, Z, default_code
 from mtmodel.params import ParamSet
 from mtmodel.tlm import SECTOR_BEATS, pack_beats
@@ -9,6 +9,7 @@ from stream import SectorItem
 GOOD = "good"
 MISCORRECTED = "miscorrected"
 NOISE = "noise"
+NOISELESS = "noiseless"
 
 
 class Stimulus:
@@ -19,6 +20,17 @@ class Stimulus:
         self.code = default_code()
         self.channel = ChannelModel(snr_db=snr_db, jitter=jitter, seed=seed)
         self.params = pick_registers(self.channel)
+        self.channels = {snr_db: self.channel}
+        self.seed = seed
+
+    def channel_at(self, snr_db):
+        """A channel with the same target at another SNR, for hard sectors among easy ones."""
+        if snr_db is None:
+            return self.channel
+        if snr_db not in self.channels:
+            self.channels[snr_db] = ChannelModel(snr_db=snr_db, jitter=self.channel.jitter,
+                                                 seed=self.seed + len(self.channels))
+        return self.channels[snr_db]
 
     def bits(self, kind):
         if kind == MISCORRECTED:
@@ -28,15 +40,20 @@ class Stimulus:
         payload = self.rng.integers(0, 256, 4220, dtype=np.uint8).tobytes()
         return self.code.encode_payload(payload)[0]
 
-    def samples(self, kind=GOOD):
+    def samples(self, kind=GOOD, snr_db=None, asperity=None):
         if kind == NOISE:
             samples = self.rng.integers(-32, 32, SECTOR_BEATS * 8)
             return samples, np.zeros(len(samples), dtype=bool)
-        return self.channel.make_samples(self.bits(kind))
+        bits = self.bits(kind)
+        if kind == NOISELESS:
+            samples = np.clip(np.round(self.channel.noiseless(bits)), -32, 31).astype(np.int64)
+            return samples, np.zeros(len(samples), dtype=bool)
+        return self.channel_at(snr_db).make_samples(bits, asperity)
 
-    def sector(self, tag, kind=GOOD, beats=SECTOR_BEATS, start=True, last_at=None, label=None):
+    def sector(self, tag, kind=GOOD, beats=SECTOR_BEATS, start=True, last_at=None, label=None, snr_db=None,
+               asperity=None):
         """One sector; beats and last_at give short, long or unterminated framing."""
-        samples, erased = self.samples(kind)
+        samples, erased = self.samples(kind, snr_db, asperity)
         data, flags = pack_beats(samples, erased)
         while len(data) < beats:
             data.append(int(self.rng.integers(0, 1 << 48)))
@@ -46,14 +63,21 @@ class Stimulus:
             last_at = beats - 1
         return SectorItem("sector", tag, data, flags, start, last_at, label or kind)
 
+    def asperity_sector(self, tag, first, length=2000, label="asperity"):
+        """A sector with an unflagged thermal asperity, which only an erasure window can mark."""
+        return self.sector(tag, label=label, asperity=ThermalAsperity(first, length, flagged=False))
+
     def unterminated(self, tag, beats, kind=GOOD):
         return self.sector(tag, kind, beats, last_at=-1, label="unterminated")
 
+    def capped_params(self, pass_cap, iter_cap, budget, base=None):
+        """The channel's set, or another, with other caps."""
+        params = ParamSet.from_regs((base or self.params).to_regs())
+        params.pass_cap = pass_cap
+        params.iter_cap = iter_cap
+        params.budget = budget
+        return params
+
     def fast_fail_params(self):
         """The channel's set with caps of one pass and one iteration."""
-        regs = self.params.to_regs()
-        params = ParamSet.from_regs(regs)
-        params.pass_cap = 1
-        params.iter_cap = 1
-        params.budget = 1
-        return params
+        return self.capped_params(1, 1, 1)

@@ -1,6 +1,6 @@
 import random
 
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import (ConfigDB, uvm_agent, uvm_analysis_port, uvm_component, uvm_driver, uvm_monitor,
                    uvm_sequence, uvm_sequence_item, uvm_sequencer)
 
@@ -33,6 +33,7 @@ class SectorItem(uvm_sequence_item):
         self.gate = None
         self.first_cycle = None
         self.last_cycle = None
+        self.accepted = 0
 
     def __str__(self):
         return f"sector tag {self.tag} {self.label} {len(self.data)} beats"
@@ -104,6 +105,7 @@ class SampleDriver(uvm_driver):
                     self.stalls.append(cycle_now())
                 if self.pacing == LINE:
                     self.credit -= BEAT_SAMPLES
+                item.accepted += 1
                 if index == 0:
                     item.first_cycle = cycle_now()
             item.last_cycle = cycle_now()
@@ -121,6 +123,8 @@ class SampleMonitor(uvm_monitor):
     async def run_phase(self):
         dut = self.dut
         while True:
+            if dut.s_axis_tvalid.value != 1:
+                await RisingEdge(dut.s_axis_tvalid)
             await RisingEdge(dut.clk)
             if dut.s_axis_tvalid.value == 1 and dut.s_axis_tready.value == 1 and dut.rst_n.value == 1:
                 self.beats += 1
@@ -143,7 +147,7 @@ class SampleAgent(uvm_agent):
 
 
 class OutputSink(uvm_driver):
-    """Drives m_axis_tready with random backpressure."""
+    """Drives m_axis_tready with random backpressure, drawn each cycle while a beat is offered."""
 
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "dut")
@@ -153,9 +157,13 @@ class OutputSink(uvm_driver):
         dut = self.dut
         ready = 1
         dut.m_axis_tready.value = 1
-        dut.m_axis_enc_tready.value = 1
         while True:
-            await RisingEdge(dut.clk)
+            if self.ready_probability in (0.0, 1.0):
+                await ClockCycles(dut.clk, 16)
+            elif dut.m_axis_tvalid.value != 1:
+                await RisingEdge(dut.m_axis_tvalid)
+            else:
+                await RisingEdge(dut.clk)
             value = int(random.random() < self.ready_probability)
             if value != ready:
                 dut.m_axis_tready.value = value
@@ -166,6 +174,7 @@ class OutputMonitor(uvm_monitor):
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "dut")
         self.ap = uvm_analysis_port("ap", self)
+        self.started = uvm_analysis_port("started", self)
         self.protocol_errors = []
         self.beats = 0
         self.dropped = 0
@@ -179,6 +188,8 @@ class OutputMonitor(uvm_monitor):
         data, user, keep, cycles = [], [], [], []
         held = None
         while True:
+            if not data and held is None and dut.m_axis_tvalid.value != 1:
+                await RisingEdge(dut.m_axis_tvalid)
             await RisingEdge(dut.clk)
             if dut.rst_n.value != 1:
                 # a packet cut by reset is dropped without TLAST
@@ -187,8 +198,6 @@ class OutputMonitor(uvm_monitor):
                 data, user, keep, cycles = [], [], [], []
                 held = None
                 continue
-            if dut.m_axis_enc_tvalid.value == 1:
-                self.protocol("m_axis_enc_tvalid is high with the encoder idle")
             valid = dut.m_axis_tvalid.value == 1
             if held is not None:
                 if not valid:
@@ -206,6 +215,8 @@ class OutputMonitor(uvm_monitor):
                         int(dut.m_axis_tlast.value))
                 continue
             self.beats += 1
+            if not data:
+                self.started.write((cycle_now(), dut.m_axis_tuser.value.to_unsigned() & 0xFF))
             data.append(dut.m_axis_tdata.value.to_unsigned())
             user.append(dut.m_axis_tuser.value.to_unsigned())
             keep.append(dut.m_axis_tkeep.value.to_unsigned())
@@ -230,11 +241,8 @@ class ResetMonitor(uvm_component):
 
     async def run_phase(self):
         dut = self.dut
-        low = dut.rst_n.value != 1
         while True:
+            await FallingEdge(dut.rst_n)
             await RisingEdge(dut.clk)
-            now = dut.rst_n.value != 1
-            if now and not low:
-                self.ap.write(cycle_now())
-            low = now
+            self.ap.write(cycle_now())
 

@@ -1,4 +1,3 @@
-import json
 import os
 import random
 
@@ -6,10 +5,12 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Event, RisingEdge
 
-from env import TopTest, cover
+from encoder import FULL_LAST, LAST_KEEP, LONG, MIDDLE_KEEP, SHORT, PayloadItem, payload_beats, random_payload
+from env import TopTest, cover, save_metrics
 from mtmodel import tlm
 from mtmodel.params import ParamSet
-from stimulus import MISCORRECTED, NOISE, Stimulus
+from mtmodel.sector import FAILED, GOOD, run_sector
+from stimulus import MISCORRECTED, NOISE, NOISELESS, Stimulus
 from stream import FULL, LINE, RANDOM
 from timing import cycle_now
 
@@ -18,26 +19,24 @@ SEED = int(os.environ.get("RANDOM_SEED", os.environ.get("COCOTB_RANDOM_SEED", "1
 # cycles between a push and the start beat of its sector, past the specification's 16
 PUSH_LEAD = 24
 
+# use case 1 and 3 targets
+LINE_CYCLES_PER_SECTOR = 7373
+MAX_AVERAGE_PASSES = 2
+MAX_AVERAGE_ITERATIONS = 8
+MAX_CYCLES_PER_ITERATION = 480
+
+# a sector at this SNR fails at the full caps of the channel's set
+HARD_SNR_DB = 5.0
+
+NUM_SLOTS = 6
+ALL_SLOTS = (1 << NUM_SLOTS) - 1
+
+# cycles after a STATUS read that showed a free slot within which the input must take beats again
+GRANT_LATENCY = 8
+
 
 def seed_for(name):
     return SEED * 1000 + sum(name.encode())
-
-
-def metrics_file():
-    return os.environ.get("MT_TOP_METRICS")
-
-
-def save_metrics(name, values):
-    path = metrics_file()
-    if not path:
-        return
-    data = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            data = json.load(handle)
-    data[name] = values
-    with open(path, "w") as handle:
-        json.dump(data, handle, indent=1)
 
 
 class SectorTest(TopTest):
@@ -50,6 +49,35 @@ class SectorTest(TopTest):
     async def setup_channel(self):
         await self.set_params(self.stim.params)
 
+    async def set_recovery_params(self, params):
+        for index, value in enumerate(params.to_regs()):
+            await self.write(tlm.STAGING_RECOVERY + 4 * index, value)
+        await self.write(tlm.APPLY, 2)
+
+    def model_result(self, item, params=None, windows=()):
+        """The reference model's result for a sector before it is sent, to check the stimulus."""
+        samples, erased = tlm.unpack_beats(item.data, item.flags)
+        return run_sector(samples, erased, params or self.stim.params, erasure_windows=windows, keep_debug=False)
+
+    def require(self, condition, text):
+        """A stimulus that misses the case it was built for fails the test."""
+        self.expect(condition, f"stimulus: {text}")
+
+    def left_cycle(self, tag):
+        cycles = [sector.left_cycle for sector in self.model.sectors if sector.tag == tag and sector.left]
+        return cycles[-1] if cycles else None
+
+    async def recover(self, held, new, expect=None):
+        item = await self.write(tlm.RECOVER, held | (new << 8))
+        if expect is not None:
+            self.expect(bool(item.slverr) == (not expect),
+                        f"RECOVER of tag {held} as {new} {'rejected' if item.slverr else 'accepted'}, "
+                        f"expected {'accepted' if expect else 'rejected'}")
+        return item
+
+    async def set_window(self, index, first, last):
+        await self.write(tlm.EW0 + 4 * index, first | (last << 16))
+
     async def run_jobs(self, jobs, pacing=LINE):
         """Pushes every job, waits past the push window, then sends the sectors."""
         self.source.pacing = pacing
@@ -58,11 +86,19 @@ class SectorTest(TopTest):
         await self.cycles(PUSH_LEAD)
 
 
+class EncoderTest(SectorTest):
+    def payload(self, fault="good"):
+        return PayloadItem("payload", payload_beats(random_payload(random), fault, random), fault)
+
+    async def encode(self, items):
+        await self.encoder.send(items)
+
+
 @pyuvm.test()
 class StreamLineRate(SectorTest):
     """Back-to-back sectors at line rate, no backpressure; measures stalls and cycles per sector."""
 
-    snr_db = 10.0
+    snr_db = 9.0
 
     async def body(self):
         count = 24 if self.long else 4
@@ -87,13 +123,24 @@ class StreamLineRate(SectorTest):
                          f"{input_rate:.0f} input cycles per sector, "
                          f"{output_rate} output cycles per sector, "
                          f"first sector latency {done[0] - sectors[0].last_cycle} cycles")
+        results = [self.model.result(sector) for sector in self.model.sectors if sector.tag < count]
+        passes = sum(result.passes for result in results) / len(results)
+        iterations = sum(result.iterations for result in results) / len(results)
+        cycles, layers, per_iteration = self.iteration_cycles()
+        self.logger.info(f"model average {passes:.2f} passes and {iterations:.2f} iterations, "
+                         f"decoder {per_iteration} cycles per iteration over {layers} layers")
         save_metrics(type(self).__name__, {
             "sectors": count, "stalls_after_first": len(stalls), "input_cycles_per_sector": input_rate,
-            "output_cycles_per_sector": output_rate, "first_latency": done[0] - sectors[0].last_cycle})
+            "output_cycles_per_sector": output_rate, "first_latency": done[0] - sectors[0].last_cycle,
+            "model_passes": passes, "model_iterations": iterations})
+        self.require(passes <= MAX_AVERAGE_PASSES and iterations <= MAX_AVERAGE_ITERATIONS,
+                     f"model averages {passes:.2f} passes and {iterations:.2f} iterations")
         self.expect(not stalls, f"input stalled on {len(stalls)} cycles after the first sector, "
                                 f"first at cycle {stalls[0] if stalls else None}")
-        self.expect(output_rate is not None and output_rate <= 7373,
+        self.expect(output_rate is not None and output_rate <= LINE_CYCLES_PER_SECTOR,
                     f"{output_rate} cycles per sector at the output, the target is 7,373")
+        self.expect(per_iteration is not None and per_iteration <= MAX_CYCLES_PER_ITERATION,
+                    f"decoder averages {per_iteration} cycles per iteration, the target is 480")
 
 
 @pyuvm.test()
@@ -374,8 +421,8 @@ class AbortStates(SectorTest):
 
 
 @pyuvm.test()
-class ResetUnderTraffic(SectorTest):
-    """Reset with six slots full and in mid-sector, with an access and a beat in the first cycle after it."""
+class ResetUnderTraffic(EncoderTest):
+    """Reset with six slots full and a codeword leaving, then in mid-sector, with accesses right after it."""
 
     async def body(self):
         await self.setup_channel()
@@ -387,18 +434,39 @@ class ResetUnderTraffic(SectorTest):
         sender = self.start_send(sectors + [stalled])
         await self.wait_for(lambda: sectors[-1].last_cycle is not None, step=16)
         await self.cycles(500)
+
+        # one codeword leaving and the next payload arriving when reset is asserted
+        self.encoder.sink.ready_probability = 0.3
+        cut = [self.payload(), self.payload()]
+        writer = cocotb.start_soon(self.encode(cut))
+        base = self.encoder.output_monitor.beats
+        await self.wait_for(lambda: self.encoder.output_monitor.beats >= base + 10, step=4)
         cover("reset", "slots_full")
         await self.reset()
+        leave = cycle_now()
+        await writer
+        if self.encoder.output_monitor.dropped:
+            cover("reset", "encoder")
+        self.require(self.encoder.output_monitor.dropped == 1 and cut[1].cut,
+                     f"{self.encoder.output_monitor.dropped} codewords cut by reset, second payload "
+                     f"{'cut' if cut[1].cut else 'whole'}")
 
-        # the stalled start beat and an ID read are presented in the first cycle after reset
+        # a waiting sample beat, an encoder beat and an ID read in the first cycle after reset
         cover("after_reset", "stream")
         cover("after_reset", "apb")
+        cover("after_reset", "encoder")
         self.env.output.sink.ready_probability = 0.8
+        self.encoder.source.gap_probability = 0.0
+        after = self.payload()
+        writer = cocotb.start_soon(self.encode([after]))
         item = await self.read(tlm.ID, gap=0)
         self.expect(item.rdata == tlm.ID_VALUE, f"ID read 0x{item.rdata:08X} in the first cycle after reset")
+        self.expect(item.cycle == leave + 2, f"ID read completed at cycle {item.cycle}, reset ended at {leave}")
         await sender
+        await writer
         await self.quiesce()
         await self.read(tlm.STATUS)
+        self.expect(self.model.enc_checked == 1, f"{self.model.enc_checked} codewords checked, expected 1")
 
         # reset in mid-sector, the rest of the sector is discarded
         await self.run_jobs([(58, True, False)], FULL)
@@ -416,32 +484,104 @@ class ResetUnderTraffic(SectorTest):
 
 
 @pyuvm.test()
+class SlotsFullInput(SectorTest):
+    """Six sectors held by a closed output; the input takes at most two beats of the next sector, then waits."""
+
+    async def body(self):
+        await self.setup_channel()
+        tags = list(range(140, 146))
+        self.env.output.sink.ready_probability = 0.0
+        await self.run_jobs([(tag, False, False) for tag in tags + [146]], FULL)
+        sectors = [self.stim.sector(tag) for tag in tags]
+        seventh = self.stim.sector(146)
+        sender = self.start_send(sectors + [seventh])
+        await self.wait_for(lambda: sectors[-1].last_cycle is not None, step=16)
+        await self.cycles(2000)
+        item = await self.read(tlm.STATUS)
+        busy = (item.rdata >> 8) & ALL_SLOTS
+        self.expect(busy == ALL_SLOTS, f"STATUS 0x{item.rdata:08X} with six sectors held, expected every slot busy")
+        held_beats = seventh.accepted
+        self.expect(held_beats <= 2,
+                    f"{held_beats} beats of the seventh sector taken with STATUS busy 0x{busy:02X}, "
+                    f"at most two may wait in the input buffer")
+
+        # the first packet frees a slot and the rest of the seventh sector goes in
+        self.env.output.sink.ready_probability = 1.0
+        await sender
+        first_left = min(cycle for cycle in (self.left_cycle(tag) for tag in tags) if cycle is not None)
+        self.expect(seventh.last_cycle is not None and seventh.last_cycle > first_left,
+                    f"last beat of the seventh sector at cycle {seventh.last_cycle}, first packet left at "
+                    f"cycle {first_left}")
+        await self.quiesce()
+
+
+@pyuvm.test()
 class HardSectorInOrder(SectorTest):
-    """A noise sector at the full caps among easy ones; the input stalls only with six sectors in flight."""
+    """A low-SNR sector at the full caps among easy ones, in in-order and in completion mode."""
+
+    snr_db = 9.0
+
+    async def watch_stalls(self):
+        """Reads STATUS while a beat waits; the input may stall only with every slot busy."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not (dut.rst_n.value == 1 and dut.s_axis_tvalid.value == 1 and dut.s_axis_tready.value == 0):
+                continue
+            item = await self.read(tlm.STATUS, gap=0)
+            self.stall_reads += 1
+            busy = (item.rdata >> 8) & ALL_SLOTS
+            if busy == ALL_SLOTS:
+                self.full_reads += 1
+                continue
+            await self.cycles(GRANT_LATENCY)
+            if dut.s_axis_tvalid.value == 1 and dut.s_axis_tready.value == 0:
+                self.expect(False, f"input stalled at cycle {item.cycle} with STATUS 0x{item.rdata:08X}, "
+                                   f"{bin(busy).count('1')} of {NUM_SLOTS} slots busy")
 
     async def body(self):
         self.env.output.sink.ready_probability = 0.9
         await self.setup_channel()
+        self.stall_reads = 0
+        self.full_reads = 0
+        watcher = cocotb.start_soon(self.watch_stalls())
         for in_order in (True, False):
             base = 110 if in_order else 120
             tags = list(range(base, base + 9))
+            hard = base + 1
+            sectors = [self.stim.sector(tag, snr_db=HARD_SNR_DB if tag == hard else None,
+                                        label="hard" if tag == hard else "good") for tag in tags]
+            result = self.model_result(sectors[1])
+            self.require(result.status == FAILED and (result.passes == self.stim.params.pass_limit
+                                                      or result.iterations == self.stim.params.iter_limit),
+                         f"hard sector {result.status_name} after {result.passes} passes, "
+                         f"{result.iterations} iterations")
             await self.run_jobs([(tag, in_order, False) for tag in tags], LINE)
-            sectors = [self.stim.sector(tag, NOISE if tag == base + 1 else "good") for tag in tags]
             stalls_before = len(self.source.stalls)
+            reads_before = self.stall_reads
+            full_before = self.full_reads
             await self.send(sectors)
             await self.quiesce()
 
-            starts = [s.start_cycle for s in self.model.sectors if s.tag in tags]
-            for cycle in self.source.stalls[stalls_before:]:
-                in_flight = sum(1 for s in self.model.sectors
-                                if s.tag in tags and s.start_cycle <= cycle
-                                and (s.left_cycle is None or s.left_cycle >= cycle - tlm.MEET_WINDOW))
-                if in_flight < 6:
-                    self.expect(False, f"input stalled at cycle {cycle} with {in_flight} sectors in flight")
-                    break
-            self.logger.info(f"{'in-order' if in_order else 'completion'}: "
-                             f"{len(self.source.stalls) - stalls_before} stall cycles, "
-                             f"sectors started at {starts}")
+            # later sectors wait for the hard one in in-order mode, and pass it in completion mode
+            hard_left = self.left_cycle(hard)
+            later = [self.left_cycle(tag) for tag in tags if tag > hard]
+            passed = sum(1 for cycle in later if cycle is not None and hard_left is not None and cycle < hard_left)
+            if in_order:
+                self.expect(passed == 0, f"{passed} in-order sectors left before the hard sector")
+            else:
+                self.expect(passed > 0, "no later sector completed around the hard sector")
+            stalls = len(self.source.stalls) - stalls_before
+            mode = "in_order" if in_order else "completion"
+            self.logger.info(f"{mode}: hard sector {result.status_name} with {result.unsat} unsatisfied checks, "
+                             f"{passed} later sectors passed it, {stalls} stall cycles, "
+                             f"{self.stall_reads - reads_before} STATUS reads during stalls, "
+                             f"{self.full_reads - full_before} of them with every slot busy")
+            save_metrics(type(self).__name__, {f"{mode}_stall_cycles": stalls, f"{mode}_passed_hard": passed,
+                                               f"{mode}_hard_unsatisfied": result.unsat,
+                                               f"{mode}_status_reads": self.stall_reads - reads_before,
+                                               f"{mode}_full_reads": self.full_reads - full_before})
+        watcher.kill()
 
 
 @pyuvm.test()
@@ -493,3 +633,251 @@ class Registers(SectorTest):
         self.expect(self.dut.irq.value == 1, "irq low with JOB_REJECT set and enabled")
         await self.write(tlm.COUNT_CLEAR, 0)
         await self.abort(1)
+
+
+@pyuvm.test()
+class Encoder(EncoderTest):
+    """Random payloads against the model and H c = 0, and wrong lengths that set ENC_ERROR."""
+
+    async def body(self):
+        count = 200 if self.long else 6
+        self.encoder.sink.ready_probability = 0.7
+        start = cycle_now()
+        await self.encode([self.payload() for _ in range(count)])
+        await self.quiesce()
+        self.expect(self.model.enc_checked == count, f"{self.model.enc_checked} codewords checked, "
+                                                     f"expected {count}")
+        save_metrics(type(self).__name__, {"codewords": self.model.enc_checked,
+                                           "cycles_per_codeword": (cycle_now() - start) / count})
+
+        # every framing fault is followed by a good payload, and ENC_ERROR is cleared after each
+        faults = (SHORT, LONG, LAST_KEEP, MIDDLE_KEEP, FULL_LAST)
+        for fault in faults * (3 if self.long else 1):
+            checked = self.model.enc_checked
+            await self.encode([self.payload(fault), self.payload()])
+            await self.quiesce()
+            self.expect(self.model.enc_checked == checked + 1,
+                        f"{self.model.enc_checked - checked} codewords after a {fault} payload and a good one")
+            item = await self.read(tlm.IRQ_STATUS)
+            self.expect(item.rdata & tlm.IRQ_ENC_ERROR, f"ENC_ERROR clear after a {fault} payload")
+            await self.write(tlm.IRQ_STATUS, tlm.IRQ_ENC_ERROR)
+
+        self.require(self.model.enc_errors == len(faults) * (3 if self.long else 1),
+                     f"{self.model.enc_errors} payloads seen as wrong by the model")
+
+        # a good payload alone leaves ENC_ERROR clear
+        await self.encode([self.payload()])
+        await self.quiesce()
+        item = await self.read(tlm.IRQ_STATUS)
+        self.expect(not item.rdata & tlm.IRQ_ENC_ERROR, "ENC_ERROR set after a good payload")
+
+
+@pyuvm.test()
+class EncoderWithReads(EncoderTest):
+    """Encoder payloads while sectors are read, with backpressure on both outputs."""
+
+    async def body(self):
+        await self.setup_channel()
+        self.env.output.sink.ready_probability = 0.8
+        self.encoder.sink.ready_probability = 0.8
+        tags = list(range(80, 84 if self.long else 82))
+        payloads = [self.payload() for _ in range(8 if self.long else 4)]
+        payloads.insert(2, self.payload(SHORT))
+        await self.run_jobs([(tag, tag % 2 == 1, False) for tag in tags], LINE)
+        reader = self.start_send([self.stim.sector(tag) for tag in tags])
+        writer = cocotb.start_soon(self.encode(payloads))
+        await reader
+        await writer
+        await self.quiesce()
+        self.expect(self.model.enc_checked == len(payloads) - 1,
+                    f"{self.model.enc_checked} codewords checked, expected {len(payloads) - 1}")
+
+
+@pyuvm.test()
+class FirstPassConvergence(SectorTest):
+    """Noiseless sectors: the detector output is already a codeword, so zero iterations are counted."""
+
+    async def body(self):
+        await self.setup_channel()
+        tags = (90, 91, 92)
+        sectors = [self.stim.sector(tag, NOISELESS) for tag in tags]
+        for sector in sectors:
+            result = self.model_result(sector)
+            self.require(result.status == GOOD and result.passes == 1 and result.iterations == 0,
+                         f"noiseless sector tag {sector.tag} {result.status_name}, {result.passes} passes, "
+                         f"{result.iterations} iterations")
+        await self.run_jobs([(90, False, False), (91, True, False), (92, True, False)], FULL)
+        await self.send(sectors)
+        await self.quiesce()
+
+
+@pyuvm.test()
+class AbortDecoding(SectorTest):
+    """Abort of the sector inside the decoder while the next sector waits for the decoder."""
+
+    async def body(self):
+        # one invocation takes the whole iteration cap, so the hard sector stays in the decoder
+        params = self.stim.capped_params(6, 40, 40)
+        await self.set_params(params)
+        hard = self.stim.sector(24, snr_db=HARD_SNR_DB, label="hard")
+        successor = self.stim.sector(25)
+        result = self.model_result(hard, params)
+        self.require(result.status == FAILED and result.passes == 1 and result.iterations == 40,
+                     f"hard sector {result.status_name} after {result.passes} passes and {result.iterations} "
+                     f"iterations")
+        await self.run_jobs([(24, False, False), (25, True, False), (26, False, False)], FULL)
+        sender = self.start_send([hard, successor])
+        await self.wait_for(lambda: successor.last_cycle is not None, step=16)
+
+        # past the successor's detector pass, while the hard sector is still in its iterations
+        await self.cycles(3000)
+        item = await self.abort(24)
+        await sender
+        await self.wait_for(lambda: self.left_cycle(25) is not None, limit=60_000, step=16)
+        left = self.left_cycle(25)
+        self.logger.info(f"abort at cycle {item.cycle}, successor left at cycle {left}")
+        # the successor needs a few iterations, far less than the 40 that the hard sector had left
+        self.expect(left is not None and left - item.cycle < 12_000,
+                    f"successor left {None if left is None else left - item.cycle} cycles after the abort")
+        await self.send([self.stim.sector(26)])
+        await self.quiesce()
+
+
+@pyuvm.test()
+class ApplyMidSector(SectorTest):
+    """Target and offset changes applied while a sector arrives or decodes take effect at the next sector."""
+
+    snr_db = 9.0
+
+    def changed(self):
+        params = ParamSet.from_regs(self.stim.params.to_regs())
+        params.taps = [params.taps[0], params.taps[1] + 2, params.taps[2] + 1, 1, 0]
+        params.offset = params.offset - 1 if params.offset else 1
+        return params
+
+    async def apply_during(self, params, condition):
+        await self.wait_for(condition, step=8)
+        regs = params.to_regs()
+        for index in (0, 1, 7):
+            await self.write(tlm.STAGING_NORMAL + 4 * index, regs[index])
+        return await self.write(tlm.APPLY, 1)
+
+    async def body(self):
+        old = self.stim.params
+        new = self.changed()
+        sectors = [self.stim.sector(tag) for tag in (130, 131, 132)]
+        for sector, used, other in zip(sectors, (old, new, old), (new, old, new)):
+            first, second = self.model_result(sector, used), self.model_result(sector, other)
+            self.require((first.status, first.passes, first.iterations, first.dataword)
+                         != (second.status, second.passes, second.iterations, second.dataword),
+                         f"tag {sector.tag} gives the same result with either set")
+        await self.set_params(old)
+        await self.run_jobs([(130, False, False), (131, True, False), (132, False, False)], LINE)
+        base = self.env.samples.monitor.beats
+        sender = self.start_send(sectors[:2])
+
+        # in the middle of the first sector
+        item = await self.apply_during(new, lambda: self.env.samples.monitor.beats >= base + 2000)
+        self.expect(sectors[0].last_cycle is None, f"APPLY at cycle {item.cycle} came after the sector ended")
+        await sender
+
+        # right after the last beat of the second sector, while it is detected and decoded
+        await self.apply_during(old, lambda: True)
+        await self.send(sectors[2:])
+        await self.quiesce()
+
+
+class RecoveryTest(SectorTest):
+    snr_db = 12.0
+
+    def window(self, first, length=2000):
+        return first, first + length - 1
+
+    def raised(self):
+        return self.stim.params
+
+    def normal(self):
+        return self.stim.capped_params(2, 8, 4)
+
+
+@pyuvm.test()
+class RecoveryWindows(RecoveryTest):
+    """A held sector with a thermal asperity, recovered without and then with an erasure window."""
+
+    asperity = 20000
+
+    async def body(self):
+        first, last = self.window(self.asperity)
+        sector = self.stim.asperity_sector(60, first)
+        retry = self.stim.capped_params(3, 12, 6)
+        spare = (36800, 36863)
+        outcomes = (self.model_result(sector, self.normal()), self.model_result(sector, retry),
+                    self.model_result(sector, self.raised(), [(first, last), spare]))
+        self.require([result.status for result in outcomes] == [FAILED, FAILED, GOOD],
+                     f"outcomes {[result.status_name for result in outcomes]}, expected FAILED, FAILED, GOOD")
+
+        await self.set_params(self.normal())
+        await self.set_recovery_params(retry)
+        await self.run_jobs([(60, False, True), (63, False, False)], FULL)
+        await self.send([sector])
+        await self.quiesce()
+
+        # rejected: a new tag that is queued, a tag that is not held
+        await self.recover(60, 63, expect=False)
+        await self.recover(59, 64, expect=False)
+
+        # first recovery without windows fails and is held again, with new jobs in the other slots
+        await self.write(tlm.EW_CTRL, 0)
+        await self.set_window(1, 100, 2099)
+        await self.recover(60, 61, expect=True)
+        await self.push(60, expect=True)
+        await self.cycles(PUSH_LEAD)
+        await self.send([self.stim.sector(63), self.stim.sector(60)])
+        await self.quiesce()
+
+        # second recovery with raised caps, EW0 over the asperity and EW1 over a quiet stretch
+        await self.set_recovery_params(self.raised())
+        await self.set_window(0, first, last)
+        await self.set_window(1, *spare)
+        await self.write(tlm.EW_CTRL, 3)
+        await self.recover(61, 62, expect=True)
+        await self.quiesce()
+        await self.push(61, expect=True)
+        await self.abort(61)
+        await self.write(tlm.TAG_UNRESERVE, 61)
+
+
+@pyuvm.test()
+class RecoveryTwoWindows(RecoveryTest):
+    """Two recoveries in flight, each with the erasure window that stood at its own RECOVER."""
+
+    asperities = (20000, 8000)
+
+    async def body(self):
+        windows = [self.window(first) for first in self.asperities]
+        sectors = [self.stim.asperity_sector(tag, first) for tag, first in zip((70, 71), self.asperities)]
+        for sector, own, other in zip(sectors, windows, windows[::-1]):
+            failed = self.model_result(sector, self.normal())
+            right = self.model_result(sector, self.raised(), [own])
+            wrong = self.model_result(sector, self.raised(), [other])
+            self.require(failed.status == FAILED and right.status == GOOD and wrong.status != GOOD,
+                         f"tag {sector.tag}: {failed.status_name} first, {right.status_name} with its window, "
+                         f"{wrong.status_name} with the other")
+
+        await self.set_params(self.normal())
+        await self.set_recovery_params(self.raised())
+        await self.run_jobs([(70, False, True), (71, False, True)], FULL)
+        await self.send(sectors)
+        await self.quiesce()
+
+        # the second RECOVER changes EW0 while the first recovery is still in flight
+        await self.write(tlm.EW_CTRL, 1)
+        await self.set_window(0, *windows[0])
+        await self.recover(70, 72, expect=True)
+        await self.set_window(0, *windows[1])
+        second = await self.recover(71, 73, expect=True)
+        await self.write(tlm.EW_CTRL, 0)
+        await self.quiesce()
+        left = self.left_cycle(72)
+        self.expect(left is not None and left > second.cycle,
+                    f"the first recovery left at cycle {left}, before the second RECOVER at cycle {second.cycle}")
