@@ -28,6 +28,7 @@ module mt_ctl_chk #(
     input wire cmd_stop,
     input wire [1:0] cmd_kind,
     input wire [2:0] cmd_slot,
+    input wire [1:0] cmd_flags,
     input wire rjob_valid,
     input wire rjob_stop,
     input wire [2:0] rjob_slot,
@@ -239,6 +240,12 @@ module mt_ctl_chk #(
   a_job_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_kind == CMD_JOB |-> !job_tag_busy)
   else $error("%m: job for slot %0d with a tag in use", cmd_slot);
+
+  // only a job answer carries the in-order and hold flags
+  a_cmd_flags_job_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && cmd_kind != CMD_JOB |-> cmd_flags == 2'b00)
+  else $error("%m: command of kind %0d with flags %b", cmd_kind, cmd_flags);
 
   a_job_rjob_tags :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -298,6 +298,7 @@ bind mt_sched mt_ctl_chk #(
     .cmd_stop(reg_cmd_stop),
     .cmd_kind(reg_cmd_data[CMD_KIND_LSB+:2]),
     .cmd_slot(reg_cmd_data[CMD_SLOT_LSB+:SLOT_W]),
+    .cmd_flags({reg_cmd_data[CMD_HOLD_LSB], reg_cmd_data[CMD_IN_ORDER_LSB]}),
     .rjob_valid(rec_rjob_valid),
     .rjob_stop(rec_rjob_stop),
     .rjob_slot(rec_rjob_data[RJ_SLOT_LSB+:SLOT_W]),
