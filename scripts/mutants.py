@@ -147,7 +147,8 @@ def draw(args):
             if name is None:
                 continue
             unit = unit_of[place]
-            rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind,
+            next_id = 1 + max([int(r["id"][1:]) for r in rows] + [0])
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
                          "file": file, "line": line, "operator": name,
                          "old": text.strip(), "new": new.strip(),
                          "test": UNITS[unit][2]})
