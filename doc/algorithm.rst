@@ -85,8 +85,9 @@ has two signed 5-bit coefficients p1_j and p2_j in units of 1/16. Then:
 The a-priori LLR La_k (6 bits, positive for bit 0) enters as
 A = La_k * 2^ASHIFT on branches with a_k = 1. The branch metric is
 gamma_k(b) = D + (a_k ? A : 0), which is negative where La_k is. La_k may be
-any 6-bit value from -32 to 31. DSHIFT (0 to 7), ASHIFT (0 to 7) and OSHIFT
-(0 to 15) are fields of the parameter set. On pass 1 every La_k is 0.
+any 6-bit value from -32 to 31. DSHIFT (0 to 7), ASHIFT (0 to 7), OSHIFT
+(0 to 15) and the unsigned OSCALE (0 to 15) are fields of the parameter set.
+On pass 1 every La_k is 0.
 
 Recursions
 ~~~~~~~~~~
@@ -105,8 +106,10 @@ alpha_k(b div 2) + gamma_k(b) + beta_{k+1}(b mod 16), and
 Lambda_k = M_1 - M_0. The extrinsic value is Le_k = Lambda_k - A, and the
 channel LLR written for the decoder is
 
-- Lc_k = sat((Le_k + 2^(OSHIFT-1)) >>> OSHIFT, 31) for OSHIFT > 0
-- Lc_k = sat(Le_k, 31) for OSHIFT = 0
+- Lc_k = sat((Le_k * OSCALE + 2^(OSHIFT-1)) >>> OSHIFT, 31) for OSHIFT > 0
+- Lc_k = sat(Le_k * OSCALE, 31) for OSHIFT = 0
+
+OSCALE = 1 gives Lc_k = sat((Le_k + 2^(OSHIFT-1)) >>> OSHIFT, 31) exactly.
 
 Windows
 ~~~~~~~

@@ -73,8 +73,9 @@ Control channels
      - tag and slot of a START
    * - command
      - reg, sched
-     - one ordered stream of lookup answers (JOB with flags, or UNKNOWN) and
-       aborts of bound tags, so an abort is always behind the job of its tag
+     - one ordered stream of lookup answers (JOB with flags, or UNKNOWN),
+       aborts of bound tags and releases of held slots, so an abort is always
+       behind the job of its tag. Fields that a kind does not use are zero.
    * - kill
      - sched, sbuf, det, lseq, out
      - slot whose work is abandoned. A unit holding the slot's token answers
@@ -128,13 +129,15 @@ is raised to one where it is used.
      - ASHIFT
    * - 119 to 116
      - OSHIFT
-   * - 122 to 120
+   * - 123 to 120
+     - OSCALE
+   * - 126 to 124
      - OFFSET
-   * - 125 to 123
+   * - 129 to 127
      - PASS_CAP
-   * - 131 to 126
+   * - 135 to 130
      - ITER_CAP
-   * - 137 to 132
+   * - 141 to 136
      - BUDGET
 
 Slot table

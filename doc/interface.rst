@@ -513,8 +513,8 @@ Each set is eight registers at offsets 0x00 to 0x1C from its base.
      - 0
    * - 0x18
      - DET_SCALE
-     - 2:0 DSHIFT, 10:8 ASHIFT, 19:16 OSHIFT
-     - 0x00040302
+     - 2:0 DSHIFT, 10:8 ASHIFT, 19:16 OSHIFT, 27:24 OSCALE (unsigned)
+     - 0x01040302
    * - 0x1C
      - DEC_CTRL
      - 2:0 OFFSET, 10:8 PASS_CAP, 21:16 ITER_CAP, 29:24 BUDGET
@@ -537,7 +537,8 @@ and REC0.valid is clear when the FIFO is empty.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and wrap. SECTORS counts bound sectors, GOOD to
+Counters are 32 bits and wrap. SECTORS counts sectors bound at their start
+beat, not recovery jobs, GOOD to
 FORMAT_ERROR count packets by status, UNKNOWN counts discarded sectors with
 unknown tags, ITERATIONS and PASSES add the counts of every packet.
 

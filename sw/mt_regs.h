@@ -38,7 +38,7 @@
 #define MT_PARAM_REGS 8u
 
 #define MT_TARGET0_RESET 0x00020C0Au
-#define MT_DET_SCALE_RESET 0x00040302u
+#define MT_DET_SCALE_RESET 0x01040302u
 #define MT_DEC_CTRL_RESET 0x0A280601u
 
 /* field access: value of a field, and a field placed in a register */
@@ -83,6 +83,8 @@
 #define MT_DET_SCALE_ASHIFT_MASK 0x7u
 #define MT_DET_SCALE_OSHIFT_SHIFT 16
 #define MT_DET_SCALE_OSHIFT_MASK 0xFu
+#define MT_DET_SCALE_OSCALE_SHIFT 24
+#define MT_DET_SCALE_OSCALE_MASK 0xFu
 
 /* DEC_CTRL */
 #define MT_DEC_CTRL_OFFSET_SHIFT 0

@@ -161,7 +161,7 @@ module mt_reg #(
     begin
       case (index)
         PR_TARGET0:   param_reset = 32'h00020C0A;
-        PR_DET_SCALE: param_reset = 32'h00040302;
+        PR_DET_SCALE: param_reset = 32'h01040302;
         PR_DEC_CTRL:  param_reset = 32'h0A280601;
         default:      param_reset = 32'h00000000;
       endcase
@@ -174,7 +174,7 @@ module mt_reg #(
       case (index)
         PR_TARGET0:   param_mask = 32'h3F3F3F3F;
         PR_TARGET1:   param_mask = 32'h0000003F;
-        PR_DET_SCALE: param_mask = 32'h000F0707;
+        PR_DET_SCALE: param_mask = 32'h0F0F0707;
         PR_DEC_CTRL:  param_mask = 32'h3F3F0707;
         default:      param_mask = 32'h1F1F1F1F;
       endcase
@@ -198,6 +198,7 @@ module mt_reg #(
       pset_bus[PS_DSHIFT_LSB+:SHIFT_W]  = regs[32*PR_DET_SCALE+:SHIFT_W];
       pset_bus[PS_ASHIFT_LSB+:SHIFT_W]  = regs[32*PR_DET_SCALE+8+:SHIFT_W];
       pset_bus[PS_OSHIFT_LSB+:OSHIFT_W] = regs[32*PR_DET_SCALE+16+:OSHIFT_W];
+      pset_bus[PS_OSCALE_LSB+:OSCALE_W] = regs[32*PR_DET_SCALE+24+:OSCALE_W];
       pset_bus[PS_OFFSET_LSB+:OFFSET_W] = regs[32*PR_DEC_CTRL+:OFFSET_W];
       pset_bus[PS_PASS_CAP_LSB+:PASS_W] = regs[32*PR_DEC_CTRL+8+:PASS_W];
       pset_bus[PS_ITER_CAP_LSB+:ITER_W] = regs[32*PR_DEC_CTRL+16+:ITER_W];

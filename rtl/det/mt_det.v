@@ -416,6 +416,7 @@ module mt_det (
           .dshift(dshift),
           .ashift(ashift),
           .oshift(oshift),
+          .oscale(param_q[PS_OSCALE_LSB+:OSCALE_W]),
           .llr_words(llr_words[e*SLOT_LLR_W+:SLOT_LLR_W]),
           .subwindow_done(subwindow_done[e])
       );

@@ -38,6 +38,7 @@ module mt_det_engine (
     dshift,
     ashift,
     oshift,
+    oscale,
     llr_words,
     subwindow_done
 );
@@ -101,6 +102,7 @@ module mt_det_engine (
   input wire [SHIFT_W-1:0] dshift;
   input wire [SHIFT_W-1:0] ashift;
   input wire [OSHIFT_W-1:0] oshift;
+  input wire [OSCALE_W-1:0] oscale;
   output wire [SLOT_LLR_W-1:0] llr_words;
   output wire subwindow_done;
 
@@ -124,6 +126,7 @@ module mt_det_engine (
   reg [SHIFT_W-1:0] dshift_q;
   reg [SHIFT_W-1:0] ashift_q;
   reg [OSHIFT_W-1:0] oshift_q;
+  reg [OSCALE_W-1:0] oscale_q;
 
   reg [SLOT_SAMPLES_W-1:0] sample_q[0:SLOTS-1];
   reg [HISTORY_W-1:0] history_q[0:SLOTS-1];
@@ -220,6 +223,7 @@ module mt_det_engine (
     dshift_q <= dshift;
     ashift_q <= ashift;
     oshift_q <= oshift;
+    oscale_q <= oscale;
   end
 
   // sub-window buffers
@@ -428,6 +432,7 @@ module mt_det_engine (
       .clk(clk),
       .rst_n(rst_n),
       .oshift(oshift_q),
+      .oscale(oscale_q),
       .in_valid(valid_l0_q),
       .in_last(last_l0_q),
       .in_position(position_l0_q),

@@ -4,6 +4,7 @@ module mt_det_llr (
     clk,
     rst_n,
     oshift,
+    oscale,
     in_valid,
     in_last,
     in_position,
@@ -28,13 +29,15 @@ module mt_det_llr (
   localparam VECTOR_W = STATES * METRIC_W;
   localparam CONTROL_W = 2 + POSITION_W;
   localparam LAMBDA_W = METRIC_W + 2;
-  localparam ROUND_W = LAMBDA_W + 1;
+  localparam SCALED_W = LAMBDA_W + OSCALE_W;
+  localparam ROUND_W = SCALED_W + 1;
   localparam signed [ROUND_W-1:0] LLR_LIMIT = LLR_MAX;
-  localparam DEPTH = 10;
+  localparam DEPTH = 11;
 
   input wire clk;
   input wire rst_n;
   input wire [OSHIFT_W-1:0] oshift;
+  input wire [OSCALE_W-1:0] oscale;
   input wire in_valid;
   input wire in_last;
   input wire [POSITION_W-1:0] in_position;
@@ -56,11 +59,14 @@ module mt_det_llr (
   reg [METRIC_W-1:0] min1_s6[0:1];
   reg signed [METRIC_W-1:0] lambda_s7;
   reg signed [LAMBDA_W-1:0] extrinsic_s8;
-  reg signed [ROUND_W-1:0] rounded_s9;
-  reg [LLR_W-1:0] llr_s10;
+  reg signed [SCALED_W-1:0] scaled_s9;
+  reg signed [ROUND_W-1:0] rounded_s10;
+  reg [LLR_W-1:0] llr_s11;
 
   wire [AMETRIC_W-1:0] ametric_s7;
   wire [CONTROL_W-1:0] tag_out;
+  wire signed [SCALED_W-1:0] extrinsic_wide;
+  wire signed [SCALED_W-1:0] scale_wide;
   wire signed [ROUND_W-1:0] rounding;
   wire signed [ROUND_W-1:0] shifted;
 
@@ -121,23 +127,26 @@ module mt_det_llr (
     end
   endgenerate
 
-  // extrinsic value, rounding and saturation
+  // extrinsic value, output scale, rounding and saturation
+  assign extrinsic_wide = {{OSCALE_W{extrinsic_s8[LAMBDA_W-1]}}, extrinsic_s8};
+  assign scale_wide = {{LAMBDA_W{1'b0}}, oscale};
   assign rounding = (oshift == {OSHIFT_W{1'b0}}) ? {ROUND_W{1'b0}} : $signed(
       {{(ROUND_W - 1) {1'b0}}, 1'b1} << (oshift - 1'b1)
   );
-  assign shifted = rounded_s9 >>> oshift;
+  assign shifted = rounded_s10 >>> oshift;
 
   always @(posedge clk) begin
     lambda_s7 <= min1_s6[1] - min1_s6[0];
     extrinsic_s8 <= {{(LAMBDA_W - METRIC_W) {lambda_s7[METRIC_W-1]}}, lambda_s7} -
         {{(LAMBDA_W - AMETRIC_W) {ametric_s7[AMETRIC_W-1]}}, ametric_s7};
-    rounded_s9 <= {extrinsic_s8[LAMBDA_W-1], extrinsic_s8} + rounding;
+    scaled_s9 <= extrinsic_wide * scale_wide;
+    rounded_s10 <= {scaled_s9[SCALED_W-1], scaled_s9} + rounding;
     if (shifted > LLR_LIMIT) begin
-      llr_s10 <= LLR_LIMIT[LLR_W-1:0];
+      llr_s11 <= LLR_LIMIT[LLR_W-1:0];
     end else if (shifted < -LLR_LIMIT) begin
-      llr_s10 <= -LLR_LIMIT[LLR_W-1:0];
+      llr_s11 <= -LLR_LIMIT[LLR_W-1:0];
     end else begin
-      llr_s10 <= shifted[LLR_W-1:0];
+      llr_s11 <= shifted[LLR_W-1:0];
     end
   end
 
@@ -164,7 +173,7 @@ module mt_det_llr (
   assign out_valid = tag_out[CONTROL_W-1];
   assign out_last = tag_out[CONTROL_W-2];
   assign out_position = tag_out[POSITION_W-1:0];
-  assign out_llr = llr_s10;
+  assign out_llr = llr_s11;
 
 endmodule
 

@@ -63,15 +63,17 @@ localparam PS_NP_LSB = 30;
 localparam PS_DSHIFT_LSB = 110;
 localparam PS_ASHIFT_LSB = 113;
 localparam PS_OSHIFT_LSB = 116;
-localparam PS_OFFSET_LSB = 120;
-localparam PS_PASS_CAP_LSB = 123;
-localparam PS_ITER_CAP_LSB = 126;
-localparam PS_BUDGET_LSB = 132;
+localparam PS_OSCALE_LSB = 120;
+localparam PS_OFFSET_LSB = 124;
+localparam PS_PASS_CAP_LSB = 127;
+localparam PS_ITER_CAP_LSB = 130;
+localparam PS_BUDGET_LSB = 136;
 localparam SHIFT_W = 3;
 localparam OSHIFT_W = 4;
+localparam OSCALE_W = 4;
 localparam OFFSET_W = 3;
-localparam DET_PARAM_W = 120;
-localparam PSET_W = 138;
+localparam DET_PARAM_W = 124;
+localparam PSET_W = 142;
 
 // erasure windows, two per recovery job, window w at w * EW_ONE_W
 localparam POS_W = 16;

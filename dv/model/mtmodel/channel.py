@@ -149,17 +149,20 @@ def pick_registers(channel: ChannelModel, llr_step=0.5, offset=2, pass_cap=6, it
     fit = fit or fit_predictors(channel)
     variance = fit.residual_variance
 
-    # lc = llr * 2 var / 2^(dshift + oshift), so one lsb is about llr_step
+    # lc = llr * 2 var * oscale / 2^(dshift + oshift), and oscale / 8 widens
+    # one lsb of about llr_step by a quarter, with the a-priori shift one lower
     total = int(np.clip(np.round(np.log2(max(2.0 * variance * llr_step, 1.0))), 0, 22))
     dshift = min(total, 1)
-    oshift = min(total - dshift, 15)
-    ashift = min(oshift, 7)
+    oshift = min(total - dshift + 3, 15)
+    oscale = 10
+    ashift = min(max(total - dshift - 1, 0), 7)
     return ParamSet(
         taps=fit.taps,
         np=fit.quantized,
         dshift=dshift,
         ashift=ashift,
         oshift=oshift,
+        oscale=oscale,
         offset=offset,
         pass_cap=pass_cap,
         iter_cap=iter_cap,

@@ -106,16 +106,17 @@ def backward(gamma):
     return stored.reshape(N, STATES)
 
 
-def soft_output(alpha, gamma, beta_next, a, oshift):
+def soft_output(alpha, gamma, beta_next, a, oshift, oscale):
     total = alpha[:, _branch >> 1] + gamma + beta_next[:, _branch & 15]
     m0 = total[:, 0::2].min(axis=1)
     m1 = total[:, 1::2].min(axis=1)
     lam = m1 - m0
     le = lam - a
+    scaled = le * oscale
     if oshift > 0:
-        lc = np.clip((le + (1 << (oshift - 1))) >> oshift, -LLR_MAX, LLR_MAX)
+        lc = np.clip((scaled + (1 << (oshift - 1))) >> oshift, -LLR_MAX, LLR_MAX)
     else:
-        lc = np.clip(le, -LLR_MAX, LLR_MAX)
+        lc = np.clip(scaled, -LLR_MAX, LLR_MAX)
     return lam, le, lc
 
 
@@ -123,7 +124,7 @@ def detect_debug(samples, erased, apriori, p):
     gamma, a = branch_metrics(samples, erased, apriori, p)
     alpha = forward(gamma)
     beta_next = backward(gamma)
-    lam, le, lc = soft_output(alpha, gamma, beta_next, a, p.oshift)
+    lam, le, lc = soft_output(alpha, gamma, beta_next, a, p.oshift, p.oscale)
     return {
         "gamma": gamma,
         "apriori_metric": a,

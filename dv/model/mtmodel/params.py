@@ -11,14 +11,15 @@ PS_NP_LSB = 30
 PS_DSHIFT_LSB = 110
 PS_ASHIFT_LSB = 113
 PS_OSHIFT_LSB = 116
-PS_OFFSET_LSB = 120
-PS_PASS_CAP_LSB = 123
-PS_ITER_CAP_LSB = 126
-PS_BUDGET_LSB = 132
-PSET_W = 138
-DET_PARAM_W = 120
+PS_OSCALE_LSB = 120
+PS_OFFSET_LSB = 124
+PS_PASS_CAP_LSB = 127
+PS_ITER_CAP_LSB = 130
+PS_BUDGET_LSB = 136
+PSET_W = 142
+DET_PARAM_W = 124
 
-RESET_REGS = (0x00020C0A, 0, 0, 0, 0, 0, 0x00040302, 0x0A280601)
+RESET_REGS = (0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280601)
 
 
 def _signed(value, width):
@@ -49,6 +50,7 @@ class ParamSet:
     dshift: int = 2
     ashift: int = 3
     oshift: int = 4
+    oscale: int = 1
     offset: int = 1
     pass_cap: int = 6
     iter_cap: int = 40
@@ -70,6 +72,7 @@ class ParamSet:
         _check_unsigned(self.dshift, 3, "DSHIFT")
         _check_unsigned(self.ashift, 3, "ASHIFT")
         _check_unsigned(self.oshift, 4, "OSHIFT")
+        _check_unsigned(self.oscale, 4, "OSCALE")
         _check_unsigned(self.offset, 3, "OFFSET")
         _check_unsigned(self.pass_cap, 3, "PASS_CAP")
         _check_unsigned(self.iter_cap, 6, "ITER_CAP")
@@ -111,6 +114,7 @@ class ParamSet:
             dshift=_field(regs[6], 0, 3),
             ashift=_field(regs[6], 8, 3),
             oshift=_field(regs[6], 16, 4),
+            oscale=_field(regs[6], 24, 4),
             offset=_field(regs[7], 0, 3),
             pass_cap=_field(regs[7], 8, 3),
             iter_cap=_field(regs[7], 16, 6),
@@ -133,7 +137,7 @@ class ParamSet:
                 value |= (p1 & coef_mask) << (16 * half)
                 value |= (p2 & coef_mask) << (16 * half + 8)
             regs.append(value)
-        regs.append(self.dshift | (self.ashift << 8) | (self.oshift << 16))
+        regs.append(self.dshift | (self.ashift << 8) | (self.oshift << 16) | (self.oscale << 24))
         regs.append(self.offset | (self.pass_cap << 8) | (self.iter_cap << 16) | (self.budget << 24))
         return regs
 
@@ -150,6 +154,7 @@ class ParamSet:
         bus |= self.dshift << PS_DSHIFT_LSB
         bus |= self.ashift << PS_ASHIFT_LSB
         bus |= self.oshift << PS_OSHIFT_LSB
+        bus |= self.oscale << PS_OSCALE_LSB
         bus |= self.offset << PS_OFFSET_LSB
         bus |= self.pass_cap << PS_PASS_CAP_LSB
         bus |= self.iter_cap << PS_ITER_CAP_LSB
@@ -171,6 +176,7 @@ class ParamSet:
             dshift=_field(bus, PS_DSHIFT_LSB, 3),
             ashift=_field(bus, PS_ASHIFT_LSB, 3),
             oshift=_field(bus, PS_OSHIFT_LSB, 4),
+            oscale=_field(bus, PS_OSCALE_LSB, 4),
             offset=_field(bus, PS_OFFSET_LSB, 3),
             pass_cap=_field(bus, PS_PASS_CAP_LSB, 3),
             iter_cap=_field(bus, PS_ITER_CAP_LSB, 6),

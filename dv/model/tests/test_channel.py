@@ -48,4 +48,5 @@ def test_register_pick():
     assert p.taps == [10, 12, 2, 0, 0]
     assert any(c != [0, 0] for c in p.np)
     assert fit.residual_variance < fit.variances.max() * 1.2
-    assert 0 <= p.dshift <= 7 and 0 <= p.oshift <= 15 and p.ashift == min(p.oshift, 7)
+    assert 0 <= p.dshift <= 7 and 0 <= p.oshift <= 15 and p.oscale == 10
+    assert p.ashift == min(max(p.oshift - 4, 0), 7)

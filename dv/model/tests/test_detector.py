@@ -71,10 +71,11 @@ class SlowDetector:
                             best[a] = total
                     lam = best[1] - best[0]
                     le = lam - self.la[k] * 2 ** p.ashift
+                    scaled = le * p.oscale
                     if p.oshift > 0:
-                        value = (le + 2 ** (p.oshift - 1)) // 2 ** p.oshift
+                        value = (scaled + 2 ** (p.oshift - 1)) // 2 ** p.oshift
                     else:
-                        value = le
+                        value = scaled
                     out[k] = max(-31, min(31, value))
                 beta = [min(beta[(a + 2 * s) % 16] + self.gamma(k, a + 2 * s) for a in (0, 1)) for s in range(16)]
         return out
@@ -114,10 +115,29 @@ def _random_case(seed, p):
 
 PARAMS = [
     ParamSet(taps=[9, 13, 3, -1, 1], np=[[3, -2], [-4, 1], [5, 0], [-16, 15], [1, 1], [0, -3], [7, 2], [-1, -1]],
-             dshift=1, ashift=2, oshift=3, offset=1),
-    ParamSet(taps=[10, 12, 2, 0, 0], np=[[2, 1]] * 8, dshift=0, ashift=0, oshift=0, offset=0),
-    ParamSet(taps=[31, -32, 5, 0, 2], np=[[15, -16]] * 8, dshift=7, ashift=7, oshift=15, offset=7),
+             dshift=1, ashift=2, oshift=3, oscale=1, offset=1),
+    ParamSet(taps=[10, 12, 2, 0, 0], np=[[2, 1]] * 8, dshift=0, ashift=0, oshift=0, oscale=1, offset=0),
+    ParamSet(taps=[31, -32, 5, 0, 2], np=[[15, -16]] * 8, dshift=7, ashift=7, oshift=15, oscale=15, offset=7),
+    ParamSet(taps=[9, 13, 3, -1, 1], np=[[3, -2], [-4, 1], [5, 0], [-16, 15], [1, 1], [0, -3], [7, 2], [-1, -1]],
+             dshift=1, ashift=1, oshift=5, oscale=10, offset=1),
+    ParamSet(taps=[10, 12, 2, 0, 0], np=[[2, 1]] * 8, dshift=2, ashift=3, oshift=0, oscale=15, offset=0),
+    ParamSet(taps=[10, 12, 2, 0, 0], np=[[2, 1]] * 8, dshift=2, ashift=3, oshift=4, oscale=0, offset=0),
 ]
+
+
+def test_output_scale_one_is_the_unscaled_output():
+    p = PARAMS[0]
+    samples, erased, apriori = _random_case(100, p)
+    debug = detect_debug(samples, erased, apriori, p)
+    le = debug["extrinsic"]
+    expected = np.clip((le + (1 << (p.oshift - 1))) >> p.oshift, -31, 31)
+    assert np.array_equal(debug["lc"], expected)
+
+
+def test_output_scale_zero_gives_zero():
+    p = PARAMS[5]
+    samples, erased, apriori = _random_case(105, p)
+    assert not np.any(detect(samples, erased, apriori, p))
 
 
 @pytest.mark.parametrize("case", range(len(PARAMS)))

@@ -8,9 +8,9 @@ def test_reset_values():
     p = ParamSet.reset()
     assert p.taps == [10, 12, 2, 0, 0]
     assert p.np == [[0, 0]] * 8
-    assert (p.dshift, p.ashift, p.oshift) == (2, 3, 4)
+    assert (p.dshift, p.ashift, p.oshift, p.oscale) == (2, 3, 4, 1)
     assert (p.offset, p.pass_cap, p.iter_cap, p.budget) == (1, 6, 40, 10)
-    assert p.to_regs() == [0x00020C0A, 0, 0, 0, 0, 0, 0x00040302, 0x0A280601]
+    assert p.to_regs() == [0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280601]
 
 
 def _random_set(rng):
@@ -20,6 +20,7 @@ def _random_set(rng):
         dshift=int(rng.integers(0, 8)),
         ashift=int(rng.integers(0, 8)),
         oshift=int(rng.integers(0, 16)),
+        oscale=int(rng.integers(0, 16)),
         offset=int(rng.integers(0, 8)),
         pass_cap=int(rng.integers(0, 8)),
         iter_cap=int(rng.integers(0, 64)),
@@ -37,20 +38,26 @@ def test_register_and_bus_round_trip():
 
 
 def test_register_fields():
-    regs = [0x3F203F01, 0x21, 0x0F1F1001, 0, 0, 0x1F100F0F, 0x000F0705, 0x3F3F0707]
+    regs = [0x3F203F01, 0x21, 0x0F1F1001, 0, 0, 0x1F100F0F, 0x0A0F0705, 0x3F3F0707]
     p = ParamSet.from_regs(regs)
     assert p.taps == [1, -1, -32, -1, -31]
     assert p.np[0] == [1, -16] and p.np[1] == [-1, 15]
     assert p.np[6] == [15, 15] and p.np[7] == [-16, -1]
-    assert (p.dshift, p.ashift, p.oshift) == (5, 7, 15)
+    assert (p.dshift, p.ashift, p.oshift, p.oscale) == (5, 7, 15, 10)
     assert (p.offset, p.pass_cap, p.iter_cap, p.budget) == (7, 7, 63, 63)
     assert ParamSet.from_regs(p.to_regs()) == p
 
 
 def test_bus_layout():
-    p = ParamSet(taps=[0, 0, 0, 0, -1], np=[[0, 0]] * 7 + [[0, 1]], dshift=0, ashift=0, oshift=0, offset=0,
-                 pass_cap=0, iter_cap=0, budget=1)
-    assert p.to_bus() == (0x3F << 24) | (1 << (30 + 75)) | (1 << 132)
+    p = ParamSet(taps=[0, 0, 0, 0, -1], np=[[0, 0]] * 7 + [[0, 1]], dshift=0, ashift=0, oshift=0, oscale=0,
+                 offset=0, pass_cap=0, iter_cap=0, budget=1)
+    assert p.to_bus() == (0x3F << 24) | (1 << (30 + 75)) | (1 << 136)
+    p = ParamSet(taps=[0] * 5, dshift=0, ashift=0, oshift=0, oscale=15, offset=0, pass_cap=0, iter_cap=0,
+                 budget=0)
+    assert p.to_bus() == 0xF << 120
+    p = ParamSet(taps=[0] * 5, dshift=0, ashift=0, oshift=0, oscale=0, offset=7, pass_cap=0, iter_cap=0,
+                 budget=0)
+    assert p.to_bus() == 0x7 << 124
 
 
 def test_zero_caps_count_as_one():
@@ -63,3 +70,5 @@ def test_out_of_range_rejected():
         ParamSet(taps=[32, 0, 0, 0, 0])
     with pytest.raises(ValueError):
         ParamSet(oshift=16)
+    with pytest.raises(ValueError):
+        ParamSet(oscale=16)

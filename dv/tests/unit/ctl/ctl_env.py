@@ -80,8 +80,12 @@ def hd_word(tag, block):
     return random.Random(tag * 1009 + block * 7 + 3).getrandbits(256)
 
 
+# reset values and writable fields of a parameter set, from the interface specification
+PARAM_RESET = (0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280601)
+
+
 def param_mask(index):
-    return {0: 0x3F3F3F3F, 1: 0x3F, 6: 0x000F0707, 7: 0x3F3F0707}.get(index, 0x1F1F1F1F)
+    return {0: 0x3F3F3F3F, 1: 0x3F, 6: 0x0F0F0707, 7: 0x3F3F0707}.get(index, 0x1F1F1F1F)
 
 
 def turbo(pset, script):

@@ -8,7 +8,7 @@ from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_RECOVERY, APPLY, COUNT_CLEAR, 
                      FAILED, FORMAT_ERROR, GOOD, ID, IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR,
                      IRQ_JOB_REJECT, IRQ_RECORD, IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG,
                      JOB_PUSH, MISCORRECTED, ABORTED, REC0, REC1, REC_POP, RECOVER, RELEASE, STAGE_NORMAL,
-                     STAGE_RECOVERY, STATUS, TAG_UNRESERVE, CtlEnv, Sector, param_mask)
+                     STAGE_RECOVERY, STATUS, TAG_UNRESERVE, P, PARAM_RESET, CtlEnv, Sector, bits, param_mask)
 from mtmodel.params import RESET_REGS, ParamSet
 
 
@@ -53,8 +53,12 @@ async def test_registers(dut):
     await expect_reg(env, IRQ_STATUS, 0, "IRQ_STATUS")
     await expect_reg(env, IRQ_ENABLE, 0, "IRQ_ENABLE")
     for base in (STAGE_NORMAL, STAGE_RECOVERY, ACTIVE_NORMAL, ACTIVE_RECOVERY):
-        for index, value in enumerate(RESET_REGS):
+        for index, value in enumerate(PARAM_RESET):
             await expect_reg(env, base + 4 * index, value, f"set {base:#x} register {index}")
+    if tuple(RESET_REGS) != PARAM_RESET:
+        env.error("the model's parameter reset values differ from the register specification")
+    if bits(int(dut.cfg_pset_normal.value), P["PS_OSCALE_LSB"], P["OSCALE_W"]) != 1:
+        env.error("OSCALE of the reset normal set is not 1 on the parameter bus")
     for addr in (EW0, EW1, EW_CTRL, REC0, REC1):
         await expect_reg(env, addr, 0)
     for index in range(10):
@@ -66,16 +70,24 @@ async def test_registers(dut):
         await env.write(STAGE_RECOVERY + 4 * index, 0xA5A5A5A5)
     for index in range(8):
         await expect_reg(env, STAGE_NORMAL + 4 * index, param_mask(index))
-        await expect_reg(env, ACTIVE_NORMAL + 4 * index, RESET_REGS[index])
+        await expect_reg(env, ACTIVE_NORMAL + 4 * index, PARAM_RESET[index])
     await env.write(APPLY, 1)
     for index in range(8):
         await expect_reg(env, ACTIVE_NORMAL + 4 * index, param_mask(index))
-        await expect_reg(env, ACTIVE_RECOVERY + 4 * index, RESET_REGS[index])
+        await expect_reg(env, ACTIVE_RECOVERY + 4 * index, PARAM_RESET[index])
     await env.write(APPLY, 2)
     for index in range(8):
         await expect_reg(env, ACTIVE_RECOVERY + 4 * index, 0xA5A5A5A5 & param_mask(index))
     if int(dut.cfg_pset_normal.value) != ParamSet.from_regs([param_mask(i) for i in range(8)]).to_bus():
         env.error("cfg_pset_normal does not follow the active normal set")
+
+    # OSCALE sits in DET_SCALE 27:24 and on the bus above OSHIFT
+    await env.write(STAGE_NORMAL + 0x18, 0xA5000000)
+    await env.write(APPLY, 1)
+    await expect_reg(env, ACTIVE_NORMAL + 0x18, 0x05000000, "DET_SCALE with only OSCALE written")
+    pset = int(dut.cfg_pset_normal.value)
+    if bits(pset, P["PS_OSCALE_LSB"], P["OSCALE_W"]) != 5 or bits(pset, P["PS_OSHIFT_LSB"], 4) != 0:
+        env.error(f"DET_SCALE 0x05000000 gives parameter bus {pset:#x}")
 
     # read-only, write-only, unmapped and unaligned addresses
     for addr in (ID, STATUS, ACTIVE_NORMAL, ACTIVE_RECOVERY + 0x1C, REC0, REC1, COUNTERS, COUNTERS + 0x24):
@@ -758,7 +770,7 @@ async def test_reset_mid_traffic(dut):
     await expect_reg(env, STATUS, 0, "STATUS after reset")
     for index in range(10):
         await expect_reg(env, COUNTERS + 4 * index, 0, f"counter {index} after reset")
-    for index, value in enumerate(RESET_REGS):
+    for index, value in enumerate(PARAM_RESET):
         await expect_reg(env, ACTIVE_NORMAL + 4 * index, value)
     env.tready_chance = 0.9
     for tag in range(210, 214):
@@ -817,7 +829,7 @@ async def set_recovery(env, offset=2, pass_cap=7, iter_cap=63, budget=20):
     for index, value in enumerate(RESET_REGS):
         await env.write(STAGE_RECOVERY + 4 * index, value)
     await env.write(STAGE_RECOVERY + 0x00, 0x01020304)
-    await env.write(STAGE_RECOVERY + 0x18, 0x00030201)
+    await env.write(STAGE_RECOVERY + 0x18, 0x01030201)
     await env.write(STAGE_RECOVERY + 0x1C, dec_ctrl(offset, pass_cap, iter_cap, budget))
     await env.write(STAGE_NORMAL + 0x1C, dec_ctrl(1, 2, 8, 4))
     await env.write(APPLY, 3)

@@ -264,12 +264,13 @@ class Bench:
         return cycles
 
 
-def random_params(rng, oshift=None):
+def random_params(rng, oshift=None, oscale=None):
     taps = [rng.randint(4, 14), rng.randint(-4, 12), rng.randint(-6, 6), rng.randint(-4, 4),
             rng.randint(-3, 3)]
     coefs = [[rng.randint(-16, 15), rng.randint(-16, 15)] for _ in range(8)]
     return ParamSet(taps=taps, np=coefs, dshift=rng.randint(0, 7), ashift=rng.randint(0, 7),
-                    oshift=rng.randint(0, 15) if oshift is None else oshift)
+                    oshift=rng.randint(0, 15) if oshift is None else oshift,
+                    oscale=rng.randint(0, 15) if oscale is None else oscale)
 
 
 def random_sector(rng, params):
@@ -416,13 +417,13 @@ async def kill_with_go(dut):
 
 @cocotb.test()
 async def extreme_values(dut):
-    """Full-range taps, predictors, samples and a-priori values with the widest shifts."""
+    """Full-range taps, predictors, samples and a-priori values with the widest shifts and scale."""
     bench = Bench(dut, seed_of("extreme_values"))
     await bench.start()
     rng = bench.rng
     params = ParamSet(taps=[rng.choice([-32, 31]) for _ in range(5)],
                       np=[[rng.choice([-16, 15]), rng.choice([-16, 15])] for _ in range(8)],
-                      dshift=0, ashift=7, oshift=rng.randint(0, 15))
+                      dshift=0, ashift=7, oshift=rng.randint(0, 15), oscale=15)
     nprng = np.random.default_rng(rng.getrandbits(32))
     samples = nprng.choice([-32, 31], N)
     erased = nprng.random(N) < 0.02
