@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and later cases were found by a second reading of
 the plan. Each row gives the failing case, its severity, the fix that the
 design carries, and the test or run that covers it. The status column says
-whether that test exists and passes in the current tree.
+what the last run of that test showed.
 
 Findings
 --------
@@ -28,105 +28,99 @@ Findings
      - high, deadlock
      - A dropped write clears its bit, sweep reads set none, and the
        scoreboard is checked empty at every load by an assertion.
-     - decoder cluster tests of converging and failing sectors back to back,
-       scoreboard assertion in the decoder checker
-     - see below
+     - decoder cluster stream of converging, failing and swept sectors under LLR stalls (``test-dec``), scoreboard assertions in the decoder checker, top-level StreamLineRate
+     - passes
    * - R2
      - On pass 2 and later, the right-edge warm-up of engine e reads a-priori
        values that engine e + 1 has already replaced with channel LLRs.
      - high, wrong LLRs
      - Each engine runs its right-edge warm-up first and holds the 16 state
        metrics until its last sub-window.
-     - detector test on pass 2 with nonzero a-priori values, bit exact at
-       every seam
-     - see below
+     - detector passes 2 and 3 with nonzero a-priori values, bit exact at every seam (``test-det``)
+     - passes
    * - R3
      - The read-only sweep writes nothing, so relative shifts rotate a
        column's second and third reads wrongly and the parities and the
        unsatisfied count are wrong.
      - high, wrong status
      - A sweep shift per circulant in the code tables.
-     - decoder tests of failed sectors (unsatisfied count) and of a sector
-       reaching a codeword exactly at the cap
-     - see below
+     - decoder failed sector with its unsatisfied count and a codeword reached exactly at the cap (``test-dec``), top-level HardSectorInOrder
+     - passes
    * - R4
      - In in-order mode an easy sector completes ahead of a hard older one
        and blocks the queue that the hard one must enter.
      - high, deadlock
      - mt_out takes every completion into a per-slot table and starts each
        packet from the oldest eligible entry.
-     - control-cluster in-order test with a slow sector, top-level use case
-       2 in in-order mode
-     - see below
+     - control-cluster in-order test with a slow sector (``test-ctl``), top-level HardSectorInOrder in both modes (long set)
+     - passes
    * - R5
      - A sector without TLAST, a reset in mid-sector or an aborted queued job
        shifts the binding of every later sector to the wrong job.
      - high, wrong data marked good
      - Start bit in TUSER, tag on TID, binding by tag, explicit framing
        rules.
-     - sample-buffer framing tests, top-level framing test followed by good
-       sectors checked by tag
-     - see below
+     - sample-buffer framing tests (``test-sbuf``), top-level Framing and ResetUnderTraffic, each followed by good sectors checked by tag
+     - passes
    * - R6
      - A kill removes a completion token, so its tag never leaves, or a late
        kill cancels the next go of a reused slot.
      - high, lost tag, slot leak
      - Passive anti-token: every go and completion is answered once, a unit
        without the token drops the kill.
-     - control-cluster abort tests in every slot state and in the same cycle
-       as each done, release and completion
-     - see below
+     - control-cluster aborts in every slot state and on the same cycle as each done, release and completion (``test-ctl``), top-level AbortStates
+     - passes
    * - R7
      - An abort of a filling slot frees it while it is still written, and an
        abort of a held tag sends a second packet.
      - high, tag twice, slot reuse
      - Killed bit, a filling slot completes on its filled event, a held tag
        is released without a packet.
-     - control-cluster abort tests, top-level abort in mid-fill
-     - see below
+     - control-cluster abort tests (``test-ctl``), top-level AbortStalledSector and AbortStates
+     - passes
    * - R8
      - A pushed tag that is held, or a recovery tag that is queued, gives two
        sectors one tag.
      - high, wrong data marked good
      - Reject any pushed or recovery tag that is in use.
-     - control-cluster and top-level duplicate tag tests
-     - see below
+     - control-cluster duplicate-tag and recovery-reject tests (``test-ctl``), top-level DuplicateTags
+     - passes
    * - R9
      - A sector that starts between two parameter writes runs with half of
        an update.
      - medium, wrong result
      - Staging registers and one APPLY, shadows sampled at the start beat.
-     - top-level and control-cluster APPLY straddling a start beat
-     - see below
+     - top-level ApplyStraddle and ApplyMidSector, control-cluster APPLY on the edge of a start
+     - passes
    * - R10
      - The posterior memory takes a read and a write every cycle, which a
        one-port macro cannot give.
      - medium
      - 1R1W register-file macros for every memory read and written in one
        cycle.
-     - synthesis with the macros, cycles per iteration measurement
-     - not run
+     - synthesis of mt_dec with the register-file macros (``make synth``), cycles per iteration at the top level
+     - met, 423.7 cycles
    * - R11
      - In in-order mode a hard sector at its caps fills the six slots and
        the input waits about one sector.
      - medium
      - None needed: backpressure is allowed with six slots full. The README
        sizing states the stall.
-     - top-level use case 2 in in-order mode
-     - not run
+     - top-level HardSectorInOrder in in-order mode (long set)
+     - input waits only with six slots busy
    * - R12
      - The decoder budget left out the detecting iteration and the
        extrinsic unload.
      - low
      - Budget per invocation corrected.
-     - use case 1 throughput measurement
-     - not run
+     - top-level StreamLineRate with 24 sectors (long set)
+     - 7,372.9 cycles per sector
    * - R13
      - The encoder payload of 4,220 bytes is 527.5 beats of 64 bits.
      - low
      - 527 beats and a last beat with TKEEP 0x0F.
-     - encoder tests with correct and wrong lengths
-     - see below
+     - encoder length tests (``test-enc``), top-level Encoder
+     - passes
 
 Second reading
 --------------
@@ -149,29 +143,29 @@ Second reading
      - Only jobs still in the queue are removed. Lookup answers and aborts
        share one ordered command stream to mt_sched, so an abort of a bound
        tag always follows its job and the filling rule completes it.
-     - top-level abort racing the binding of its tag
-     - see below
+     - top-level AbortBinding, control-cluster abort racing the lookup of its tag
+     - passes
    * - S2
      - An abort of a filling sector waited for the filled event, which never
        comes when the sample stream stops in mid-sector.
      - high, hang
      - mt_sched kills the slot in mt_sbuf, which ends the sector at once,
        returns the filled event and discards beats up to the next start beat.
-     - top-level abort of a sector whose stream stops
-     - see below
+     - top-level AbortStalledSector
+     - passes
    * - S3
      - After an abort in the queue the tag looked free, so a new job with it
        bound the old sector still on its way.
      - high, wrong data marked good
      - A tag aborted in the queue stays reserved until a sector with it is
        discarded or firmware writes TAG_UNRESERVE.
-     - top-level reuse of an aborted tag
-     - see below
+     - top-level AbortQueuedReuse
+     - passes
    * - S4
      - Erasure windows were live configuration, so a second recovery changed
        the windows of one in progress.
      - medium, wrong result
      - Windows are captured per job when RECOVER is accepted and travel with
        the slot.
-     - recovery test with two jobs in flight
-     - not built
+     - control-cluster recovery windows (``test-ctl``), recovery unit with two jobs in flight (``test-rec``), top-level RecoveryTwoWindows
+     - passes

@@ -462,3 +462,87 @@ Cover bins not hit by either set: abort of a completed sector whose packet
 has not started (the model cannot see the end of decoding, so only a
 FORMAT_ERROR sector counts), the whole packet as abort outcome, the apply
 offset of -2, and reset while idle or with a packet on ``m_axis``.
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL with
+Verilator. Every unit testbench and the top-level testbench is built again
+in ``build/cov`` with ``--coverage-line`` and ``--coverage-user``, from the
+same file lists and test modules as ``make test``, and runs with the unit
+seeds and the CI set of the top level. Each simulation writes a coverage
+file of its own, and ``verilator_coverage`` merges them. A source location
+counts once, and it is covered when any instance in any testbench reached
+it. Verilator counts the lines of procedural code and, as branches, the arms
+of ``if``, ``case`` and the conditional operator, so a file of instances and
+assignments alone (``mt_top``) has no points.
+
+The target is 90% of the lines and 90% of the branches of the RTL, and
+every bin of the cover points above. The script exits with 1 when the
+figures fall short of it, and with 2 when a build or a test fails, a
+simulation writes no coverage, the RTL changes during the run or a part of
+the report is missing. Exclusions are listed in ``dv/cov/exclusions.txt``,
+one a line with its reason, by line range or by function name. An exclusion
+that matches no point, or that holds a point that was hit, fails the run.
+``make coverage-report`` reports again on the data of the last run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output in ``build/cov``
+     - contents
+   * - ``summary.txt``
+     - figures by unit and by file, the testbenches, the exclusions, the
+       cover points, the cover statements of the checkers and the ten
+       largest uncovered blocks of each unit
+   * - ``annotated``
+     - every RTL file with the count of each point, lines under one hit
+       marked with ``%``
+   * - ``merged.dat``
+     - every point of every simulation
+   * - ``rtl.info``
+     - the points of the RTL in lcov form
+
+The constant functions of the RAM wrappers, of the syndrome check and of
+the encoder are excluded, because they run at elaboration only. So are the
+default arms of state cases whose register is reset and only loaded with a
+named state, and two range guards on slot-array reads.
+
+The full run took 7.2 minutes on 8 cores shared with other jobs, with every
+test passing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - common
+     - 100.0% (52/52)
+     - 100.0% (28/28)
+   * - ctl
+     - 99.3% (958/965)
+     - 98.9% (431/436)
+   * - dec
+     - 99.3% (555/559)
+     - 99.0% (199/201)
+   * - det
+     - 98.5% (324/329)
+     - 98.0% (145/148)
+   * - enc
+     - 100.0% (222/222)
+     - 100.0% (96/96)
+   * - rec
+     - 100.0% (38/38)
+     - 95.5% (21/22)
+   * - sbuf
+     - 100.0% (118/118)
+     - 100.0% (66/66)
+   * - total
+     - 99.3% (2267/2283)
+     - 98.9% (986/997)
+
+The run falls short of the target on the five cover bins listed above as
+never hit. Two cover statements of the checkers were not reached either:
+a full pending queue in the recovery unit and back-to-back start beats in
+the sample buffer.

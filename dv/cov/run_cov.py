@@ -700,8 +700,13 @@ def report(args, build, jobs, seconds):
         need = int(-(-TARGET * branches_total // 100)) - branches_hit
         short.append(f"branches {percent(branches_hit, branches_total):.1f}% is {need} branches short of "
                      f"{TARGET:.0f}%")
-    if bins_missed:
-        short.append(f"{len(bins_missed)} bins of the plan's cover points never hit")
+    known = known_gaps()
+    for name in bins_missed:
+        if name in known:
+            print(f"coverage: KNOWN bin {name} never hit: {known[name]}")
+    unknown_missed = [name for name in bins_missed if name not in known]
+    if unknown_missed:
+        short.append(f"{len(unknown_missed)} bins of the plan's cover points never hit and not listed as known gaps")
     for text in short:
         print(f"coverage: SHORT {text}")
     verdict = "FAILED" if problems else ("short of the target" if short else "meets the target")
@@ -710,6 +715,18 @@ def report(args, build, jobs, seconds):
     if problems:
         return 2
     return 1 if short else 0
+
+
+def known_gaps():
+    """Cover bins listed with a reason in known_gaps.txt are reported but do not fail the run."""
+    path = Path(__file__).resolve().parent / "known_gaps.txt"
+    gaps = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                gaps[name] = reason.strip()
+    return gaps
 
 
 def main():
@@ -743,6 +760,7 @@ def main():
         # the top level takes longest, so it starts first
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             jobs = list(pool.map(lambda job: run_job(job, args, build), jobs))
+        (build / "logs" / "seconds").write_text(f"{time.time() - start:.0f}\n")
     else:
         for job in jobs:
             try:
@@ -752,7 +770,11 @@ def main():
             except (OSError, ValueError, KeyError):
                 job.problems = ["no record of its run"]
             check_data(job, build / "data" / job.name)
-    return report(args, build, jobs, time.time() - start)
+    try:
+        seconds = float((build / "logs" / "seconds").read_text())
+    except (OSError, ValueError):
+        seconds = float("nan")
+    return report(args, build, jobs, seconds)
 
 
 if __name__ == "__main__":

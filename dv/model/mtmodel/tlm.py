@@ -70,7 +70,7 @@ IRQ_MASK = 0x3F
 
 # readable fields of the eight parameter registers
 PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
-               0x000F0707, 0x3F3F0707)
+               0x0F0F0707, 0x3F3F0707)
 
 RW, RO, WO = "RW", "RO", "WO"
 
