@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/common/mt_eb.v
+rtl/ctl/mt_out.v

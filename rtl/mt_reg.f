@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/common/mt_eb.v
+rtl/ctl/mt_reg_tags.v
+rtl/ctl/mt_reg_rec.v
+rtl/ctl/mt_reg.v
