@@ -22,10 +22,22 @@ module mt_ram_1r1w_tester #(
   logic [   AW-1:0] waddr;
   logic [WIDTH-1:0] wdata;
 
-  logic [WIDTH-1:0] model         [int];
-  logic [   AW-1:0] hot           [HOT_ADDRESSES];
+  logic [WIDTH-1:0] model          [int];
+  logic [   AW-1:0] hot            [HOT_ADDRESSES];
   logic             read_known;
+  logic             read_undefined;
   logic [WIDTH-1:0] read_expected;
+
+  // The four-state macro models must show X wherever read data is undefined.
+`ifdef MT_USE_MACROS
+`ifndef VERILATOR
+  localparam bit CHECK_UNDEFINED = WIDTH * DEPTH > 4096;
+`else
+  localparam bit CHECK_UNDEFINED = 1'b0;
+`endif
+`else
+  localparam bit CHECK_UNDEFINED = 1'b0;
+`endif
 
   mt_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -71,18 +83,19 @@ module mt_ram_1r1w_tester #(
   endfunction
 
   initial begin
-    done       = 1'b0;
-    errors     = 0;
-    compared   = 0;
-    collisions = 0;
-    read_known = 1'b0;
-    re         = 1'b0;
-    we         = 1'b0;
-    raddr      = '0;
-    waddr      = '0;
-    wdata      = '0;
-    hot[0]     = '0;
-    hot[1]     = AW'(DEPTH - 1);
+    done           = 1'b0;
+    errors         = 0;
+    compared       = 0;
+    collisions     = 0;
+    read_known     = 1'b0;
+    read_undefined = 1'b0;
+    re             = 1'b0;
+    we             = 1'b0;
+    raddr          = '0;
+    waddr          = '0;
+    wdata          = '0;
+    hot[0]         = '0;
+    hot[1]         = AW'(DEPTH - 1);
     for (int i = 2; i < HOT_ADDRESSES; i++) begin
       hot[i] = AW'($urandom_range(DEPTH - 1));
     end
@@ -90,13 +103,17 @@ module mt_ram_1r1w_tester #(
     for (int op = 0; op <= OPERATIONS; op++) begin
       @(negedge clk);
 
-      // read data from the last read, held across idle and write cycles
+      // read data, defined only in the cycle after a read
       if (read_known) begin
         compared++;
         if (rdata !== read_expected) begin
           errors++;
           $error("%m: rdata %h, expected %h", rdata, read_expected);
         end
+      end
+      if (CHECK_UNDEFINED && read_undefined && !$isunknown(rdata)) begin
+        errors++;
+        $error("%m: rdata %h where the macros give no read data", rdata);
       end
 
       re = ($urandom_range(99) < 60) && (op < OPERATIONS);
@@ -105,14 +122,15 @@ module mt_ram_1r1w_tester #(
       waddr = ($urandom_range(99) < 30) ? raddr : random_address();
       wdata = random_word();
 
-      // a read beside a write of the same word returns the old word
-      if (re) begin
+      // a read beside a write of the same word is undefined, and the write lands
+      read_known = 1'b0;
+      read_undefined = !re || (we && waddr == raddr);
+      if (re && we && waddr == raddr) begin
+        collisions++;
+      end else if (re) begin
         read_known = model.exists(raddr);
         if (read_known) begin
           read_expected = model[raddr];
-          if (we && waddr == raddr) begin
-            collisions++;
-          end
         end
       end
       if (we) begin
@@ -122,7 +140,7 @@ module mt_ram_1r1w_tester #(
 
     if (compared < OPERATIONS / 4 || collisions < OPERATIONS / 50) begin
       errors++;
-      $error("%m: only %0d reads and %0d collisions compared", compared, collisions);
+      $error("%m: only %0d reads compared and %0d collisions made", compared, collisions);
     end
     done = 1'b1;
   end

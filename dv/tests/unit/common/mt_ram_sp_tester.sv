@@ -20,10 +20,22 @@ module mt_ram_sp_tester #(
   logic [WIDTH-1:0] wdata;
   logic [WIDTH-1:0] rdata;
 
-  logic [WIDTH-1:0] model         [int];
-  logic [   AW-1:0] hot           [HOT_ADDRESSES];
+  logic [WIDTH-1:0] model          [int];
+  logic [   AW-1:0] hot            [HOT_ADDRESSES];
   logic             read_known;
+  logic             read_undefined;
   logic [WIDTH-1:0] read_expected;
+
+  // The four-state macro models must show X wherever read data is undefined.
+`ifdef MT_USE_MACROS
+`ifndef VERILATOR
+  localparam bit CHECK_UNDEFINED = WIDTH * DEPTH > 4096;
+`else
+  localparam bit CHECK_UNDEFINED = 1'b0;
+`endif
+`else
+  localparam bit CHECK_UNDEFINED = 1'b0;
+`endif
 
   mt_ram_sp #(
       .WIDTH(WIDTH),
@@ -68,16 +80,17 @@ module mt_ram_sp_tester #(
   endfunction
 
   initial begin
-    done       = 1'b0;
-    errors     = 0;
-    compared   = 0;
-    read_known = 1'b0;
-    ce         = 1'b0;
-    we         = 1'b0;
-    addr       = '0;
-    wdata      = '0;
-    hot[0]     = '0;
-    hot[1]     = AW'(DEPTH - 1);
+    done           = 1'b0;
+    errors         = 0;
+    compared       = 0;
+    read_known     = 1'b0;
+    read_undefined = 1'b0;
+    ce             = 1'b0;
+    we             = 1'b0;
+    addr           = '0;
+    wdata          = '0;
+    hot[0]         = '0;
+    hot[1]         = AW'(DEPTH - 1);
     for (int i = 2; i < HOT_ADDRESSES; i++) begin
       hot[i] = AW'($urandom_range(DEPTH - 1));
     end
@@ -85,7 +98,7 @@ module mt_ram_sp_tester #(
     for (int op = 0; op <= OPERATIONS; op++) begin
       @(negedge clk);
 
-      // read data from the last read, held while idle
+      // read data, defined only in the cycle after a read
       if (read_known) begin
         compared++;
         if (rdata !== read_expected) begin
@@ -93,14 +106,19 @@ module mt_ram_sp_tester #(
           $error("%m: rdata %h, expected %h", rdata, read_expected);
         end
       end
+      if (CHECK_UNDEFINED && read_undefined && !$isunknown(rdata)) begin
+        errors++;
+        $error("%m: rdata %h where the macros give no read data", rdata);
+      end
 
       ce = ($urandom_range(99) < 80) && (op < OPERATIONS);
-      we = ($urandom_range(1) == 0);
+      we = ($urandom_range(99) < 40);
       addr = random_address();
       wdata = random_word();
+      read_known = 1'b0;
+      read_undefined = !ce || we;
       if (ce && we) begin
         model[addr] = wdata;
-        read_known  = 1'b0;
       end else if (ce) begin
         read_known = model.exists(addr);
         if (read_known) begin

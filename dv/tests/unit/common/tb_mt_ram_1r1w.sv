@@ -45,7 +45,7 @@ module tb_mt_ram_1r1w;
     if (done.and() === 1'b1) begin
       for (int i = 0; i < SHAPES; i++) begin
         $display(
-            "tb_mt_ram_1r1w: %0d x %0d: %0d reads compared, %0d of them beside a write, %0d errors",
+            "tb_mt_ram_1r1w: %0d x %0d: %0d reads compared, %0d more beside a write of their word, %0d errors",
             DEPTHS[i], WIDTHS[i], compared[i], collisions[i], errors[i]);
       end
     end else begin
