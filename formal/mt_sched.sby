@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -G NUM_SLOTS=3 mt_eb.v mt_sched_slot.v mt_sched.v mt_sched_formal.sv --top mt_sched
+read_slang -G NUM_SLOTS=3 mt_eb.v mt_sched_slot.v mt_sched_go.v mt_sched.v mt_sched_formal.sv --top mt_sched
 prep -top mt_sched
 
 [files]
@@ -23,5 +23,6 @@ prep -top mt_sched
 ../rtl/ctl/mt_sched_states.vh
 ../rtl/common/mt_eb.v
 ../rtl/ctl/mt_sched_slot.v
+../rtl/ctl/mt_sched_go.v
 ../rtl/ctl/mt_sched.v
 mt_sched_formal.sv

@@ -32,6 +32,7 @@ rtl/ctl/mt_reg_tags.v
 rtl/ctl/mt_reg_rec.v
 rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
+rtl/ctl/mt_sched_go.v
 rtl/ctl/mt_sched.v
 rtl/ctl/mt_out.v
 rtl/ctl/mt_rec.v

@@ -166,9 +166,9 @@ module mt_sched #(
   reg [NUM_SLOTS-1:0] ev_abort;
   reg [NUM_SLOTS-1:0] ev_release;
   reg [NUM_SLOTS-1:0] ev_rjob;
-  reg [NUM_SLOTS-1:0] ev_dgo;
+  wire [NUM_SLOTS-1:0] ev_dgo;
   reg [NUM_SLOTS-1:0] ev_ddone;
-  reg [NUM_SLOTS-1:0] ev_cgo;
+  wire [NUM_SLOTS-1:0] ev_cgo;
   reg [NUM_SLOTS-1:0] ev_cdone;
   reg [NUM_SLOTS-1:0] ev_cpl_sent;
   reg [NUM_SLOTS-1:0] ev_rel;
@@ -183,14 +183,6 @@ module mt_sched #(
     begin
       diff  = a - b;
       older = diff[SEQ_W-1];
-    end
-  endfunction
-
-  // a zero cap or budget field counts as one
-  function [ITER_W-1:0] at_least_one;
-    input [ITER_W-1:0] value;
-    begin
-      at_least_one = value == {ITER_W{1'b0}} ? {{(ITER_W - 1) {1'b0}}, 1'b1} : value;
     end
   endfunction
 
@@ -269,171 +261,50 @@ module mt_sched #(
       .out_data(sch_grant_data)
   );
 
-  // oldest waiting slot for the detector and for the decoder
-  reg [NUM_SLOTS-1:0] wait_det;
-  reg [NUM_SLOTS-1:0] wait_dec;
-  reg [NUM_SLOTS-1:0] oldest_det;
-  reg [NUM_SLOTS-1:0] oldest_dec;
-  reg ahead;
-  always @* begin
-    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      wait_det[i] = slot_state[i] == SS_WAIT_DET && !slot_killed[i];
-      wait_dec[i] = slot_state[i] == SS_WAIT_DEC && !slot_killed[i];
+  // detector and decoder dispatch
+  wire [NUM_SLOTS*SLOT_STATE_W-1:0] slot_state_bus;
+  wire [NUM_SLOTS*SEQ_W-1:0] slot_seq_bus;
+  wire [NUM_SLOTS*PSET_W-1:0] slot_pset_bus;
+  wire [NUM_SLOTS*EWIN_W-1:0] slot_ewin_bus;
+  wire [NUM_SLOTS*PASS_W-1:0] slot_pass_bus;
+  wire [NUM_SLOTS*ITER_W-1:0] slot_iters_bus;
+  wire dec_final;
+  generate
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_bus
+      assign slot_state_bus[s*SLOT_STATE_W+:SLOT_STATE_W] = slot_state[s];
+      assign slot_seq_bus[s*SEQ_W+:SEQ_W] = slot_seq[s];
+      assign slot_pset_bus[s*PSET_W+:PSET_W] = slot_pset[s];
+      assign slot_ewin_bus[s*EWIN_W+:EWIN_W] = slot_ewin[s];
+      assign slot_pass_bus[s*PASS_W+:PASS_W] = slot_pass[s];
+      assign slot_iters_bus[s*ITER_W+:ITER_W] = slot_iters[s];
     end
-    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      oldest_det[i] = wait_det[i];
-      oldest_dec[i] = wait_dec[i];
-      for (j = 0; j < NUM_SLOTS; j = j + 1) begin
-        ahead = older(slot_seq[j], slot_seq[i]) || slot_seq[j] == slot_seq[i] && j < i;
-        if (j != i && wait_det[j] && ahead) begin
-          oldest_det[i] = 1'b0;
-        end
-        if (j != i && wait_dec[j] && ahead) begin
-          oldest_dec[i] = 1'b0;
-        end
-      end
-    end
-  end
+  endgenerate
 
-  // No slot is oldest when the waiting numbers lie more than half the space
-  // apart. The lowest waiting slot is taken then, to keep the unit going.
-  reg [SLOT_W-1:0] oldest_det_slot;
-  reg [SLOT_W-1:0] oldest_dec_slot;
-  always @* begin
-    oldest_det_slot = {SLOT_W{1'b0}};
-    oldest_dec_slot = {SLOT_W{1'b0}};
-    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
-      if (wait_det[i]) begin
-        oldest_det_slot = i[SLOT_W-1:0];
-      end
-      if (wait_dec[i]) begin
-        oldest_dec_slot = i[SLOT_W-1:0];
-      end
-    end
-    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      if (oldest_det[i]) begin
-        oldest_det_slot = i[SLOT_W-1:0];
-      end
-      if (oldest_dec[i]) begin
-        oldest_dec_slot = i[SLOT_W-1:0];
-      end
-    end
-  end
-
-  // The pick is registered and checked again before the go, since the slot
-  // may have been aborted in between.
-  reg det_busy_q;
-  reg det_pick_q;
-  reg [SLOT_W-1:0] det_pick_slot_q;
-  reg dec_busy_q;
-  reg dec_pick_q;
-  reg [SLOT_W-1:0] dec_pick_slot_q;
-  wire dgo_in_stop;
-  wire cgo_in_stop;
-  wire [SLOT_INDEX_W-1:0] det_pick = det_pick_slot_q[SLOT_INDEX_W-1:0];
-  wire [SLOT_INDEX_W-1:0] dec_pick = dec_pick_slot_q[SLOT_INDEX_W-1:0];
-
-  // reads by slot index stop at the last slot
-  wire det_pick_live = det_pick < NUM_SLOTS ? slot_state[det_pick] == SS_WAIT_DET &&
-      !slot_killed[det_pick] : 1'b0;
-  wire dec_pick_live = dec_pick < NUM_SLOTS ? slot_state[dec_pick] == SS_WAIT_DEC &&
-      !slot_killed[dec_pick] : 1'b0;
-  wire dgo_push = det_pick_q && det_pick_live && !dgo_in_stop;
-  wire cgo_push = dec_pick_q && dec_pick_live && !cgo_in_stop;
-
-  // detector go
-  wire [DET_PARAM_W-1:0] det_param = det_pick < NUM_SLOTS ?
-      slot_pset[det_pick][DET_PARAM_W-1:0] : {DET_PARAM_W{1'b0}};
-  wire [PASS_W-1:0] det_pass = det_pick < NUM_SLOTS ? slot_pass[det_pick] + 1'b1 : {PASS_W{1'b0}};
-  wire [EWIN_W-1:0] det_ewin = det_pick < NUM_SLOTS ? slot_ewin[det_pick] : {EWIN_W{1'b0}};
-
-  reg [DGO_W-1:0] dgo_data;
-  always @* begin
-    dgo_data = {DGO_W{1'b0}};
-    dgo_data[DGO_SLOT_LSB+:SLOT_W] = det_pick_slot_q;
-    dgo_data[DGO_PASS_LSB+:PASS_W] = det_pass;
-    dgo_data[DGO_PARAM_LSB+:DET_PARAM_W] = det_param;
-    dgo_data[DGO_EWIN_LSB+:EWIN_W] = det_ewin;
-  end
-
-  // decoder go
-  wire [PSET_W-DET_PARAM_W-1:0] dec_pset = dec_pick < NUM_SLOTS ?
-      slot_pset[dec_pick][PSET_W-1:DET_PARAM_W] : {(PSET_W - DET_PARAM_W) {1'b0}};
-  wire [PASS_W-1:0] dec_pass = dec_pick < NUM_SLOTS ? slot_pass[dec_pick] : {PASS_W{1'b0}};
-  wire [ITER_W-1:0] dec_iters = dec_pick < NUM_SLOTS ? slot_iters[dec_pick] : {ITER_W{1'b0}};
-  wire [PASS_W-1:0] pass_field = dec_pset[PS_PASS_CAP_LSB-DET_PARAM_W+:PASS_W];
-  wire [PASS_W-1:0] pass_cap = pass_field == {PASS_W{1'b0}} ? {{(PASS_W - 1) {1'b0}}, 1'b1} :
-      pass_field;
-  wire [ITER_W-1:0] iter_cap = at_least_one(dec_pset[PS_ITER_CAP_LSB-DET_PARAM_W+:ITER_W]);
-  wire [ITER_W-1:0] budget_cap = at_least_one(dec_pset[PS_BUDGET_LSB-DET_PARAM_W+:ITER_W]);
-  wire [ITER_W-1:0] iters_left = iter_cap - dec_iters;
-  wire budget_covers = budget_cap >= iters_left;
-  wire [ITER_W-1:0] dec_budget = budget_covers ? iters_left : budget_cap;
-  wire dec_final = dec_pass == pass_cap || budget_covers;
-  wire [CGO_W-1:0] cgo_data = {
-    dec_pset[PS_OFFSET_LSB-DET_PARAM_W+:OFFSET_W], dec_final, dec_budget, dec_pass, dec_pick_slot_q
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_busy_q <= 1'b0;
-      det_pick_q <= 1'b0;
-      det_pick_slot_q <= {SLOT_W{1'b0}};
-      dec_busy_q <= 1'b0;
-      dec_pick_q <= 1'b0;
-      dec_pick_slot_q <= {SLOT_W{1'b0}};
-    end else begin
-      if (det_pick_q && (dgo_push || !det_pick_live)) begin
-        det_pick_q <= 1'b0;
-      end else if (!det_pick_q && !det_busy_q && |wait_det) begin
-        det_pick_q <= 1'b1;
-        det_pick_slot_q <= oldest_det_slot;
-      end
-      if (dgo_push) begin
-        det_busy_q <= 1'b1;
-      end else if (det_ddone_valid) begin
-        det_busy_q <= 1'b0;
-      end
-
-      if (dec_pick_q && (cgo_push || !dec_pick_live)) begin
-        dec_pick_q <= 1'b0;
-      end else if (!dec_pick_q && !dec_busy_q && |wait_dec) begin
-        dec_pick_q <= 1'b1;
-        dec_pick_slot_q <= oldest_dec_slot;
-      end
-      if (cgo_push) begin
-        dec_busy_q <= 1'b1;
-      end else if (dec_cdone_valid) begin
-        dec_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  mt_eb #(
-      .WIDTH(DGO_W)
-  ) u_dgo_eb (
+  mt_sched_go #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_go (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(det_pick_q && det_pick_live),
-      .in_stop(dgo_in_stop),
-      .in_data(dgo_data),
-      .out_valid(sch_dgo_valid),
-      .out_stop(sch_dgo_stop),
-      .out_data(sch_dgo_data)
+      .slot_state_bus(slot_state_bus),
+      .slot_killed(slot_killed),
+      .slot_seq_bus(slot_seq_bus),
+      .slot_pset_bus(slot_pset_bus),
+      .slot_ewin_bus(slot_ewin_bus),
+      .slot_pass_bus(slot_pass_bus),
+      .slot_iters_bus(slot_iters_bus),
+      .det_ddone_valid(det_ddone_valid),
+      .dec_cdone_valid(dec_cdone_valid),
+      .sch_dgo_valid(sch_dgo_valid),
+      .sch_dgo_stop(sch_dgo_stop),
+      .sch_dgo_data(sch_dgo_data),
+      .sch_cgo_valid(sch_cgo_valid),
+      .sch_cgo_stop(sch_cgo_stop),
+      .sch_cgo_data(sch_cgo_data),
+      .ev_dgo(ev_dgo),
+      .ev_cgo(ev_cgo),
+      .cgo_final(dec_final)
   );
 
-  mt_eb #(
-      .WIDTH(CGO_W)
-  ) u_cgo_eb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(dec_pick_q && dec_pick_live),
-      .in_stop(cgo_in_stop),
-      .in_data(cgo_data),
-      .out_valid(sch_cgo_valid),
-      .out_stop(sch_cgo_stop),
-      .out_data(sch_cgo_data)
-  );
 
   // completion
   reg cpl_any;
@@ -561,9 +432,7 @@ module mt_sched #(
       ev_abort[i] = reg_cmd_valid && cmd_kind == CMD_ABORT && slot_bound[i] &&
           slot_tag[i] == cmd_tag && !slot_killed[i] && slot_state[i] != SS_FREE &&
           slot_state[i] != SS_HELD;
-      ev_dgo[i] = dgo_push && det_pick_slot_q == i[SLOT_W-1:0];
       ev_ddone[i] = det_ddone_valid && ddone_slot == i[SLOT_W-1:0];
-      ev_cgo[i] = cgo_push && dec_pick_slot_q == i[SLOT_W-1:0];
       ev_cdone[i] = dec_cdone_valid && cdone_slot == i[SLOT_W-1:0];
       ev_cpl_sent[i] = cpl_push && cpl_slot == i[SLOT_W-1:0];
       ev_rel[i] = out_rel_valid && out_rel_data == i[SLOT_W-1:0];
