@@ -22,6 +22,10 @@ rtl/dec/mt_dec_queue.v
 rtl/dec/mt_shf.v
 rtl/dec/mt_cnu.v
 rtl/dec/mt_synd.v
+rtl/dec/mt_lseq_rd.v
+rtl/dec/mt_lseq_wr.v
+rtl/dec/mt_lseq_pf.v
+rtl/dec/mt_lseq_ul.v
 rtl/dec/mt_lseq.v
 rtl/dec/mt_dec.v
 rtl/enc/mt_enc_in.v

@@ -1,6 +1,36 @@
 `default_nettype none
 
-module mt_lseq_chk #(
+// layer sequencer: phase control and the done channel
+module mt_lseq_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire iter_issue,
+    input wire stopping,
+    input wire w2_write,
+    input wire post_we,
+    input wire post_re,
+    input wire done_push,
+    input wire done_in_stop
+);
+
+  // the done offer holds until taken
+  a_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) done_push && done_in_stop |=> done_push)
+  else $error("%m: done offer withdrawn");
+
+  c_read_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) w2_write && iter_issue);
+
+  c_read_after_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) iter_issue && stopping);
+
+  c_memory_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) post_we && post_re);
+
+endmodule
+
+// read stream: the hazard scoreboard
+module mt_lseq_rd_chk #(
     parameter int BLOCKS  = 144,
     parameter int BLOCK_W = 8
 ) (
@@ -8,30 +38,12 @@ module mt_lseq_chk #(
     input wire rst_n,
     input wire cgo_take,
     input wire iter_finished,
-    input wire stopping,
     input wire [BLOCKS-1:0] pending_q,
     input wire iter_issue,
     input wire sweep_issue,
     input wire [BLOCK_W-1:0] rd_col,
     input wire w2_valid,
-    input wire w2_drop,
-    input wire [BLOCK_W-1:0] w2_col,
-    input wire finalize,
-    input wire finalize_slot,
-    input wire [1:0] wr_active_q,
-    input wire rsp_take,
-    input wire [3:0] outstanding_q,
-    input wire lc_push,
-    input wire lc_in_stop,
-    input wire lwr_push,
-    input wire lwr_in_stop,
-    input wire hwr_push,
-    input wire hwr_in_stop,
-    input wire post_we,
-    input wire post_re,
-    input wire done_push,
-    input wire done_in_stop,
-    input wire writer_waits
+    input wire [BLOCK_W-1:0] w2_col
 );
 
   // the scoreboard is empty at every load
@@ -55,10 +67,46 @@ module mt_lseq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) w2_valid |-> pending_q[w2_col])
   else $error("%m: write of block %0d without a pending bit", w2_col);
 
+endmodule
+
+// write phase
+module mt_lseq_wr_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire finalize,
+    input wire finalize_slot,
+    input wire [1:0] wr_active_q,
+    input wire w2_valid,
+    input wire w2_drop,
+    input wire writer_waits
+);
+
   // a finalized layer never takes over a slot that is still writing
   a_writer_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) finalize |-> !wr_active_q[finalize_slot])
   else $error("%m: slot %0d finalized while its writer is active", finalize_slot);
+
+  c_dropped_write :
+  cover property (@(posedge clk) disable iff (!rst_n) w2_valid && w2_drop);
+
+  c_held_write :
+  cover property (@(posedge clk) disable iff (!rst_n) writer_waits);
+
+endmodule
+
+// unload and credits
+module mt_lseq_ul_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire rsp_take,
+    input wire [3:0] outstanding_q,
+    input wire lc_push,
+    input wire lc_in_stop,
+    input wire lwr_push,
+    input wire lwr_in_stop,
+    input wire hwr_push,
+    input wire hwr_in_stop
+);
 
   // responses only for issued reads, and credits keep every queue from stopping
   a_response_expected :
@@ -76,26 +124,6 @@ module mt_lseq_chk #(
   a_hwr_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) hwr_push |-> !hwr_in_stop)
   else $error("%m: hard-decision write queue full");
-
-  // the done offer holds until taken
-  a_done_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) done_push && done_in_stop |=> done_push)
-  else $error("%m: done offer withdrawn");
-
-  c_read_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) w2_valid && !w2_drop && iter_issue);
-
-  c_dropped_write :
-  cover property (@(posedge clk) disable iff (!rst_n) w2_valid && w2_drop);
-
-  c_read_after_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) iter_issue && stopping);
-
-  c_held_write :
-  cover property (@(posedge clk) disable iff (!rst_n) writer_waits);
-
-  c_memory_both_ports :
-  cover property (@(posedge clk) disable iff (!rst_n) post_we && post_re);
 
 endmodule
 
@@ -124,38 +152,56 @@ endmodule
 
 `default_nettype wire
 
-bind mt_lseq mt_lseq_chk #(
+bind mt_lseq mt_lseq_chk u_mt_lseq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .iter_issue(iter_issue),
+    .stopping(killed_q || converged_q),
+    .w2_write(synd_w2_valid),
+    .post_we(post_we),
+    .post_re(post_re),
+    .done_push(done_push),
+    .done_in_stop(done_in_stop)
+);
+
+bind mt_lseq_rd mt_lseq_rd_chk #(
     .BLOCKS (BLOCKS),
     .BLOCK_W(BLOCK_W)
-) u_mt_lseq_chk (
+) u_mt_lseq_rd_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cgo_take(cgo_take),
     .iter_finished(iter_finished),
-    .stopping(killed_q || converged_q),
     .pending_q(pending_q),
     .iter_issue(iter_issue),
     .sweep_issue(sweep_issue),
     .rd_col(rd_col),
+    .w2_valid(w2_valid),
+    .w2_col(w2_col)
+);
+
+bind mt_lseq_wr mt_lseq_wr_chk u_mt_lseq_wr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .finalize(s4_finalize),
+    .finalize_slot(s4_layer[0]),
+    .wr_active_q(wr_active_q),
     .w2_valid(wp_valid_q[2]),
     .w2_drop(wp_drop_q[2]),
-    .w2_col(w2_col_q),
-    .finalize(st_valid_q[4] && (st_kind_q[4] == KIND_ITER) && st_last_q[4]),
-    .finalize_slot(st_layer_q[4][0]),
-    .wr_active_q(wr_active_q),
+    .writer_waits(wr_active_q[wr_slot_q] && writer_held && !w0_drop)
+);
+
+bind mt_lseq_ul mt_lseq_ul_chk u_mt_lseq_ul_chk (
+    .clk(clk),
+    .rst_n(rst_n),
     .rsp_take(rsp_take),
     .outstanding_q(outstanding_q),
-    .lc_push(rsp_take && (phase_q != PH_LOAD)),
+    .lc_push(rsp_take && !phase_load),
     .lc_in_stop(lc_in_stop),
-    .lwr_push(ul_valid_q && !hard_unload_q),
+    .lwr_push(ul_valid_q && !hard_unload),
     .lwr_in_stop(lwr_in_stop),
-    .hwr_push(ul_valid_q && hard_unload_q),
-    .hwr_in_stop(hwr_in_stop),
-    .post_we(post_we),
-    .post_re(post_re),
-    .done_push(done_push),
-    .done_in_stop(done_in_stop),
-    .writer_waits(wr_active_q[wr_slot_q] && writer_held && !w0_drop)
+    .hwr_push(ul_valid_q && hard_unload),
+    .hwr_in_stop(hwr_in_stop)
 );
 
 bind mt_synd mt_synd_chk #(

@@ -1,5 +1,9 @@
 `default_nettype none
 
+// Layer sequencer of the decoder: go, kill and phase control, the done word and
+// the layer counters, over the read stream (mt_lseq_rd), the write phase
+// (mt_lseq_wr), the check state prefetch (mt_lseq_pf) and the unload with its
+// credits (mt_lseq_ul).
 module mt_lseq (
     clk,
     rst_n,
@@ -76,18 +80,10 @@ module mt_lseq (
   `include "mt_code.vh"
 
   localparam POSTS_W = LANES * POST_W;
-  localparam LLRS_W = LANES * LLR_W;
   localparam MAG_ADDR_W = 4;
   localparam LAYER_W = CODE_ROW_W;
   localparam COUNT_W = ITER_W + 1;
   localparam PERF_W = 32;
-
-  // output queues and the channel llr buffer, in elastic buffers of two
-  localparam OUT_STAGES = 3;
-  localparam OUT_CAP = 2 * OUT_STAGES;
-  localparam LC_STAGES = 2;
-  localparam LC_CAP = 2 * LC_STAGES;
-  localparam CREDIT_W = 4;
 
   localparam PHASE_W = 3;
   localparam [PHASE_W-1:0] PH_IDLE = 3'd0;
@@ -96,17 +92,6 @@ module mt_lseq (
   localparam [PHASE_W-1:0] PH_SWEEP = 3'd3;
   localparam [PHASE_W-1:0] PH_UNLOAD = 3'd4;
   localparam [PHASE_W-1:0] PH_FINISH = 3'd5;
-
-  localparam KIND_W = 2;
-  localparam [KIND_W-1:0] KIND_ITER = 2'd0;
-  localparam [KIND_W-1:0] KIND_SWEEP = 2'd1;
-  localparam [KIND_W-1:0] KIND_UNLOAD = 2'd2;
-  localparam [KIND_W-1:0] KIND_LOAD = 2'd3;
-
-  localparam [BLOCK_W-1:0] LAST_BLOCK = BLOCKS - 1;
-  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK = INFO_BLOCKS - 1;
-  localparam integer LAST_LAYER_INDEX = CODE_ROWS - 1;
-  localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -178,94 +163,6 @@ module mt_lseq (
   input wire crc_done;
   input wire crc_ok;
 
-  // code tables padded to a power of two, so no index reads past their end
-  localparam CIRC_SLOTS = 1 << CODE_CIRC_W;
-  localparam COL_SLOTS = 1 << BLOCK_W;
-  localparam LAYER_SLOTS = 1 << LAYER_W;
-  localparam [CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_TABLE = {
-    {((CIRC_SLOTS - CODE_CIRCS) * CODE_COL_W) {1'b0}}, CODE_CIRC_COL
-  };
-  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_REL_SHIFT_TABLE = {
-    {((CIRC_SLOTS - CODE_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_CIRC_REL_SHIFT
-  };
-  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_SWEEP_SHIFT_TABLE = {
-    {((CIRC_SLOTS - CODE_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_CIRC_SWEEP_SHIFT
-  };
-  localparam [COL_SLOTS*CODE_SHIFT_W-1:0] COL_PRE_ROT_TABLE = {
-    {((COL_SLOTS - CODE_COLS) * CODE_SHIFT_W) {1'b0}}, CODE_COL_PRE_ROT
-  };
-  localparam [LAYER_SLOTS*CODE_CIRC_W-1:0] LAYER_START_TABLE = {
-    {((LAYER_SLOTS - CODE_ROWS) * CODE_CIRC_W) {1'b0}}, CODE_LAYER_START
-  };
-  localparam [LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_TABLE = {
-    {((LAYER_SLOTS - CODE_ROWS) * CODE_DEG_W) {1'b0}}, CODE_LAYER_DEG
-  };
-
-  // table lookups
-  function [CODE_COL_W-1:0] circ_col;
-    input [CODE_CIRC_W-1:0] k;
-    begin
-      circ_col = CIRC_COL_TABLE[k*CODE_COL_W+:CODE_COL_W];
-    end
-  endfunction
-
-  function [CODE_SHIFT_W-1:0] circ_rel_shift;
-    input [CODE_CIRC_W-1:0] k;
-    begin
-      circ_rel_shift = CIRC_REL_SHIFT_TABLE[k*CODE_SHIFT_W+:CODE_SHIFT_W];
-    end
-  endfunction
-
-  function [CODE_SHIFT_W-1:0] circ_sweep_shift;
-    input [CODE_CIRC_W-1:0] k;
-    begin
-      circ_sweep_shift = CIRC_SWEEP_SHIFT_TABLE[k*CODE_SHIFT_W+:CODE_SHIFT_W];
-    end
-  endfunction
-
-  function [CODE_SHIFT_W-1:0] col_pre_rot;
-    input [BLOCK_W-1:0] col;
-    begin
-      col_pre_rot = COL_PRE_ROT_TABLE[col*CODE_SHIFT_W+:CODE_SHIFT_W];
-    end
-  endfunction
-
-  function [CODE_CIRC_W-1:0] layer_start;
-    input [LAYER_W-1:0] layer;
-    begin
-      layer_start = LAYER_START_TABLE[layer*CODE_CIRC_W+:CODE_CIRC_W];
-    end
-  endfunction
-
-  function [CODE_DEG_W-1:0] layer_last_pos;
-    input [LAYER_W-1:0] layer;
-    begin
-      layer_last_pos = LAYER_DEG_TABLE[layer*CODE_DEG_W+:CODE_DEG_W] - 1'b1;
-    end
-  endfunction
-
-  // bank b of block c holds lane group (b - c) mod 8
-  function [LLRS_W-1:0] banks_to_lanes;
-    input [LLR_BANKS_W-1:0] banks;
-    input [BANK_W-1:0] rotation;
-    begin
-      banks_to_lanes = (banks >> (rotation * LLR_WORD_W)) |
-          (banks << (LLR_BANKS_W - rotation * LLR_WORD_W));
-    end
-  endfunction
-
-  function [LLR_BANKS_W-1:0] lanes_to_banks;
-    input [LLRS_W-1:0] lanes;
-    input [BANK_W-1:0] rotation;
-    reg [BANK_W-1:0] back;
-    begin
-      back = -rotation;
-      lanes_to_banks = (lanes >> (back * LLR_WORD_W)) | (lanes << (LLRS_W - back * LLR_WORD_W));
-    end
-  endfunction
-
-  integer lane;
-
   // go and invocation registers
   reg [PHASE_W-1:0] phase_q;
   reg [SLOT_W-1:0] slot_q;
@@ -279,72 +176,7 @@ module mt_lseq (
   reg iter_done_q;
   reg hard_unload_q;
   reg [UNSAT_W-1:0] unsat_q;
-
-  // llr array requests
-  reg [BLOCK_W:0] req_block_q;
-  reg [BLOCK_W:0] rsp_block_q;
-  reg [CREDIT_W-1:0] outstanding_q;
-  reg [CREDIT_W-1:0] lc_count_q;
-
-  // read stream
-  reg [CODE_CIRC_W-1:0] rd_k_q;
-  reg [LAYER_W-1:0] rd_layer_q;
-  reg [CODE_DEG_W-1:0] rd_pos_q;
-  reg [COUNT_W-1:0] rd_iter_q;
-  reg rd_done_q;
-  reg [BLOCK_W:0] ul_block_q;
-  reg [CREDIT_W-1:0] ul_lc_inflight_q;
-  reg [CREDIT_W-1:0] out_credit_q;
-
-  // pipeline stages
-  reg [4:1] st_valid_q;
-  reg [KIND_W-1:0] st_kind_q[1:4];
-  reg [BLOCK_W-1:0] st_col_q[1:4];
-  reg [CODE_CIRC_W-1:0] st_k_q[1:4];
-  reg [LAYER_W-1:0] st_layer_q[1:4];
-  reg [CODE_DEG_W-1:0] st_pos_q[1:4];
-  reg [3:1] st_first_q;
-  reg [4:1] st_last_q;
-  reg [COUNT_W-1:0] st_iter_q[1:4];
-  reg [CODE_SHIFT_W-1:0] s1_shift_q;
-  reg [POSTS_W-1:0] load_data_q;
-
-  // unload output stage
-  reg ul_valid_q;
-  reg [BLOCK_W-1:0] ul_col_q;
-  reg [LANES-1:0] ul_hard_q;
-  reg [LLR_BANKS_W-1:0] ul_le_q;
-  reg [LLRS_W-1:0] ul_channel;
-  reg [LLRS_W-1:0] ul_extrinsic;
-  reg [LANES-1:0] ul_hard;
-  reg signed [POST_W:0] ul_difference;
-
-  // hazard scoreboard and check state slots
-  reg [BLOCKS-1:0] pending_q;
-  wire [COL_SLOTS-1:0] pending_padded;
-  reg [1:0] old_free_q;
-  reg [1:0] old_ready_q;
-  reg [LAYER_W-1:0] pf_layer_q;
-  reg [COUNT_W-1:0] pf_iter_q;
-  reg pf_load_q;
-  reg pf_load_slot_q;
-  reg [1:0] mag_write_pending_q;
-  reg [LAYER_W-1:0] mag_write_layer_q[0:1];
-
-  // write phase, one writer per slot
-  reg [1:0] wr_active_q;
-  reg [LAYER_W-1:0] wr_layer_q[0:1];
-  reg [COUNT_W-1:0] wr_iter_q[0:1];
-  reg [CODE_DEG_W-1:0] wr_ptr_q[0:1];
-  reg [CODE_CIRC_W-1:0] wr_k_q[0:1];
-  reg wr_slot_q;
   reg [COUNT_W-1:0] decided_iter_q;
-  reg [3:1] wp_valid_q;
-  reg [3:1] wp_drop_q;
-  reg [3:1] wp_iter_end_q;
-  reg [COUNT_W-1:0] wp_iter_q[1:3];
-  reg [CODE_CIRC_W-1:0] w1_k_q;
-  reg [BLOCK_W-1:0] w2_col_q;
 
   // cycles per layer
   reg [PERF_W-1:0] perf_layer_cycles_q;
@@ -354,52 +186,49 @@ module mt_lseq (
 
   wire cgo_take;
   wire kill_hit;
-  wire req_in_stop;
-  wire req_push;
-  wire rsp_take;
-  wire [LLRS_W-1:0] rsp_lanes;
-  wire lc_in_stop;
-  wire lc_out_valid;
-  wire [LLR_BANKS_W-1:0] lc_out_data;
-  wire lc_pop;
-  wire ext_unload_s3;
-  wire lwr_in_stop;
-  wire hwr_in_stop;
-  wire out_leave;
+  wire phase_load;
+  wire phase_iter;
+  wire phase_sweep;
+  wire phase_unload;
+  wire phase_finish;
   wire done_in_stop;
   wire done_push;
   wire [CDONE_W-1:0] done_word;
 
-  wire [BLOCK_W-1:0] rd_col;
+  // between the read stream, the write phase, the prefetch and the unload
+  wire iter_issue;
+  wire unload_issue;
   wire rd_slot;
   wire rd_first;
   wire rd_last;
-  wire iter_issue;
-  wire sweep_issue;
-  wire unload_issue;
-  wire issue;
-  wire [CODE_SHIFT_W-1:0] rel_shift;
-  wire [CODE_SHIFT_W-1:0] sweep_shift;
-  wire [CODE_SHIFT_W-1:0] unload_shift;
-  wire [CODE_SHIFT_W-1:0] issue_shift;
-  wire [BLOCK_W-1:0] issue_col;
-  wire pf_slot;
-  wire pf_request;
-  wire mag_write_go;
-  wire mag_write_sel;
-  wire writer_held;
-  wire w0_go;
-  wire w0_drop;
-  wire w0_end;
+  wire rd_done_q;
+  wire st_busy;
+  wire s3_load;
+  wire s3_unload;
+  wire [BLOCK_W-1:0] s3_col;
+  wire s4_finalize;
+  wire [LAYER_W-1:0] s4_layer;
+  wire [COUNT_W-1:0] s4_iter;
+  wire [1:0] old_ready;
+  wire [1:0] wr_active;
+  wire [2*CODE_DEG_W-1:0] wr_ptr;
+  wire write_busy;
+  wire w2_valid;
+  wire [BLOCK_W-1:0] w2_col;
   wire decide;
   wire decide_converged;
+  wire [COUNT_W-1:0] decide_iter;
+  wire rsp_take;
+  wire [BLOCK_W:0] rsp_block;
+  wire ul_room;
+  wire ul_busy;
+  wire outputs_idle;
+
   wire pipe_busy;
-  wire write_busy;
   wire load_finished;
   wire iter_finished;
   wire sweep_finished;
   wire unload_finished;
-  wire outputs_idle;
   wire finish_ready;
 
   // go and kill
@@ -411,476 +240,175 @@ module mt_lseq (
   assign synd_start = cgo_take;
   assign offset = offset_q;
 
-  // llr array read requests, for the load and the extrinsic unload
-  assign req_push = !killed_q && !req_in_stop && !lc_in_stop && (req_block_q < BLOCKS) &&
-      ((phase_q == PH_LOAD) ||
-       ((phase_q == PH_UNLOAD) && !hard_unload_q && (outstanding_q + lc_count_q < LC_CAP)));
+  assign phase_load = (phase_q == PH_LOAD);
+  assign phase_iter = (phase_q == PH_ITER);
+  assign phase_sweep = (phase_q == PH_SWEEP);
+  assign phase_unload = (phase_q == PH_UNLOAD);
+  assign phase_finish = (phase_q == PH_FINISH);
 
-  mt_eb #(
-      .WIDTH(BA_REQ_W)
-  ) u_req_eb (
+  // read stream, stage registers and hazard scoreboard
+  mt_lseq_rd u_rd (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(req_push),
-      .in_stop(req_in_stop),
-      .in_data({{NUM_BANKS{req_block_q[BLOCK_W-1:0]}}, {NUM_BANKS{1'b1}}, slot_q}),
-      .out_valid(dec_lrd_req_valid),
-      .out_stop(dec_lrd_req_stop),
-      .out_data(dec_lrd_req_data)
+      .cgo_take(cgo_take),
+      .phase_load(phase_load),
+      .phase_iter(phase_iter),
+      .phase_sweep(phase_sweep),
+      .phase_unload(phase_unload),
+      .phase_finish(phase_finish),
+      .killed(killed_q),
+      .converged(converged_q),
+      .budget(budget_q),
+      .hard_unload(hard_unload_q),
+      .iter_finished(iter_finished),
+      .sweep_finished(sweep_finished),
+      .load_take(rsp_take && phase_load),
+      .load_col(rsp_block[BLOCK_W-1:0]),
+      .ul_room(ul_room),
+      .old_ready(old_ready),
+      .wr_active(wr_active),
+      .wr_ptr(wr_ptr),
+      .w2_valid(w2_valid),
+      .w2_col(w2_col),
+      .iter_issue(iter_issue),
+      .unload_issue(unload_issue),
+      .rd_slot(rd_slot),
+      .rd_first(rd_first),
+      .rd_last(rd_last),
+      .rd_done_q(rd_done_q),
+      .st_busy(st_busy),
+      .post_re(post_re),
+      .post_raddr(post_raddr),
+      .sign_re(sign_re),
+      .sign_raddr(sign_raddr),
+      .s1_load(s1_load),
+      .s1_shift(s1_shift),
+      .cnu_s3_valid(cnu_s3_valid),
+      .s3_pos(s3_pos),
+      .s3_first(s3_first),
+      .s3_last(s3_last),
+      .s3_slot(s3_slot),
+      .s3_fresh(s3_fresh),
+      .synd_s3_valid(synd_s3_valid),
+      .s3_sweep(s3_sweep),
+      .s3_parity_set(s3_parity_set),
+      .s3_load(s3_load),
+      .s3_unload(s3_unload),
+      .s3_col(s3_col),
+      .sign_we(sign_we),
+      .sign_waddr(sign_waddr),
+      .s4_finalize(s4_finalize),
+      .s4_layer(s4_layer),
+      .s4_iter(s4_iter)
   );
 
-  // responses are never stopped
-  assign sbf_clrd_rsp_stop = 1'b0;
-  assign rsp_take = sbf_clrd_rsp_valid;
-  assign rsp_lanes = banks_to_lanes(sbf_clrd_rsp_data, rsp_block_q[BANK_W-1:0]);
-
-  always @(posedge clk) begin
-    if (rsp_take) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        load_data_q[lane*POST_W+:POST_W] <= {
-          {(POST_W - LLR_W) {rsp_lanes[lane*LLR_W+LLR_W-1]}}, rsp_lanes[lane*LLR_W+:LLR_W]
-        };
-      end
-    end
-  end
-
-  // channel llrs waiting for the extrinsic unload
-  mt_dec_queue #(
-      .WIDTH (LLR_BANKS_W),
-      .STAGES(LC_STAGES)
-  ) u_lc_queue (
+  // write phase and convergence decision
+  mt_lseq_wr u_wr (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rsp_take && (phase_q != PH_LOAD)),
-      .in_stop(lc_in_stop),
-      .in_data(sbf_clrd_rsp_data),
-      .out_valid(lc_out_valid),
-      .out_stop(!lc_pop),
-      .out_data(lc_out_data)
+      .cgo_take(cgo_take),
+      .killed(killed_q),
+      .converged(converged_q),
+      .decided_iter(decided_iter_q),
+      .s3_load(s3_load),
+      .s3_col(s3_col),
+      .s4_finalize(s4_finalize),
+      .s4_layer(s4_layer),
+      .s4_iter(s4_iter),
+      .unsat_any(unsat_any),
+      .changed_any(changed_any),
+      .wr_active(wr_active),
+      .wr_ptr(wr_ptr),
+      .write_busy(write_busy),
+      .w0_valid(w0_valid),
+      .w0_pos(w0_pos),
+      .w0_slot(w0_slot),
+      .post_we(post_we),
+      .post_wsel_load(post_wsel_load),
+      .post_waddr(post_waddr),
+      .w2_valid(w2_valid),
+      .w2_col(w2_col),
+      .synd_w2_valid(synd_w2_valid),
+      .w2_parity_set(w2_parity_set),
+      .decide(decide),
+      .decide_converged(decide_converged),
+      .decide_iter(decide_iter),
+      .clear_valid(clear_valid),
+      .clear_parity_set(clear_parity_set)
   );
 
-  assign ext_unload_s3 = st_valid_q[3] && (st_kind_q[3] == KIND_UNLOAD) && !hard_unload_q;
-  assign lc_pop = lc_out_valid && (ext_unload_s3 || killed_q);
-
-  // read stream candidates
-  assign rd_col = (phase_q == PH_UNLOAD) ? ul_block_q[BLOCK_W-1:0] : circ_col(rd_k_q);
-  assign rd_slot = rd_layer_q[0];
-  assign rd_first = (rd_pos_q == {CODE_DEG_W{1'b0}});
-  assign rd_last = (rd_pos_q == layer_last_pos(rd_layer_q));
-
-  // After a stop the current layer still reads to its end. Its writes then drop and clear
-  // their pending bits, which a layer cut short would leave set.
-  assign pending_padded = {{(COL_SLOTS - BLOCKS) {1'b0}}, pending_q};
-
-  assign iter_issue = (phase_q == PH_ITER) && !rd_done_q &&
-      (!(killed_q || converged_q) || !rd_first) &&
-      !pending_padded[rd_col] && old_ready_q[rd_slot] &&
-      (!wr_active_q[rd_slot] || (wr_ptr_q[rd_slot] > rd_pos_q));
-
-  assign sweep_issue = (phase_q == PH_SWEEP) && !killed_q && !rd_done_q && !pending_padded[rd_col];
-
-  assign unload_issue = (phase_q == PH_UNLOAD) && !killed_q && !rd_done_q &&
-      (out_credit_q < OUT_CAP) && !(hard_unload_q ? hwr_in_stop : lwr_in_stop) &&
-      (hard_unload_q || (lc_count_q > ul_lc_inflight_q));
-
-  assign issue = iter_issue || sweep_issue || unload_issue;
-  assign issue_col = rd_col;
-  assign rel_shift = circ_rel_shift(rd_k_q);
-  assign sweep_shift = circ_sweep_shift(rd_k_q);
-  assign unload_shift = -col_pre_rot(rd_col);
-  assign issue_shift = (phase_q == PH_ITER) ? rel_shift :
-      (phase_q == PH_SWEEP) ? sweep_shift : unload_shift;
-
-  assign post_re = issue;
-  assign post_raddr = issue_col;
-  assign sign_re = iter_issue;
-  assign sign_raddr = rd_k_q;
-
-  // read stream counters
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_layer_q <= {LAYER_W{1'b0}};
-      rd_pos_q <= {CODE_DEG_W{1'b0}};
-      rd_iter_q <= {COUNT_W{1'b0}};
-      rd_done_q <= 1'b0;
-      ul_block_q <= {(BLOCK_W + 1) {1'b0}};
-    end else if (cgo_take || (phase_q == PH_LOAD) || (phase_q == PH_FINISH)) begin
-      rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_layer_q <= {LAYER_W{1'b0}};
-      rd_pos_q <= {CODE_DEG_W{1'b0}};
-      rd_iter_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      rd_done_q <= 1'b0;
-      ul_block_q <= {(BLOCK_W + 1) {1'b0}};
-    end else if (iter_finished || sweep_finished) begin
-      rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_layer_q <= {LAYER_W{1'b0}};
-      rd_pos_q <= {CODE_DEG_W{1'b0}};
-      rd_done_q <= 1'b0;
-    end else if (iter_issue || sweep_issue) begin
-      if (rd_last) begin
-        rd_pos_q <= {CODE_DEG_W{1'b0}};
-        if (rd_layer_q == LAST_LAYER) begin
-          rd_layer_q <= {LAYER_W{1'b0}};
-          rd_k_q <= {CODE_CIRC_W{1'b0}};
-          rd_iter_q <= rd_iter_q + 1'b1;
-          if (sweep_issue || (rd_iter_q == {1'b0, budget_q})) begin
-            rd_done_q <= 1'b1;
-          end
-        end else begin
-          rd_layer_q <= rd_layer_q + 1'b1;
-          rd_k_q <= rd_k_q + 1'b1;
-        end
-      end else begin
-        rd_pos_q <= rd_pos_q + 1'b1;
-        rd_k_q   <= rd_k_q + 1'b1;
-      end
-    end else if (unload_issue) begin
-      ul_block_q <= ul_block_q + 1'b1;
-      if (ul_block_q[BLOCK_W-1:0] == (hard_unload_q ? LAST_INFO_BLOCK : LAST_BLOCK)) begin
-        rd_done_q <= 1'b1;
-      end
-    end
-  end
-
-  // stage 1 takes an issued read or a load response
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      st_valid_q <= 4'b0000;
-    end else begin
-      st_valid_q <= {st_valid_q[3:1], issue || (rsp_take && (phase_q == PH_LOAD))};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_take && (phase_q == PH_LOAD)) begin
-      st_kind_q[1] <= KIND_LOAD;
-      st_col_q[1]  <= rsp_block_q[BLOCK_W-1:0];
-      s1_shift_q   <= col_pre_rot(rsp_block_q[BLOCK_W-1:0]);
-    end else begin
-      st_kind_q[1] <= (phase_q == PH_ITER) ? KIND_ITER :
-          (phase_q == PH_SWEEP) ? KIND_SWEEP : KIND_UNLOAD;
-      st_col_q[1] <= issue_col;
-      s1_shift_q <= issue_shift;
-    end
-    st_k_q[1] <= rd_k_q;
-    st_layer_q[1] <= rd_layer_q;
-    st_pos_q[1] <= rd_pos_q;
-    st_first_q[1] <= rd_first;
-    st_last_q[1] <= rd_last;
-    st_iter_q[1] <= rd_iter_q;
-    st_kind_q[2] <= st_kind_q[1];
-    st_kind_q[3] <= st_kind_q[2];
-    st_kind_q[4] <= st_kind_q[3];
-    st_col_q[2] <= st_col_q[1];
-    st_col_q[3] <= st_col_q[2];
-    st_col_q[4] <= st_col_q[3];
-    st_k_q[2] <= st_k_q[1];
-    st_k_q[3] <= st_k_q[2];
-    st_k_q[4] <= st_k_q[3];
-    st_layer_q[2] <= st_layer_q[1];
-    st_layer_q[3] <= st_layer_q[2];
-    st_layer_q[4] <= st_layer_q[3];
-    st_pos_q[2] <= st_pos_q[1];
-    st_pos_q[3] <= st_pos_q[2];
-    st_pos_q[4] <= st_pos_q[3];
-    st_first_q[3:2] <= st_first_q[2:1];
-    st_last_q[4:2] <= st_last_q[3:1];
-    st_iter_q[2] <= st_iter_q[1];
-    st_iter_q[3] <= st_iter_q[2];
-    st_iter_q[4] <= st_iter_q[3];
-  end
-
-  assign s1_load = (st_kind_q[1] == KIND_LOAD);
-  assign load_data = load_data_q;
-  assign s1_shift = s1_shift_q;
-
-  // stage 3 feeds the check node array and the syndrome
-  assign cnu_s3_valid = st_valid_q[3] && (st_kind_q[3] == KIND_ITER);
-  assign s3_pos = st_pos_q[3];
-  assign s3_first = st_first_q[3];
-  assign s3_last = st_last_q[3];
-  assign s3_slot = st_layer_q[3][0];
-  assign s3_fresh = (st_iter_q[3] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  assign synd_s3_valid = st_valid_q[3] &&
-      ((st_kind_q[3] == KIND_ITER) || (st_kind_q[3] == KIND_SWEEP));
-  assign s3_sweep = (st_kind_q[3] == KIND_SWEEP);
-  assign s3_parity_set = st_iter_q[3][0];
-
-  // stage 4 stores the q signs
-  assign sign_we = st_valid_q[4] && (st_kind_q[4] == KIND_ITER);
-  assign sign_waddr = st_k_q[4];
-
-  // unload results
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ul_valid_q <= 1'b0;
-    end else begin
-      ul_valid_q <= st_valid_q[3] && (st_kind_q[3] == KIND_UNLOAD);
-    end
-  end
-
-  always @(*) begin
-    ul_channel = banks_to_lanes(lc_out_data, st_col_q[3][BANK_W-1:0]);
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      ul_difference = $signed({s3_post[lane*POST_W+POST_W-1], s3_post[lane*POST_W+:POST_W]}) -
-          $signed({{(POST_W + 1 - LLR_W) {ul_channel[lane*LLR_W+LLR_W-1]}},
-                   ul_channel[lane*LLR_W+:LLR_W]});
-      if (ul_difference > LLR_MAX) begin
-        ul_extrinsic[lane*LLR_W+:LLR_W] = LLR_MAX;
-      end else if (ul_difference < -LLR_MAX) begin
-        ul_extrinsic[lane*LLR_W+:LLR_W] = -LLR_MAX;
-      end else begin
-        ul_extrinsic[lane*LLR_W+:LLR_W] = ul_difference[LLR_W-1:0];
-      end
-      ul_hard[lane] = s3_post[lane*POST_W+POST_W-1];
-    end
-  end
-
-  always @(posedge clk) begin
-    ul_hard_q <= ul_hard;
-    ul_le_q   <= lanes_to_banks(ul_extrinsic, st_col_q[3][BANK_W-1:0]);
-    ul_col_q  <= st_col_q[3];
-  end
-
-  assign crc_valid = ul_valid_q && hard_unload_q;
-  assign crc_block = ul_col_q;
-  assign crc_hd = ul_hard_q;
-
-  mt_dec_queue #(
-      .WIDTH (BA_LLR_WR_W),
-      .STAGES(OUT_STAGES)
-  ) u_lwr_queue (
+  // check state prefetch and write-back
+  mt_lseq_pf u_pf (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ul_valid_q && !hard_unload_q),
-      .in_stop(lwr_in_stop),
-      .in_data({ul_le_q, {NUM_BANKS{ul_col_q}}, {NUM_BANKS{1'b1}}, slot_q}),
-      .out_valid(dec_lwr_valid),
-      .out_stop(dec_lwr_stop),
-      .out_data(dec_lwr_data)
+      .cgo_take(cgo_take),
+      .phase_iter(phase_iter),
+      .killed(killed_q),
+      .converged(converged_q),
+      .budget(budget_q),
+      .iter_issue(iter_issue),
+      .rd_last(rd_last),
+      .rd_slot(rd_slot),
+      .cnu_s3_valid(cnu_s3_valid),
+      .s3_last(s3_last),
+      .s3_slot(s3_slot),
+      .s4_finalize(s4_finalize),
+      .s4_layer(s4_layer),
+      .old_ready(old_ready),
+      .mag_ce(mag_ce),
+      .mag_we(mag_we),
+      .mag_addr(mag_addr),
+      .mag_write_slot(mag_write_slot),
+      .mag_load(mag_load),
+      .mag_load_slot(mag_load_slot)
   );
 
-  mt_dec_queue #(
-      .WIDTH (HD_WR_W),
-      .STAGES(OUT_STAGES)
-  ) u_hwr_queue (
+  // llr requests, unload and credits
+  mt_lseq_ul u_ul (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ul_valid_q && hard_unload_q),
-      .in_stop(hwr_in_stop),
-      .in_data({ul_hard_q, ul_col_q, slot_q}),
-      .out_valid(dec_hwr_valid),
-      .out_stop(dec_hwr_stop),
-      .out_data(dec_hwr_data)
+      .cgo_take(cgo_take),
+      .load_finished(load_finished),
+      .phase_load(phase_load),
+      .phase_unload(phase_unload),
+      .killed(killed_q),
+      .hard_unload(hard_unload_q),
+      .slot(slot_q),
+      .unload_issue(unload_issue),
+      .s3_unload(s3_unload),
+      .s3_col(s3_col),
+      .s3_post(s3_post),
+      .dec_lrd_req_valid(dec_lrd_req_valid),
+      .dec_lrd_req_stop(dec_lrd_req_stop),
+      .dec_lrd_req_data(dec_lrd_req_data),
+      .sbf_clrd_rsp_valid(sbf_clrd_rsp_valid),
+      .sbf_clrd_rsp_stop(sbf_clrd_rsp_stop),
+      .sbf_clrd_rsp_data(sbf_clrd_rsp_data),
+      .dec_lwr_valid(dec_lwr_valid),
+      .dec_lwr_stop(dec_lwr_stop),
+      .dec_lwr_data(dec_lwr_data),
+      .dec_hwr_valid(dec_hwr_valid),
+      .dec_hwr_stop(dec_hwr_stop),
+      .dec_hwr_data(dec_hwr_data),
+      .rsp_take(rsp_take),
+      .rsp_block(rsp_block),
+      .load_data(load_data),
+      .ul_room(ul_room),
+      .ul_busy(ul_busy),
+      .outputs_idle(outputs_idle),
+      .crc_valid(crc_valid),
+      .crc_block(crc_block),
+      .crc_hd(crc_hd)
   );
-
-  assign out_leave = (dec_lwr_valid && !dec_lwr_stop) || (dec_hwr_valid && !dec_hwr_stop);
-
-  // credits: llr reads in flight, queued channel llrs, unload words in flight
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= {CREDIT_W{1'b0}};
-      lc_count_q <= {CREDIT_W{1'b0}};
-      ul_lc_inflight_q <= {CREDIT_W{1'b0}};
-      out_credit_q <= {CREDIT_W{1'b0}};
-    end else begin
-      outstanding_q <= outstanding_q + {{(CREDIT_W - 1) {1'b0}}, req_push} -
-          {{(CREDIT_W - 1) {1'b0}}, rsp_take};
-      lc_count_q <= lc_count_q + {{(CREDIT_W - 1) {1'b0}}, rsp_take && (phase_q != PH_LOAD)} -
-          {{(CREDIT_W - 1) {1'b0}}, lc_pop};
-      ul_lc_inflight_q <= ul_lc_inflight_q +
-          {{(CREDIT_W - 1) {1'b0}}, unload_issue && !hard_unload_q} -
-          {{(CREDIT_W - 1) {1'b0}}, ext_unload_s3};
-      out_credit_q <= out_credit_q + {{(CREDIT_W - 1) {1'b0}}, unload_issue} -
-          {{(CREDIT_W - 1) {1'b0}}, out_leave};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_block_q <= {(BLOCK_W + 1) {1'b0}};
-      rsp_block_q <= {(BLOCK_W + 1) {1'b0}};
-    end else if (cgo_take || load_finished) begin
-      req_block_q <= {(BLOCK_W + 1) {1'b0}};
-      rsp_block_q <= {(BLOCK_W + 1) {1'b0}};
-    end else begin
-      if (req_push) begin
-        req_block_q <= req_block_q + 1'b1;
-      end
-      if (rsp_take) begin
-        rsp_block_q <= rsp_block_q + 1'b1;
-      end
-    end
-  end
-
-  // check state prefetch and write-back on the one-port store
-  assign pf_slot = pf_layer_q[0];
-  assign mag_write_go = |mag_write_pending_q;
-  assign mag_write_sel = !mag_write_pending_q[0];
-  assign pf_request = !mag_write_go && (phase_q == PH_ITER) && !killed_q && !converged_q &&
-      (pf_iter_q <= {1'b0, budget_q}) && old_free_q[pf_slot] && !old_ready_q[pf_slot];
-
-  assign mag_ce = mag_write_go || pf_request;
-  assign mag_we = mag_write_go;
-  assign mag_addr = mag_write_go ? mag_write_layer_q[mag_write_sel] : pf_layer_q;
-  assign mag_write_slot = mag_write_sel;
-  assign mag_load = pf_load_q;
-  assign mag_load_slot = pf_load_slot_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_layer_q <= {LAYER_W{1'b0}};
-      pf_iter_q <= {COUNT_W{1'b0}};
-      pf_load_q <= 1'b0;
-      pf_load_slot_q <= 1'b0;
-      old_free_q <= 2'b11;
-      old_ready_q <= 2'b00;
-      mag_write_pending_q <= 2'b00;
-      mag_write_layer_q[0] <= {LAYER_W{1'b0}};
-      mag_write_layer_q[1] <= {LAYER_W{1'b0}};
-    end else if (cgo_take) begin
-      pf_layer_q <= {LAYER_W{1'b0}};
-      pf_iter_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      pf_load_q <= 1'b0;
-      old_free_q <= 2'b11;
-      old_ready_q <= 2'b00;
-      mag_write_pending_q <= 2'b00;
-    end else begin
-      pf_load_q <= pf_request;
-      pf_load_slot_q <= pf_slot;
-      if (pf_request) begin
-        old_free_q[pf_slot] <= 1'b0;
-        if (pf_layer_q == LAST_LAYER) begin
-          pf_layer_q <= {LAYER_W{1'b0}};
-          pf_iter_q  <= pf_iter_q + 1'b1;
-        end else begin
-          pf_layer_q <= pf_layer_q + 1'b1;
-        end
-      end
-      if (pf_load_q) begin
-        old_ready_q[pf_load_slot_q] <= 1'b1;
-      end
-      if (iter_issue && rd_last) begin
-        old_ready_q[rd_slot] <= 1'b0;
-      end
-      if (cnu_s3_valid && s3_last) begin
-        old_free_q[s3_slot] <= 1'b1;
-      end
-      if (mag_write_go) begin
-        mag_write_pending_q[mag_write_sel] <= 1'b0;
-      end
-      if (st_valid_q[4] && (st_kind_q[4] == KIND_ITER) && st_last_q[4]) begin
-        mag_write_pending_q[st_layer_q[4][0]] <= 1'b1;
-        mag_write_layer_q[st_layer_q[4][0]]   <= st_layer_q[4];
-      end
-    end
-  end
-
-  // write phase
-  assign writer_held = (wr_ptr_q[wr_slot_q] == {CODE_DEG_W{1'b0}}) &&
-      (wr_iter_q[wr_slot_q] > decided_iter_q + 1'b1);
-  assign w0_drop = killed_q || converged_q;
-  assign w0_go = wr_active_q[wr_slot_q] && (w0_drop || !writer_held);
-  assign w0_end = (wr_ptr_q[wr_slot_q] == layer_last_pos(wr_layer_q[wr_slot_q]));
-  assign w0_valid = w0_go && !w0_drop;
-  assign w0_pos = wr_ptr_q[wr_slot_q];
-  assign w0_slot = wr_slot_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_active_q <= 2'b00;
-      wr_slot_q <= 1'b0;
-      wr_layer_q[0] <= {LAYER_W{1'b0}};
-      wr_layer_q[1] <= {LAYER_W{1'b0}};
-      wr_iter_q[0] <= {COUNT_W{1'b0}};
-      wr_iter_q[1] <= {COUNT_W{1'b0}};
-      wr_ptr_q[0] <= {CODE_DEG_W{1'b0}};
-      wr_ptr_q[1] <= {CODE_DEG_W{1'b0}};
-      wr_k_q[0] <= {CODE_CIRC_W{1'b0}};
-      wr_k_q[1] <= {CODE_CIRC_W{1'b0}};
-    end else if (cgo_take) begin
-      wr_active_q <= 2'b00;
-      wr_slot_q   <= 1'b0;
-    end else begin
-      if (w0_go) begin
-        wr_ptr_q[wr_slot_q] <= wr_ptr_q[wr_slot_q] + 1'b1;
-        wr_k_q[wr_slot_q]   <= wr_k_q[wr_slot_q] + 1'b1;
-        if (w0_end) begin
-          wr_active_q[wr_slot_q] <= 1'b0;
-          wr_slot_q <= !wr_slot_q;
-        end
-      end
-      if (st_valid_q[4] && (st_kind_q[4] == KIND_ITER) && st_last_q[4]) begin
-        wr_active_q[st_layer_q[4][0]] <= 1'b1;
-        wr_layer_q[st_layer_q[4][0]] <= st_layer_q[4];
-        wr_iter_q[st_layer_q[4][0]] <= st_iter_q[4];
-        wr_ptr_q[st_layer_q[4][0]] <= {CODE_DEG_W{1'b0}};
-        wr_k_q[st_layer_q[4][0]] <= layer_start(st_layer_q[4]);
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wp_valid_q <= 3'b000;
-      wp_drop_q <= 3'b000;
-      wp_iter_end_q <= 3'b000;
-    end else begin
-      wp_valid_q <= {wp_valid_q[2:1], w0_go};
-      wp_drop_q <= {wp_drop_q[2:1], w0_drop};
-      wp_iter_end_q <= {
-        wp_iter_end_q[2:1], w0_go && w0_end && (wr_layer_q[wr_slot_q] == LAST_LAYER)
-      };
-    end
-  end
-
-  always @(posedge clk) begin
-    w1_k_q <= wr_k_q[wr_slot_q];
-    wp_iter_q[1] <= wr_iter_q[wr_slot_q];
-    wp_iter_q[2] <= wp_iter_q[1];
-    wp_iter_q[3] <= wp_iter_q[2];
-    w2_col_q <= circ_col(w1_k_q);
-  end
-
-  // posterior writes: load at stage 3, layer updates at w2
-  assign post_wsel_load = st_valid_q[3] && (st_kind_q[3] == KIND_LOAD);
-  assign post_we = post_wsel_load || (wp_valid_q[2] && !wp_drop_q[2]);
-  assign post_waddr = post_wsel_load ? st_col_q[3] : w2_col_q;
-  assign synd_w2_valid = wp_valid_q[2] && !wp_drop_q[2];
-  assign w2_parity_set = wp_iter_q[2][0];
-
-  // convergence decision one cycle after an iteration's last write
-  assign decide = wp_valid_q[3] && !wp_drop_q[3] && wp_iter_end_q[3];
-  assign decide_converged = !unsat_any[wp_iter_q[3][0]] && !changed_any[wp_iter_q[3][0]];
-  assign clear_valid = decide;
-  assign clear_parity_set = wp_iter_q[3][0];
-
-  // hazard scoreboard
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= {BLOCKS{1'b0}};
-    end else begin
-      if (iter_issue) begin
-        pending_q[rd_col] <= 1'b1;
-      end
-      if (wp_valid_q[2]) begin
-        pending_q[w2_col_q] <= 1'b0;
-      end
-    end
-  end
 
   // phase control
-  assign pipe_busy = |st_valid_q || ul_valid_q;
-  assign write_busy = |wr_active_q || |wp_valid_q;
-  assign load_finished = (phase_q == PH_LOAD) && !killed_q && (rsp_block_q == BLOCKS) && !pipe_busy;
+  assign pipe_busy = st_busy || ul_busy;
+  assign load_finished = (phase_q == PH_LOAD) && !killed_q && (rsp_block == BLOCKS) && !pipe_busy;
   assign iter_finished = (phase_q == PH_ITER) && (converged_q || iter_done_q || killed_q) &&
       (rd_first || rd_done_q) && !pipe_busy && !write_busy;
   assign sweep_finished = (phase_q == PH_SWEEP) && !killed_q && rd_done_q && !pipe_busy &&
       !sweep_busy;
   assign unload_finished = (phase_q == PH_UNLOAD) && !killed_q && rd_done_q && !pipe_busy;
-  assign outputs_idle = (out_credit_q == {CREDIT_W{1'b0}}) && (outstanding_q == {CREDIT_W{1'b0}}) &&
-      (lc_count_q == {CREDIT_W{1'b0}}) && !dec_lrd_req_valid;
   assign finish_ready = (phase_q == PH_FINISH) && outputs_idle && !pipe_busy &&
       !write_busy && (killed_q || !hard_unload_q || crc_done);
 
@@ -909,12 +437,12 @@ module mt_lseq (
         end
       end
       if (decide) begin
-        decided_iter_q <= wp_iter_q[3];
+        decided_iter_q <= decide_iter;
         if (decide_converged) begin
           converged_q <= 1'b1;
           stopped_q   <= 1'b1;
-          stop_iter_q <= wp_iter_q[3][ITER_W-1:0];
-        end else if (wp_iter_q[3] == {1'b0, budget_q}) begin
+          stop_iter_q <= decide_iter[ITER_W-1:0];
+        end else if (decide_iter == {1'b0, budget_q}) begin
           iter_done_q <= 1'b1;
         end
       end

@@ -488,7 +488,7 @@ async def test_kill(dut):
         done = await h.wait_done(cycle_limit(budget))
         assert done["killed"] == 1 and done["slot"] == 4, f"kill in phase {phase}: {done}"
         assert not h.read_queue, "responses outstanding after a killed done"
-        assert int(dut.u_lseq.pending_q.value) == 0, "scoreboard not empty after a kill"
+        assert int(dut.u_lseq.u_rd.pending_q.value) == 0, "scoreboard not empty after a kill"
         dut._log.info("kill in phase %d answered at cycle %d", phase, done["cycle"])
         lc = noisy_codeword(rng, 8, 3.0)
         await run_sector(h, 0, lc, 8, False, 1, log=dut._log)
@@ -549,7 +549,7 @@ async def test_converging_stream(dut):
         h.go(slot, budget, final, offset)
         done = await h.wait_done(cycle_limit(budget))
         check_done(h, slot, done, expect, dut._log)
-        pending = int(dut.u_lseq.pending_q.value)
+        pending = int(dut.u_lseq.u_rd.pending_q.value)
         assert pending == 0, f"sector {index}: pending-write bits {pending:036x} after its done"
     assert hard_unloads == {True, False}, "both unload kinds must be exercised"
     share = h.array_stopped / max(h.array_cycles, 1)
@@ -597,7 +597,7 @@ async def test_kill_near_done(dut):
         answers.append((when, done["killed"]))
         await ClockCycles(dut.clk, 20)
         assert not h.dones, f"a second done after a kill at {when}"
-        assert int(dut.u_lseq.pending_q.value) == 0, "scoreboard not empty after a kill"
+        assert int(dut.u_lseq.u_rd.pending_q.value) == 0, "scoreboard not empty after a kill"
         lc = noisy_codeword(rng, 8, 2.0)
         await run_sector(h, 0, lc, 8, False, 1)
     dut._log.info("kill answers %s", answers)
