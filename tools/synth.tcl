@@ -9,6 +9,7 @@ set libs {}
 set dont_use {}
 set defines {}
 set resets {}
+set parameters {}
 
 set words $argv
 while {[llength $words] > 0} {
@@ -24,6 +25,7 @@ while {[llength $words] > 0} {
     -dont_use { lappend dont_use $value }
     -define { lappend defines $value }
     -reset { lappend resets $value }
+    -param { lappend parameters $value }
     default { error "synth.tcl: unknown option $option" }
   }
 }
@@ -75,6 +77,7 @@ if {[llength $dont_use] > 0} {
 set rtl_options [list -top $top]
 foreach dir $includes { lappend rtl_options -include $dir }
 foreach name $defines { lappend rtl_options -define $name }
+foreach setting $parameters { lappend rtl_options -parameter $setting }
 read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 if {[llength $resets] > 0} {

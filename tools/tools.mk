@@ -27,19 +27,21 @@ SYNTH_RUN = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(
 	--sdc $(3) --same-polarity +define+MT_USE_MACROS -o $(4) -f $(1) > $(5) 2>&1
 
 # synthesis with timing reports at the slow corner, by synth.tcl:
-# $(call SYNTH_TIMED_RUN,file list,top,sdc,folder,log), with SYNTH_LIBS (macros last)
-# and the cell patterns of SYNTH_DONT_USE. The folder gets the netlist
+# $(call SYNTH_TIMED_RUN,file list,top,sdc,folder,log,parameters), with SYNTH_LIBS
+# (macros last), the cell patterns of SYNTH_DONT_USE and parameters of the top
+# as name=value words. The folder gets the netlist
 # <top>.v, the stages for the equivalence check and the reports, among them
 # summary.tsv and worst_paths.tsv, whose columns SYNTH_SUMMARY_COLUMNS and
 # SYNTH_PATH_COLUMNS name.
-SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_SCRIPT := $(abspath tools/synth.tcl)
 SYNTH_EFFORT ?= medium
 # gatesyn sizes cells down to the clock, so a slack near zero is usual. The
 # last column holds the spare time that its note FLOW-041 gives for a build for
 # speed, or "-" where the clock is not loose.
 SYNTH_TIMED_RUN = $(GATESYN) $(SYNTH_SCRIPT) -top $(2) -f $(1) -sdc $(3) -out $(4) \
 	-threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) $(addprefix -lib ,$(SYNTH_LIBS)) \
-	$(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') -define MT_USE_MACROS -reset rst_n > $(5) 2>&1 && \
+	$(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') $(addprefix -param ,$(6)) \
+	-define MT_USE_MACROS -reset rst_n > $(5) 2>&1 && \
 	spare=$$(sed -n 's/.*FLOW-041.*some \([0-9]*\) ps to spare.*/\1/p' $(5)) && \
 	sed -i "s/$$/\t$${spare:--}/" $(4)/summary.tsv
 SYNTH_SUMMARY_COLUMNS := unit cells registers macros area_um2 wns_ps wns_ideal_ps tns_ideal_ps port_to_port \
@@ -50,7 +52,8 @@ SYNTH_PATH_COLUMNS := unit slack_ps start end depth
 EQCHECK_RUN = $(EQCHECK) --config $(1) > $(2) 2>&1
 
 # Equivalence of a synthesized or routed netlist with its RTL:
-# $(call EQUIV_NETLIST_RUN,file list,top,netlist,stages folder,folder,libraries)
+# $(call EQUIV_NETLIST_RUN,file list,top,netlist,stages folder,folder,libraries,parameters)
+# with parameters of the top as name=value words, as given to synthesis.
 # The checker reads no gzip and refuses inputs in its working folder, so the
 # folder gets plain copies of the libraries, and the reference, the netlist and
 # the stages of synthesis go one folder below it. Only exit 0 passes.
@@ -62,7 +65,7 @@ for lib in $(6); do \
 	case $$lib in *.gz) gunzip -c $$lib > $(5)/in/libs/$$(basename $$lib .gz) ;; *) cp $$lib $(5)/in/libs/ ;; esac; \
 done && \
 cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
-$(GATESYN) ref --top $(2) $(addprefix --lib ,$(6)) +define+MT_USE_MACROS -f $(1) \
+$(GATESYN) ref --top $(2) $(addprefix --lib ,$(6)) +define+MT_USE_MACROS $(addprefix -G ,$(7)) -f $(1) \
 	-o $(5)/in/ref.v --findings $(5)/in/ref.found > $(5)/ref.log 2>&1 && \
 { echo "input_paths:"; \
 	echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -85,3 +88,20 @@ LAYOUT_EXE = $(shell command -v $(LAYPNR))
 
 # tool versions for the record
 TOOL_VERSIONS = $(GATESYN) --version; $(POPPY) --version; $(EQCHECK) --version; $(LAYPNR) --version
+
+# Gate-level simulation of a netlist in four states from unknown values, with
+# the paths and timing checks of the cell models off:
+# $(call GLS_SIM_RUN,file list,top,seed,log)
+GLS_SIM_RUN = $(POPPY) sim --timescale $(SIM_TIMESCALE) -nospecify -f $(1) --top $(2) --seed $(3) > $(4) 2>&1
+
+# A netlist under cocotb is compiled through poppy's Verilator interface, in two
+# states, because the four-state run with the VPI plug-in took 60 ms a cycle on
+# a 39,000-cell netlist, some 300 times longer:
+# $(call GLS_COCOTB_BUILD,file list,top,folder,public config,cocotb lib dir,cocotb share dir,log)
+GLS_BUILD_JOBS ?= 4
+GLS_COCOTB_BUILD = $(POPPY) verilate -cc --exe --build -Mdir $(3) --top-module $(2) --prefix Vtop -o $(2) \
+	--vpi $(4) -LDFLAGS "-Wl,-rpath,$(5) -L$(5) -lcocotbvpi_verilator" --timescale $(SIM_TIMESCALE) \
+	--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+	--build-jobs $(GLS_BUILD_JOBS) -j $(GLS_BUILD_JOBS) -f $(1) $(6)/lib/verilator/verilator.cpp > $(7) 2>&1
+# its run-time arguments: every register and memory word from a random value
+GLS_COCOTB_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+$(1)
