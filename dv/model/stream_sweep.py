@@ -1,0 +1,93 @@
+import argparse
+import sys
+from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from mtmodel.channel import ChannelModel, pick_registers  # noqa: E402
+from mtmodel.code import PAYLOAD_BYTES, default_code  # noqa: E402
+from mtmodel.sector import STATUS_NAMES, run_sector  # noqa: E402
+
+TEST_NAME = "StreamLineRate"
+SECTORS = 24
+JITTER = 0.05
+MAX_AVERAGE_PASSES = 2
+MAX_AVERAGE_ITERATIONS = 8
+
+
+def stimulus_seed(seed=1, name=TEST_NAME):
+    """Seed of the top-level test's stimulus for a simulator seed."""
+    return seed * 1000 + sum(name.encode())
+
+
+def stream_sectors(seed, snr_db, jitter, count, code=None):
+    """The first count sectors of StreamLineRate and their parameter set, drawn as its stimulus draws them."""
+    code = code or default_code()
+    rng = np.random.default_rng(seed)
+    channel = ChannelModel(snr_db=snr_db, jitter=jitter, seed=seed)
+    params = pick_registers(channel)
+    sectors = []
+    for _ in range(count):
+        payload = rng.integers(0, 256, PAYLOAD_BYTES, dtype=np.uint8).tobytes()
+        bits = code.encode_payload(payload)[0]
+        sectors.append(channel.make_samples(bits))
+    return sectors, params
+
+
+def stream_point(seed, snr_db, jitter=JITTER, count=SECTORS):
+    """Status, passes and iterations of every sector at one SNR."""
+    code = default_code()
+    sectors, params = stream_sectors(seed, snr_db, jitter, count, code)
+    results = [run_sector(samples, erased, params, code=code, keep_debug=False) for samples, erased in sectors]
+    return snr_db, [(result.status, result.passes, result.iterations) for result in results]
+
+
+def within_load(results):
+    passes = np.mean([r[1] for r in results])
+    iterations = np.mean([r[2] for r in results])
+    return passes <= MAX_AVERAGE_PASSES and iterations <= MAX_AVERAGE_ITERATIONS
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1, help="simulator seed of the top-level run")
+    parser.add_argument("--jitter", type=float, default=JITTER)
+    parser.add_argument("--count", type=int, default=SECTORS)
+    parser.add_argument("--low", type=float, default=7.0)
+    parser.add_argument("--high", type=float, default=11.0)
+    parser.add_argument("--step", type=float, default=0.25)
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    seed = stimulus_seed(args.seed)
+    grid = [round(args.low + i * args.step, 2) for i in range(int(round((args.high - args.low) / args.step)) + 1)]
+    with ProcessPoolExecutor(args.jobs) as pool:
+        points = dict(pool.map(stream_point, [seed] * len(grid), grid, [args.jitter] * len(grid),
+                               [args.count] * len(grid)))
+
+    print(f"{args.count} sectors, stimulus seed {seed}, jitter {args.jitter}")
+    print("snr_db  passes  iterations  not_good")
+    for snr in grid:
+        results = points[snr]
+        bad = [STATUS_NAMES[r[0]] for r in results if r[0] != 0]
+        print(f"{snr:6.2f}  {np.mean([r[1] for r in results]):6.3f}  {np.mean([r[2] for r in results]):10.3f}  "
+              f"{len(bad)}")
+
+    # the lowest point from which every higher point of the grid is within the load too
+    chosen = None
+    for snr in reversed(grid):
+        if not within_load(points[snr]):
+            break
+        chosen = snr
+    if chosen is None or chosen == grid[0]:
+        print("no point of the grid bounds the load from below, widen the grid")
+        return 1
+    print(f"lowest SNR within {MAX_AVERAGE_PASSES} passes and {MAX_AVERAGE_ITERATIONS} iterations: {chosen:.2f} dB")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
