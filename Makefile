@@ -273,6 +273,70 @@ $(BUILD)/pnr/%/pnr.ok: $(BUILD)/syn/%/summary.tsv
 			exit failed }' $(@D)/signoff.txt
 	@touch $@
 
+# Gate-level simulation of the synthesized full design, outside CI like synth
+# and pnr. gls-reset starts the netlist from unknown values in the four-state
+# simulator and fails if a control output is unknown after reset. gls-test runs
+# the cocotb test of dv/tests/gls on the netlist with the top-level
+# environment. Both read the netlist that make synth writes, the kit's cell
+# models and the macro models of the testbenches.
+GLS_NETLIST ?= $(BUILD)/syn/mt_top/mt_top.v
+GLS_DIR ?= $(BUILD)/gls
+GLS_SEED ?= 1
+GLS_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_MACRO_MODELS := dv/tests/unit/common/macro_models.f
+GLS_MACRO_FILES := $(wildcard dv/tests/unit/common/fake*.sv dv/tests/unit/common/mt_model_*.sv)
+GLS_BINARY := $(GLS_DIR)/obj/mt_top
+
+# $(call gls_files,file list,testbench)
+gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
+		|| { echo "gls: no cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }; \
+	for model in $(GLS_CELL_MODELS); do test -f $$model || { echo "gls: no cell model $$model"; exit 1; }; done; \
+	{ echo "+incdir+rtl/include"; echo "$(2)"; echo "$(GLS_NETLIST)"; \
+		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; echo "-f $(GLS_MACRO_MODELS)"; } > $(1)
+
+.PHONY: gls-reset gls-test
+
+gls-reset: $(GLS_DIR)/reset.ok
+
+gls-test: $(GLS_DIR)/test.result
+	@$(call summarize,gls-test,$<)
+
+$(GLS_NETLIST):
+	@echo "gls: no netlist $@, make synth SYNTH_UNITS=mt_top writes it"
+	@exit 1
+
+$(GLS_DIR)/reset.ok: $(GLS_NETLIST) FORCE
+	@rm -f $@
+	@mkdir -p $(@D)
+	@$(call gls_files,$(@D)/reset.f,dv/tests/gls/tb_gls_reset.sv)
+	@echo "gls-reset: $(GLS_NETLIST)"
+	@$(call GLS_SIM_RUN,$(@D)/reset.f,tb_gls_reset,$(GLS_SEED),$(@D)/reset.log) \
+		|| { grep '^gls-reset:' $(@D)/reset.log; grep -E '$(SIM_ERROR_PATTERN)' $(@D)/reset.log | head -n 5; \
+			echo "gls-reset: failed, see $(@D)/reset.log"; exit 1; }
+	@grep '^gls-reset:' $(@D)/reset.log
+	@! grep -Eq '$(SIM_ERROR_PATTERN)' $(@D)/reset.log || { echo "gls-reset: errors in $(@D)/reset.log"; exit 1; }
+	@grep -q '^gls-reset: every control output known' $(@D)/reset.log \
+		|| { echo "gls-reset: no verdict in $(@D)/reset.log"; exit 1; }
+	@touch $@
+
+$(GLS_BINARY): $(GLS_NETLIST) $(GLS_MACRO_FILES) dv/tests/gls/public.vlt
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@$(call gls_files,$(GLS_DIR)/test.f,)
+	@echo "gls-test: build of $(GLS_NETLIST)"
+	@start=$$(date +%s); \
+		$(call GLS_COCOTB_BUILD,$(GLS_DIR)/test.f,mt_top,$(@D),dv/tests/gls/public.vlt,$(shell $(PYTHON) -m cocotb_tools.config --lib-dir),$(shell $(PYTHON) -m cocotb_tools.config --share),$(GLS_DIR)/build.log) \
+		|| { tail -n 20 $(GLS_DIR)/build.log; rm -f $@; echo "gls-test: build failed, see $(GLS_DIR)/build.log"; exit 1; }; \
+		echo "gls-test: build done in $$(( $$(date +%s) - start )) s"
+	@test -x $@ || { echo "gls-test: the build left no binary $@"; exit 1; }
+
+$(GLS_DIR)/test.result: $(GLS_BINARY) FORCE
+	@rm -f $@
+	@$(PYTHON) dv/tests/gls/run.py --binary $< --test-dir $(GLS_DIR)/run --seed $(GLS_SEED) \
+		--plusargs "$(call GLS_COCOTB_PLUSARGS,$(GLS_SEED))" --result $@ > $(GLS_DIR)/test.log 2>&1 || true
+	@grep -E '^(pass|FAIL|gls-test):' $(GLS_DIR)/test.log || true
+	@test -s $@ || echo "0 1" > $@
+
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/formal
 
