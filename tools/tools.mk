@@ -17,6 +17,9 @@ SIM_ERROR_PATTERN = ^(ERROR|FATAL):
 # Only the first --top gets the checks on built logic, so every top is a run of its own.
 ELAB_RUN = $(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1) > $(3) 2>&1
 
+# lines of a synthesis-lint log that are warnings, for the waiver check of elab
+ELAB_WARNING_PATTERN := ^Warning:
+
 # the same with the platform macros as port-only blackboxes
 ELAB_MACROS_RUN = $(GATESYN) lint --top $(2) --rules chip --no-latches \
 	--ours $(MACRO_BLACKBOXES) --empty-blackboxes +define+MT_USE_MACROS $(4) -f $(1) > $(3) 2>&1
