@@ -77,7 +77,7 @@ summarize = awk '{ passed += $$1; failed += $$2 } \
 	END { printf "$(1): %d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' $(2)
 
 .SECONDEXPANSION:
-.PHONY: all lint test unit-test top-test model-test elab formal synth pnr clean FORCE
+.PHONY: all lint test unit-test top-test model-test elab formal synth pnr pnr-report clean FORCE
 
 all: lint test elab
 
@@ -183,15 +183,30 @@ $(BUILD)/formal/%.ok: formal/%.sby FORCE
 
 # synthesis and timing at the slow corner, every unit and then the full design
 include syn/macros.mk
+include syn/blocks.mk
 
 SYNTH_SDC := syn/constraints.sdc
-SYNTH_UNITS ?= mt_enc mt_sbuf mt_dec mt_det mt_top
+SYNTH_UNITS ?= mt_enc mt_sbuf mt_dec mt_det mt_reg mt_sched mt_out mt_rec mt_top
 SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE := $(CELL_DONT_USE)
 SYNTH_SUMMARIES := $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/summary.tsv)
 
+# Every unit must leave a tenth of the 2,083 ps period to spare in a build for
+# speed, so that layout and later changes have room.
+SYNTH_HEADROOM_PS := 208
+
 # one synthesis at a time
 .NOTPARALLEL: synth pnr
+
+# $(call synth_block,file list,top,folder,parameters), run from the folder of the sources
+synth_block = rm -rf $(3) && mkdir -p $(3) && \
+	{ test -f $(1) || { echo "synth: no file list $(1)"; exit 1; }; } && \
+	{ git log -1 --format='commit %H %cI'; git status --short -uall -- rtl | awk '{ print $$2 }' \
+		| xargs -r stat -c 'uncommitted %y %n'; } > $(3)/sources.txt && \
+	start=$$(date +%s) && \
+	{ $(call SYNTH_TIMED_RUN,$(1),$(2),$(abspath $(SYNTH_SDC)),$(3),$(3)/synth.log,$(4)) \
+		|| { tail -n 20 $(3)/synth.log; echo "synth: $(2) failed, see $(3)/synth.log"; exit 1; }; } && \
+	echo $$(( $$(date +%s) - start )) > $(3)/seconds
 
 # The slack by the layout estimate decides. The ideal-clock figure leaves wide
 # nets unbuffered and is kept for reference only.
@@ -204,73 +219,72 @@ synth: $(SYNTH_SUMMARIES)
 	@{ echo "$(SYNTH_PATH_COLUMNS)"; cat $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/worst_paths.tsv); } \
 		| column -t > $(BUILD)/syn/worst_paths.txt
 	@cat $(BUILD)/syn/summary.txt
-	@awk 'NR > 1 && $$6 < 0 { miss = -$$6; print "synth: " $$1 " misses the clock by " miss " ps"; failed = 1 } \
+	@awk 'NR > 1 && NF != 11 { print "synth: " $$1 " has a summary of " NF " columns"; failed = 1; next } \
+		NR > 1 && $$6 < 0 { miss = -$$6; print "synth: " $$1 " misses the clock by " miss " ps"; failed = 1 } \
 		NR > 1 && $$9 > 0 { print "synth: " $$1 " has " $$9 " paths from an input to an output"; failed = 1 } \
+		NR > 1 && $$10 !~ /^[0-9]+$$/ { print "synth: " $$1 " has no headroom figure"; failed = 1; next } \
+		NR > 1 && $$10 < $(SYNTH_HEADROOM_PS) { print "synth: " $$1 " has " $$10 " ps of headroom, under $(SYNTH_HEADROOM_PS) ps"; failed = 1 } \
 		END { exit failed }' $(BUILD)/syn/summary.txt
-	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock, see $(BUILD)/syn/worst_paths.txt"
+	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock with $(SYNTH_HEADROOM_PS) ps of headroom, see $(BUILD)/syn/worst_paths.txt"
 
 $(BUILD)/syn/%/summary.tsv: FORCE
-	@rm -rf $(@D)
-	@mkdir -p $(@D)
-	@test -f rtl/$*.f || { echo "synth: no file list rtl/$*.f"; exit 1; }
-	@{ git log -1 --format='commit %H %cI'; git status --short -uall -- rtl | awk '{ print $$2 }' \
-		| xargs -r stat -c 'uncommitted %y %n'; } > $(@D)/sources.txt
 	@echo "synth: $*"
-	@start=$$(date +%s); \
-		$(call SYNTH_TIMED_RUN,rtl/$*.f,$*,$(SYNTH_SDC),$(@D),$(@D)/synth.log) \
-		|| { tail -n 20 $(@D)/synth.log; echo "synth: $* failed, see $(@D)/synth.log"; exit 1; }; \
-		echo $$(( $$(date +%s) - start )) > $(@D)/seconds
+	@$(call synth_block,rtl/$*.f,$*,$(@D))
 
-# Layout of one unit at a time, each from its synthesized netlist with the same
-# configuration and constraints. The stock flow runs with the router named in
-# the tool include, then the sign-off checks of syn/signoff.tcl, the router's
-# DRC report and the equivalence of the routed netlist with the RTL.
-PNR_UNITS ?= mt_enc
+# Layout of one block at a time, each from a netlist synthesized with the
+# block's parameters and the same constraints. The stock flow runs with the
+# router named in the tool include, then the sign-off checks of
+# syn/signoff.tcl and the equivalence of the routed netlist with the RTL of the
+# same parameters. A block that fails a step still leaves its folder, and
+# scripts/pnr_report.py judges every block from the reports. With PNR_REV set,
+# the sources are taken from that commit instead of the work tree.
+PNR_BLOCKS ?= $(PNR_ALL_BLOCKS)
 PNR_CONFIG := syn/config.mk
 PNR_THREADS ?= 4
 PNR_PLATFORM := asap7
-PNR_CHECKS := routed_nets unrouted_nets setup_wns_WC hold_wns_WC setup_wns_BC hold_wns_BC \
-	route_drc_violations equivalent
+PNR_REV ?=
 
-pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/pnr.ok)
-	@echo "pnr: $(words $(PNR_UNITS)) units routed, timed and proved equal to the RTL"
+pnr_list = $(or $(PNR_LIST_$(1)),rtl/$(1).f)
+pnr_root = $(if $(PNR_REV),$(abspath $(BUILD)/pnr/$(1)/src),$(CURDIR))
+pnr_report = $(PYTHON) scripts/pnr_report.py --build $(BUILD)/pnr --platform $(PNR_PLATFORM) \
+	--table $(BUILD)/pnr/summary.txt $(1)
+
+pnr: $(foreach b,$(PNR_BLOCKS),$(BUILD)/pnr/$(b)/layout.done)
+	@$(call pnr_report,$(PNR_BLOCKS))
+
+pnr-report:
+	@$(call pnr_report,$(PNR_BLOCKS))
 
 pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_UNIT=$(1) PNR_NETLIST=$(2)/1_2_yosys.v \
 	WORK_HOME=$(3) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_THREADS)
 
-$(BUILD)/pnr/%/pnr.ok: $(BUILD)/syn/%/summary.tsv
+$(BUILD)/pnr/%/layout.done: FORCE
 	@rm -rf $(@D)
-	@mkdir -p $(@D)/results/$(PNR_PLATFORM)/$*/base
-	@cp $(BUILD)/syn/$*/$*.v $(@D)/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.v
-	@cp $(SYNTH_SDC) $(@D)/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.sdc
+	@mkdir -p $(@D)
+	@if [ -n "$(PNR_REV)" ]; then mkdir -p $(@D)/src && git archive $(PNR_REV) rtl | tar -x -C $(@D)/src; fi
+	@{ echo "block $*"; echo "list $(call pnr_list,$*)"; echo "parameters $(or $(PNR_PARAMS_$*),default)"; \
+		echo "source $(if $(PNR_REV),$$(git rev-parse $(PNR_REV)),work tree)"; } > $(@D)/config.txt
+	@echo "pnr: $* synthesis $(PNR_PARAMS_$*)"
+	@cd $(call pnr_root,$*) && $(call synth_block,$(call pnr_list,$*),$*,$(abspath $(@D))/syn,$(PNR_PARAMS_$*))
+	@mkdir -p $(@D)/flow/results/$(PNR_PLATFORM)/$*/base
+	@cp $(@D)/syn/$*.v $(@D)/flow/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(@D)/flow/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.sdc
 	@echo "pnr: $* layout"
-	@start=$$(date +%s); results=$(abspath $(@D))/results/$(PNR_PLATFORM)/$*/base; \
-		$(call pnr_flow,$*,$$results,$(abspath $(@D))) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
-		finish > $(@D)/flow.log 2>&1 \
-		|| { tail -n 30 $(@D)/flow.log; echo "pnr: $* layout failed, see $(@D)/flow.log"; exit 1; }; \
-		echo $$(( $$(date +%s) - start )) > $(@D)/seconds
-	@results=$(abspath $(@D))/results/$(PNR_PLATFORM)/$*/base; \
-		$(call pnr_flow,$*,$$results,$(abspath $(@D))) RUN_SCRIPT=$(abspath syn/signoff.tcl) \
-		RUN_LOG_NAME_STEM=signoff run > $(@D)/signoff.log 2>&1 \
-		|| { tail -n 30 $(@D)/signoff.log; echo "pnr: $* sign-off checks failed to run"; exit 1; }
-	@reports=$(@D)/reports/$(PNR_PLATFORM)/$*/base; \
-		test -f $$reports/5_route_drc.rpt || { echo "pnr: $* has no DRC report of the router"; exit 1; }; \
-		echo "route_drc_violations $$(grep -c -i 'violation' $$reports/5_route_drc.rpt || true)" \
-			>> $$reports/signoff.txt; \
-		cp $$reports/signoff.txt $(@D)/signoff.txt; cat $(@D)/signoff.txt
-	@echo "pnr: $* equivalence of the routed netlist"
-	@$(call EQUIV_NETLIST_RUN,rtl/$*.f,$*,$(@D)/results/$(PNR_PLATFORM)/$*/base/6_final.v,$(BUILD)/syn/$*/stages,$(@D)/eq,$(SYNTH_LIBS)) \
-		&& echo "equivalent 1" >> $(@D)/signoff.txt \
-		|| { echo "equivalent 0" >> $(@D)/signoff.txt; tail -n 5 $(@D)/eq/check.log; }
-	@awk '$$1 == "unrouted_nets" && $$2 != 0 { print "pnr: $* has " $$2 " unrouted nets"; failed = 1 } \
-		$$1 == "route_drc_violations" && $$2 != 0 { print "pnr: $* has " $$2 " DRC violations"; failed = 1 } \
-		$$1 ~ /_wns_/ && $$2 < 0 { print "pnr: $* " $$1 " is " $$2 " ps"; failed = 1 } \
-		$$1 == "equivalent" && $$2 != 1 { print "pnr: $* routed netlist not proved equal to the RTL"; failed = 1 } \
-		{ seen[$$1] = 1 } \
-		END { n = split("$(PNR_CHECKS)", checks, " "); \
-			for (i = 1; i <= n; i++) if (!(checks[i] in seen)) { print "pnr: $* lacks the check " checks[i]; failed = 1 } \
-			exit failed }' $(@D)/signoff.txt
+	@start=$$(date +%s); work=$(abspath $(@D))/flow; results=$$work/results/$(PNR_PLATFORM)/$*/base; \
+		if $(call pnr_flow,$*,$$results,$$work) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
+			finish > $(@D)/flow.log 2>&1 \
+		&& $(call pnr_flow,$*,$$results,$$work) RUN_SCRIPT=$(abspath syn/signoff.tcl) \
+			RUN_LOG_NAME_STEM=signoff run > $(@D)/signoff.log 2>&1; \
+		then echo $$(( $$(date +%s) - start )) > $(@D)/layout_seconds; \
+		else tail -n 20 $(@D)/flow.log $(@D)/signoff.log 2>/dev/null || true; echo "pnr: $* layout failed"; fi
+	@if [ -f $(@D)/layout_seconds ]; then \
+		echo "pnr: $* equivalence of the routed netlist"; start=$$(date +%s); \
+		if cd $(call pnr_root,$*) && $(call EQUIV_NETLIST_RUN,$(call pnr_list,$*),$*,$(abspath $(@D))/flow/results/$(PNR_PLATFORM)/$*/base/6_final.v,$(abspath $(@D))/syn/stages,$(abspath $(@D))/eq,$(SYNTH_LIBS),$(PNR_PARAMS_$*)); \
+		then echo "equivalent 1" > $(abspath $(@D))/equivalence.txt; \
+		else echo "equivalent 0" > $(abspath $(@D))/equivalence.txt; tail -n 5 $(abspath $(@D))/eq/check.log || true; fi; \
+		echo $$(( $$(date +%s) - start )) > $(abspath $(@D))/equivalence_seconds; \
+	fi
 	@touch $@
 
 # Gate-level simulation of the synthesized full design, outside CI like synth
@@ -294,7 +308,7 @@ gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
 	{ echo "+incdir+rtl/include"; echo "$(2)"; echo "$(GLS_NETLIST)"; \
 		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; echo "-f $(GLS_MACRO_MODELS)"; } > $(1)
 
-.PHONY: gls-reset gls-test
+.PHONY: all lint test unit-test top-test model-test elab formal synth pnr pnr-report clean FORCE
 
 gls-reset: $(GLS_DIR)/reset.ok
 

@@ -26,3 +26,15 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Unit ports are wide buses, so pins take every track instead of every second.
+# The decoder's datapath units and the sample buffer have over 8,000 pins, which
+# also take the next layer pair, to avoid a die sized by its edge.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+ifneq ($(filter $(PNR_UNIT),mt_cnu mt_shf mt_lseq mt_sbuf),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
+# hold repair of the port inputs after the clock tree
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
