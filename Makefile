@@ -98,15 +98,31 @@ $(BUILD)/lint/%.ok: FORCE
 	@touch $@
 
 # synthesis lint
+ELAB_WAIVERS := lint/elab_waivers.txt
+
+# Warning lines of a synthesis-lint log that no waiver covers. A waiver gives
+# the source file, a word of the warning and a reason; one without a reason
+# fails, as does a missing waiver file.
+elab_unwaived = awk -v pattern='$(ELAB_WARNING_PATTERN)' ' \
+	FILENAME == ARGV[1] { if ($$0 ~ /^[[:space:]]*(\#|$$)/) next; \
+		if (NF < 3) { print "waiver without a reason: " $$0; bad = 1 } \
+		waivers++; file[waivers] = $$1; word[waivers] = $$2; next } \
+	$$0 ~ pattern { for (i = 1; i <= waivers; i++) if (index($$0, file[i]) && index($$0, word[i])) next; \
+		print; bad = 1 } \
+	END { exit bad }' $(ELAB_WAIVERS) $(1)
+
 elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILDS)))
 	@echo "elab: $(words $(BUILDS)) builds clean"
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(@D)
+	@rm -f $@
 	@$(if $(call build_macros,$*),\
 		$(call ELAB_MACROS_RUN,$(call build_list,$*),$(call build_top,$*),$(@:.ok=.log),$(addprefix -G ,$(call build_params,$*))),\
 		$(call ELAB_RUN,$(call build_list,$*),$(call build_top,$*),$(@:.ok=.log))) \
 		|| { cat $(@:.ok=.log); echo "elab: $* failed"; exit 1; }
+	@$(call elab_unwaived,$(@:.ok=.log)) \
+		|| { echo "elab: $* has synthesis-lint warnings without a waiver in $(ELAB_WAIVERS)"; exit 1; }
 	@touch $@
 
 # tests
