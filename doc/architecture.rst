@@ -210,10 +210,15 @@ hard-decision word, bit l is lane l of the block.
 Decoder cluster
 ---------------
 
-mt_lseq issues one circulant a cycle from the code tables. mt_shf reads the
-posterior of the column, rotates it by the relative shift into the layer's
-orientation and hands it with R_old to mt_cnu, which forms Q, pushes it into
-the Q buffer and updates the running minima. After a layer's last column the
+mt_lseq takes the go and the kill, steps the phases and answers done, over
+four modules: mt_lseq_rd issues one circulant a cycle from the code tables and
+keeps the hazard scoreboard, mt_lseq_wr runs the write phase, mt_lseq_pf
+prefetches the check state of the next layers from the one-port store and
+writes finalized state back, and mt_lseq_ul sends the LLR requests, unloads
+and keeps the credits of its queues. mt_shf reads the posterior of the
+column, rotates it by the relative shift into the layer's orientation and
+hands it with R_old to mt_cnu, which forms Q, pushes it into the Q buffer and
+updates the running minima. After a layer's last column the
 state is finalized and the write phase forms R_new and P_new, which mt_shf
 writes back in the layer's orientation. Reads of the next layer overlap the
 writes of the current one. A pending-write bit per block stalls a read until
