@@ -2,37 +2,50 @@
 """Draw and run the one-line RTL mutants of dv/mutants/table.tsv.
 
 The rows are deliberate test bugs. Each is applied to a copy of the tracked
-tree under build/mutants/, never to the product, and the row's make target
-must fail on that copy.
+tree, never to the product. A row names the one test that kills it, as
+suite:test:seed, and passes only when that test fails on the copy by an
+assertion, a mismatch or the testbench's cycle watchdog. A build error or a
+wall-clock time-out is no kill.
 """
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
+import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 RESOLVED = ROOT / "dv" / "mutants" / "resolved.txt"
-WORK = ROOT / "build" / "mutants"
 SEED = "20261220"
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+SURVEY_SEEDS = ("1", "2")
+SUITE_ORDER = ("top", "dec", "det", "ctl", "sbuf", "enc", "rec")
 
-# unit, kind and files of every unit, with the make target that tests it
+# C++ optimization of the mutant builds, empty for the simulator's own choice
+OPTIMIZE = os.environ.get("MUTANT_OPT", "")
+
+# a moved line is looked for this many lines either side of the stored one
+NEAR = 60
+
+# unit, kind and files of every unit, with the test suite that holds its tests
 UNITS = {
-    "sbuf": ("control", ["rtl/sbuf/*.v"], "test-sbuf"),
-    "ctl": ("control", ["rtl/ctl/mt_reg*.v", "rtl/ctl/mt_sched*.v", "rtl/ctl/mt_out.v"], "test-ctl"),
-    "rec": ("control", ["rtl/ctl/mt_rec.v"], "test-rec"),
-    "lseq": ("control", ["rtl/dec/mt_lseq*.v"], "test-dec"),
-    "det": ("datapath", ["rtl/det/*.v"], "test-det"),
-    "cnu": ("datapath", ["rtl/dec/mt_cnu*.v"], "test-dec"),
-    "shf": ("datapath", ["rtl/dec/mt_shf*.v"], "test-dec"),
-    "synd": ("datapath", ["rtl/dec/mt_synd*.v"], "test-dec"),
-    "enc": ("datapath", ["rtl/enc/*.v"], "test-enc"),
+    "sbuf": ("control", ["rtl/sbuf/*.v"], "sbuf"),
+    "ctl": ("control", ["rtl/ctl/mt_reg*.v", "rtl/ctl/mt_sched*.v", "rtl/ctl/mt_out.v"], "ctl"),
+    "rec": ("control", ["rtl/ctl/mt_rec.v"], "rec"),
+    "lseq": ("control", ["rtl/dec/mt_lseq*.v"], "dec"),
+    "det": ("datapath", ["rtl/det/*.v"], "det"),
+    "cnu": ("datapath", ["rtl/dec/mt_cnu*.v"], "dec"),
+    "shf": ("datapath", ["rtl/dec/mt_shf*.v"], "dec"),
+    "synd": ("datapath", ["rtl/dec/mt_synd*.v"], "dec"),
+    "enc": ("datapath", ["rtl/enc/*.v"], "enc"),
 }
 
 # fixed operator list, tried in this order from a place set by the row's draw
@@ -59,6 +72,172 @@ SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|"
                   r"localparam|parameter|module|endmodule|function|endfunction|"
                   r"begin|end\b|else\s*$|\)|\.|generate|endgenerate|case|endcase|default:|for\s*\()")
 
+# a checker's message in a simulator log, but not the stop that follows it
+CHECKER = re.compile(r"^.*%(Error|Fatal)\b(?!.*Verilog \$(stop|finish)).*$", re.MULTILINE)
+
+# cocotb's failure when the simulator stops under a test
+SIM_STOPPED = "SimFailure"
+
+
+# test suites
+
+class Suite:
+    """How one runner runs one test with one seed, and where it leaves the outcome."""
+
+    def __init__(self, command, results, logs, binary, names):
+        self.command = command
+        self.results = results
+        self.logs = logs
+        self.binary = binary
+        self.names = names
+
+
+def cocotb_names(module):
+    text = module.read_text()
+    return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)\(", text)
+
+
+def top_names(module):
+    return re.findall(r"@pyuvm\.test\(\)\nclass (\w+)\(", module.read_text())
+
+
+def suite(name, copy, build, test, seed):
+    """Command, environment, results file, logs and binary of a run of one test (or all, test None)."""
+    python = sys.executable
+    unit = copy / "dv" / "tests" / "unit"
+    env = {}
+    if name == "ctl":
+        if test:
+            env["CTL_TESTCASE"] = test
+        return Suite(([python, unit / "ctl" / "run_ctl.py", build / "sim", build / "test.result", seed], env),
+                     build / "sim" / f"results_seed{seed}.xml",
+                     [build / "sim" / f"test_seed{seed}.log"], build / "sim" / "tb_mt_ctl",
+                     cocotb_names(unit / "ctl" / "test_mt_ctl.py"))
+    if name in ("dec", "det"):
+        env[f"{name.upper()}_BUILD"] = str(build)
+        env["RANDOM_SEED"] = seed
+        top = "mt_dec" if name == "dec" else "tb_mt_det"
+        return Suite(([python, unit / name / "run.py"] + ([test] if test else []), env),
+                     build / "results.xml", [], build / "sim" / top,
+                     cocotb_names(unit / name / f"test_mt_{name}.py"))
+    if name in ("enc", "rec"):
+        return Suite(([python, unit / name / f"run_{name}.py", "--build-dir", build, "--seeds", seed,
+                       "--result", build / "unit.result"] + (["--testcase", test] if test else []), env),
+                     build / f"seed{seed}" / "results.xml", [build / f"seed{seed}" / "sim.log"],
+                     build / "sim" / f"mt_{name}", cocotb_names(unit / name / f"test_mt_{name}.py"))
+    if name == "sbuf":
+        return Suite(([python, unit / "sbuf" / "run.py", "--build", build, "--seeds", seed,
+                       "--result", build / "cocotb.result"] + (["--testcase", test] if test else []), env),
+                     build / f"results_seed{seed}.xml", [build / f"test_seed{seed}.log"],
+                     build / "sim" / "mt_sbuf", cocotb_names(unit / "sbuf" / "test_mt_sbuf.py"))
+    if name == "top":
+        top = copy / "dv" / "tests" / "top"
+        tests = [test] if test else top_names(top / "test_top.py")
+        return Suite(([python, top / "run.py", "--build-dir", build, "--seed", seed, "--jobs", "2",
+                       "--tests", ",".join(tests), "--result", build / "top.result"], env),
+                     build / "run" / test / "results.xml" if test else None,
+                     [build / "run" / test / "sim.log"] if test else [], build / "obj" / "mt_top", tests)
+    raise SystemExit(f"mutants: no test suite {name}")
+
+
+def parse_test(text):
+    parts = text.split(":")
+    if len(parts) != 3 or not all(parts) or not parts[2].isdigit():
+        return None
+    return parts
+
+
+def read_cases(path):
+    """Outcome of every test case of a results file: name to (failure type or None, message, seconds)."""
+    cases = {}
+    if path is None or not path.exists():
+        return cases
+    try:
+        root = ElementTree.parse(path).getroot()
+    except ElementTree.ParseError:
+        return cases
+    for case in root.iter("testcase"):
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        message = ""
+        kind = None
+        if problem is not None:
+            kind = problem.get("type") or problem.tag
+            message = (problem.get("message") or problem.text or problem.tag).strip().splitlines()[0]
+        cases[case.get("name")] = (kind, message, float(case.get("time") or 0))
+    return cases
+
+
+def checker_message(paths):
+    for path in paths:
+        if path.exists():
+            match = CHECKER.search(path.read_text(errors="replace"))
+            if match:
+                return match.group(0).strip()[:300]
+    return None
+
+
+def run_logged(command, env, log, cwd, timeout):
+    """Runs a command in a session of its own; None when it ran past the time-out."""
+    environment = dict(os.environ)
+    environment.update({key: str(value) for key, value in env.items()})
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        environment.pop(name, None)
+    if OPTIMIZE:
+        # the simulator's own make takes these as if given on its command line
+        environment["MAKEFLAGS"] = " ".join(f"{name}={OPTIMIZE}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
+    with open(log, "w") as handle:
+        process = subprocess.Popen([str(part) for part in command], cwd=cwd, env=environment, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+# table
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        values = line.split("\t")
+        if values[0] == "id":
+            continue
+        rows.append(dict(zip(FIELDS, values)))
+    return rows
+
+
+def set_test(ident, test):
+    """Rewrites the test column of one row in place, on the table as it is now."""
+    lines = TABLE.read_text().splitlines(keepends=True)
+    hits = [i for i, line in enumerate(lines) if line.split("\t")[0] == ident]
+    if len(hits) != 1:
+        raise SystemExit(f"mutants: row {ident} found {len(hits)} times in {TABLE.relative_to(ROOT)}")
+    values = lines[hits[0]].rstrip("\n").split("\t")
+    if len(values) != len(FIELDS):
+        raise SystemExit(f"mutants: row {ident} has {len(values)} columns")
+    values[FIELDS.index("test")] = test
+    lines[hits[0]] = "\t".join(values) + "\n"
+    TABLE.write_text("".join(lines))
+
+
+def read_resolved():
+    resolved = {}
+    for line in RESOLVED.read_text().splitlines() if RESOLVED.exists() else []:
+        if line.strip() and not line.startswith("#"):
+            ident, _, how = line.partition(" ")
+            resolved[ident] = how
+    return resolved
+
+
+# drawing
 
 def candidates(patterns):
     rows = []
@@ -74,11 +253,11 @@ def candidates(patterns):
     return rows
 
 
-def shuffled(lines):
+def shuffled(lines, work):
     source = subprocess.run(["bash", "-c", f"yes {SEED} | head -c 65536"],
                             capture_output=True, check=True).stdout
-    seed_file = WORK / "seed"
-    WORK.mkdir(parents=True, exist_ok=True)
+    seed_file = work / "seed"
+    work.mkdir(parents=True, exist_ok=True)
     seed_file.write_bytes(source)
     result = subprocess.run(["shuf", f"--random-source={seed_file}"],
                             input="\n".join(lines) + "\n", capture_output=True,
@@ -96,37 +275,15 @@ def mutate(text, salt):
     return None, None
 
 
-def read_table():
-    if not TABLE.exists():
-        return []
-    rows = []
-    for line in TABLE.read_text().splitlines():
-        if line.startswith("#") or not line.strip():
-            continue
-        values = line.split("\t")
-        if values[0] == "id":
-            continue
-        rows.append(dict(zip(FIELDS, values)))
-    return rows
-
-
-def write_table(rows):
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    lines = ["# deliberate test bugs, applied one at a time to a copy of the RTL "
-             "by scripts/mutants.py",
-             "\t".join(FIELDS)]
-    for row in rows:
-        lines.append("\t".join(str(row[f]) for f in FIELDS))
-    TABLE.write_text("\n".join(lines) + "\n")
-
-
 def draw(args):
+    """Adds rows at the end of the table; their test is found by a survey."""
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     count = {"control": 0, "datapath": 0}
     for r in rows:
         count[r["kind"]] += 1
     units = args.units.split(",")
+    added = []
     for kind in ("control", "datapath"):
         want = args.per_kind - count[kind]
         pool = []
@@ -134,7 +291,7 @@ def draw(args):
             unit_kind, patterns, _ = UNITS[unit]
             if unit_kind == kind:
                 pool += [(unit, c) for c in candidates(patterns)]
-        order = shuffled([c for _, c in pool])
+        order = shuffled([c for _, c in pool], args.work)
         unit_of = {c: u for u, c in pool}
         for place in order:
             if want <= 0:
@@ -143,70 +300,145 @@ def draw(args):
             if (file, line) in taken:
                 continue
             text = (ROOT / file).read_text().splitlines()[int(line) - 1]
-            name, new = mutate(text, len(rows))
+            name, new = mutate(text, len(rows) + len(added))
             if name is None:
                 continue
             unit = unit_of[place]
-            next_id = 1 + max([int(r["id"][1:]) for r in rows] + [0])
-            rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
-                         "file": file, "line": line, "operator": name,
-                         "old": text.strip(), "new": new.strip(),
-                         "test": UNITS[unit][2]})
+            next_id = 1 + max([int(r["id"][1:]) for r in rows + added] + [0])
+            added.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
+                          "file": file, "line": line, "operator": name,
+                          "old": text.strip(), "new": new.strip(), "test": "-"})
             taken.add((file, line))
             want -= 1
-    write_table(rows)
-    print(f"mutants: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    if not TABLE.exists():
+        TABLE.parent.mkdir(parents=True, exist_ok=True)
+        TABLE.write_text("# deliberate test bugs, applied one at a time to a copy of the RTL "
+                         "by scripts/mutants.py\n" + "\t".join(FIELDS) + "\n")
+    with open(TABLE, "a") as handle:
+        for row in added:
+            handle.write("\t".join(str(row[f]) for f in FIELDS) + "\n")
+    print(f"mutants: {len(added)} rows added to {TABLE.relative_to(ROOT)}, survey them for their tests")
+    return 0
 
 
-def run_one(row, jobs):
-    copy = WORK / row["id"]
+# applying a row
+
+def locate(lines, row):
+    """Index of the row's old text: at the stored line, else the nearest copy close to it, else its only copy."""
+    old = row["old"]
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == old:
+        return index, None
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    near = sorted((abs(i - index), i) for i in matches if abs(i - index) <= NEAR)
+    if near and (len(near) == 1 or near[0][0] != near[1][0]):
+        return near[0][1], f"moved to line {near[0][1] + 1}"
+    if len(matches) == 1:
+        return matches[0], f"moved to line {matches[0] + 1}"
+    if matches:
+        return None, f"old text found {len(matches)} times, none close to line {row['line']}"
+    return None, "line gone"
+
+
+def make_copy(row, work, rev=""):
+    """A copy of the tree, or of a commit, with the row applied; the copy, or None and the reason."""
+    copy = work / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True,
-                           text=True, check=True).stdout.split()
-    for name in files:
-        target = copy / name
-        target.parent.mkdir(parents=True, exist_ok=True)
-        shutil.copy2(ROOT / name, target)
-    venv = ROOT / "build" / "venv"
-    if venv.exists():
-        (copy / "build").mkdir(exist_ok=True)
-        (copy / "build" / "venv").symlink_to(venv)
+    copy.mkdir(parents=True)
+    if rev:
+        archive = subprocess.run(["git", "archive", rev], cwd=ROOT, capture_output=True, check=True).stdout
+        subprocess.run(["tar", "-x", "-C", copy], input=archive, check=True)
+    else:
+        # tracked files and new ones not yet added, as make test sees them
+        files = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"], cwd=ROOT,
+                               capture_output=True, text=True, check=True).stdout.split("\0")
+        for name in files:
+            if not name or not (ROOT / name).is_file():
+                continue
+            target = copy / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(ROOT / name, target)
     path = copy / row["file"]
+    if not path.exists():
+        return None, f"no file {row['file']}"
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved since the draw; a unique copy of it still counts
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line gone", ""
-        index = matches[0]
+    index, note = locate(lines, row)
+    if index is None:
+        return None, note
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    result = subprocess.run(["make", "-j", str(jobs), row["test"]], cwd=copy,
-                            capture_output=True, text=True)
-    summary = [l for l in result.stdout.splitlines() if re.match(r"^test-\w+: \d+ passed", l)]
-    if not summary:
-        return row, "no result", result.stdout[-2000:] + result.stderr[-2000:]
-    passed, failed = map(int, re.findall(r"(\d+) passed, (\d+) failed", summary[-1])[0])
-    if failed > 0:
-        return row, "killed", summary[-1]
-    return row, "survived", summary[-1]
+    return copy, note
 
 
-def run(args):
+def run_test(copy, name, test, seed, build, timeout, since=None):
+    """Runs one test of a suite on the copy; its verdict and what was seen.
+
+    The testbench must have been built since the copy was made, so a build
+    left from another copy never stands in for this one.
+    """
+    build.mkdir(parents=True, exist_ok=True)
+    spec = suite(name, copy, build, test, seed)
+    if test not in spec.names:
+        return "no such test", f"{name} has no test {test}", 0.0
+    command, env = spec.command
+    start = time.time()
+    status = run_logged(command, env, build / "runner.log", copy, timeout)
+    seconds = time.time() - start
+    if status is None:
+        return "timed out", f"ran past {timeout} s of wall-clock time", seconds
+    if not spec.binary.exists() or spec.binary.stat().st_mtime < (since or start):
+        return "no build", f"the testbench did not build, see {build / 'runner.log'}", seconds
+    # A test that fails by an assertion of its own, a mismatch or its cycle
+    # watchdog kills the row. When the simulator stops under the test, a
+    # checker's assertion message must say why.
+    logs = spec.logs + [build / "runner.log"]
+    cases = read_cases(spec.results)
+    checker = checker_message(logs)
+    if test in cases:
+        kind, message, _ = cases[test]
+        if kind is None and not checker:
+            return "survived", f"{test} passed", seconds
+        if kind is None or kind == SIM_STOPPED:
+            if checker:
+                return "killed", f"checker: {checker}", seconds
+            return "no result", f"the simulator stopped with no assertion message: {message}", seconds
+        return "killed", f"{kind}: {message}", seconds
+    if checker:
+        return "killed", f"checker: {checker}", seconds
+    return "no result", f"{test} left no result, see {build / 'runner.log'}", seconds
+
+
+def run_one(row, work, timeout, keep=False):
+    parsed = parse_test(row["test"])
+    if parsed is None:
+        return row, "no test named", f"test column {row['test']!r} is not suite:test:seed", 0.0
+    name, test, seed = parsed
+    copy, note = make_copy(row, work)
+    if copy is None:
+        return row, "not applied", note, 0.0
+    verdict, detail, seconds = run_test(copy, name, test, seed, copy / "build" / "mutant", timeout)
+    if note:
+        detail = f"{detail} ({note})"
+    if verdict == "killed" and not keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    return row, verdict, detail, seconds
+
+
+def selected_rows(args):
     rows = read_table()
     if args.ci:
         enabled = {u.strip() for u in CI_UNITS.read_text().split() if u.strip()}
         rows = [r for r in rows if r["unit"] in enabled]
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
-    resolved = {}
-    for line in RESOLVED.read_text().splitlines() if RESOLVED.exists() else []:
-        if line.strip() and not line.startswith("#"):
-            ident, _, how = line.partition(" ")
-            resolved[ident] = how
+    return rows
+
+
+def run(args):
+    rows = selected_rows(args)
+    resolved = read_resolved()
     for row in rows:
         if row["id"] in resolved:
             print(f"{row['id']} {row['unit']} settled without a run: {resolved[row['id']]}")
@@ -214,11 +446,14 @@ def run(args):
     if not rows:
         print("mutants: 0 passed, 0 failed")
         return 1
+    # the suites with the longest builds start first
+    rows.sort(key=lambda r: SUITE_ORDER.index(r["test"].split(":")[0]) if r["test"].split(":")[0] in SUITE_ORDER
+              else -1)
     killed = 0
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_one(r, args.jobs), rows):
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}: {detail.strip()}")
+        for row, verdict, detail, seconds in pool.map(lambda r: run_one(r, args.work, args.timeout, args.keep), rows):
+            print(f"{row['id']} {row['unit']} {row['test']} {verdict} in {seconds:.0f} s: {detail}", flush=True)
             if verdict == "killed":
                 killed += 1
             else:
@@ -227,19 +462,85 @@ def run(args):
     return 1 if failed else 0
 
 
+# survey: every test of the unit's suite, to find the tests that kill a row
+
+def survey_one(row, args):
+    suite_name = args.suite or UNITS[row["unit"]][2]
+    copy, note = make_copy(row, args.work, args.rev)
+    if copy is None:
+        return row, [], note
+    outcomes = []
+    seeds = args.seeds.split()
+    names = suite(suite_name, copy, copy / "build", None, seeds[0]).names
+    if args.tests:
+        # in the order given, for instance the quickest first
+        names = [n for n in args.tests.split(",") if n in names]
+    # one build serves every test of the row
+    since = time.time()
+    build = copy / "build" / "survey"
+    for seed in seeds:
+        for test in names:
+            verdict, detail, seconds = run_test(copy, suite_name, test, seed, build, args.timeout, since)
+            outcomes.append((f"{suite_name}:{test}:{seed}", verdict, detail, seconds))
+            if verdict == "no build" or (args.first_kill and verdict == "killed"):
+                break
+        else:
+            continue
+        break
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, outcomes, note
+
+
+def survey(args):
+    rows = selected_rows(args)
+    resolved = read_resolved()
+    rows = [r for r in rows if r["id"] not in resolved]
+    report = args.work / "survey.tsv"
+    args.work.mkdir(parents=True, exist_ok=True)
+    with open(report, "a") as handle, concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
+        for row, outcomes, note in pool.map(lambda r: survey_one(r, args), rows):
+            if not outcomes:
+                print(f"{row['id']} not applied: {note}", flush=True)
+                continue
+            for test, verdict, detail, seconds in outcomes:
+                handle.write(f"{row['id']}\t{test}\t{verdict}\t{seconds:.0f}\t{detail}\n")
+                handle.flush()
+                print(f"{row['id']} {test} {verdict} in {seconds:.0f} s: {detail}", flush=True)
+            kills = sorted((seconds, test) for test, verdict, _, seconds in outcomes if verdict == "killed")
+            if kills:
+                print(f"{row['id']} fastest kill: {kills[0][1]} in {kills[0][0]:.0f} s", flush=True)
+                if args.write:
+                    set_test(row["id"], kills[0][1])
+            else:
+                print(f"{row['id']} no test of the suite kills it", flush=True)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "mutants",
+                        help="folder of the copies")
     sub = parser.add_subparsers(dest="command", required=True)
     d = sub.add_parser("draw", help="add rows for units not drawn yet")
     d.add_argument("--units", required=True)
     d.add_argument("--per-kind", type=int, default=15)
-    r = sub.add_parser("run", help="apply each row to a copy and run its test")
-    r.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
-    r.add_argument("--ids", default="")
-    r.add_argument("--parallel", type=int, default=2)
-    r.add_argument("--jobs", type=int, default=4)
+    r = sub.add_parser("run", help="apply each row to a copy and run its one test")
+    r.add_argument("--keep", action="store_true", help="keep the copies of killed rows too")
+    s = sub.add_parser("survey", help="apply each row to a copy and run every test of its unit alone")
+    for p in (r, s):
+        p.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
+        p.add_argument("--ids", default="")
+        p.add_argument("--parallel", type=int, default=2)
+        p.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds a test may take")
+    s.add_argument("--suite", default="", help="another suite than the unit's own, such as top")
+    s.add_argument("--tests", default="", help="only these tests of the suite")
+    s.add_argument("--seeds", default=" ".join(SURVEY_SEEDS))
+    s.add_argument("--write", action="store_true", help="name the fastest killing test in the table")
+    s.add_argument("--rev", default="", help="a commit to copy instead of the work tree")
+    s.add_argument("--first-kill", action="store_true", help="stop at the first test that kills the row")
     args = parser.parse_args()
-    sys.exit(draw(args) if args.command == "draw" else run(args))
+    args.work = args.work.resolve()
+    sys.exit({"draw": draw, "run": run, "survey": survey}[args.command](args))
 
 
 if __name__ == "__main__":
