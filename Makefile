@@ -57,7 +57,6 @@ MODEL_TESTS := dv/model/tests
 -include $(wildcard dv/tests/unit/*/test.mk)
 -include $(wildcard dv/tests/top/test.mk)
 -include dv/mutants/test.mk
--include dv/cov/cov.mk
 
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval LIST_$(notdir $(t)) := $(t).f))
 test_top = $(or $($(1)_TOP),$(1))
@@ -69,7 +68,12 @@ TOP_RESULTS := $(call sv_results,$(TOP_TESTS),$(TOP_SEEDS))
 MODEL_RESULT := $(BUILD)/test/model.result
 TEST_RESULTS := $(MODEL_RESULT) $(UNIT_RESULTS) $(TOP_RESULTS) $(EXTRA_TEST_RESULTS)
 
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal --timescale $(SIM_TIMESCALE) -j 2
+# the Verilator runs of the testbenches give the line and branch coverage
+COV_TESTS += $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(foreach n,$(if $(filter $(t),$(TOP_TESTS)),$(TOP_SEEDS),$(UNIT_SEEDS)),\
+	verilator/$(notdir $(t))/seed$(n):$(BUILD)/test/verilator/$(notdir $(t))/seed$(n).result))
+-include dv/cov/cov.mk
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal --timescale $(SIM_TIMESCALE) -j 2 $(COV_VERILATOR_FLAGS)
 VERILATOR_ERROR_PATTERN := ^%(Error|Fatal)
 
 # one summary line, failing on any failure or on nothing run
@@ -179,7 +183,8 @@ $(BUILD)/test/verilator/%/sim: FORCE
 		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || rm -f $@
 
 $(BUILD)/test/verilator/%.result: $$(@D)/sim
-	@if [ -x $(@D)/sim ] && $(@D)/sim +verilator+seed+$(test_seed) > $(@:.result=.log) 2>&1 \
+	@if [ -x $(@D)/sim ] && $(call cov_run,verilator/$*) \
+		$(COV_BIN)/cov-sim $(@D)/sim +verilator+seed+$(test_seed) > $(@:.result=.log) 2>&1 \
 		&& ! grep -Eq '$(VERILATOR_ERROR_PATTERN)' $(@:.result=.log); \
 		then echo "1 0" > $@; echo "pass: verilator $(test_name) seed $(test_seed)"; \
 		else echo "0 1" > $@; echo "FAIL: verilator $(test_name) seed $(test_seed), see $(@D)"; fi
@@ -368,6 +373,6 @@ $(GLS_DIR)/test.result: $(GLS_BINARY) FORCE
 	@test -s $@ || echo "0 1" > $@
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/formal
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/formal $(BUILD)/cov $(BUILD)/mutants
 
 FORCE:

@@ -1,13 +1,8 @@
 import argparse
-import json
-import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
-import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -15,176 +10,56 @@ ROOT = HERE.parents[1]
 TARGET = 90.0
 BLOCKS_PER_UNIT = 10
 
-# The coverage build reaches Verilator through a wrapper first on PATH, so the
-# testbench runners build with coverage unchanged. Every simulation runs under
-# a second wrapper (cocotb's SIM_CMD_PREFIX) that gives it a coverage file of
-# its own, because several seeds of a runner share one working folder.
-VERILATOR_WRAPPER = """#!/bin/sh
-exec "{verilator}" --coverage-line --coverage-user "$@"
-"""
-
-SIM_WRAPPER = """#!/bin/sh
-data=$(mktemp --suffix=.dat "${MT_COV_DATA:?}/sim-XXXXXX") || exit 1
-"$@" "+verilator+coverage+file+$data"
-status=$?
-echo "$status $data" >> "$MT_COV_DATA/runs.txt"
-exit $status
-"""
+# Every Verilator build of make test has line and user coverage on, and every
+# simulation run by a test writes a coverage file of its own into the data
+# folder of its test (dv/cov/bin/cov-sim). Each folder also holds the checksums
+# of the RTL taken when the test started (rtl.txt) and, from the simulation
+# wrapper, one line per simulation with its exit status and file (runs.txt).
 
 
 class Job:
-    def __init__(self, name, command, result=None, env=None, cwd=ROOT):
+    def __init__(self, name, result, data):
         self.name = name
-        self.command = [str(part) for part in command]
         self.result = result
-        self.env = env or {}
-        self.cwd = cwd
+        self.data_folder = data
         self.problems = []
-        self.seconds = 0.0
         self.passed = 0
         self.failed = 0
-        self.timeout = None
         self.data = []
         self.simulations = 0
-        self.file_list = None
-        self.top = None
 
 
 def parse_args():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "cov")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--unit-seeds", default="1 2")
-    parser.add_argument("--top-seed", default="1")
-    parser.add_argument("--top-set", default="ci")
-    parser.add_argument("--verilator", default="verilator")
-    parser.add_argument("--sv-test", action="append", default=[], metavar="LIST:TOP")
-    parser.add_argument("--sv-flags", default="--binary --timing --assert -Wno-fatal")
-    parser.add_argument("--sv-error", default=r"^%(Error|Fatal)")
-    parser.add_argument("--timeout", type=int, default=3600)
-    parser.add_argument("--only", default="", help="comma-separated job names, for diagnosis")
-    parser.add_argument("--report-only", action="store_true", help="report on the data of the last run")
+    parser.add_argument("--job", action="append", default=[], metavar="NAME:RESULT:DATA",
+                        help="a test run: its name, its result file and its coverage data folder")
+    parser.add_argument("--cover-points", type=Path, required=True,
+                        help="merged cover points of the top-level tests")
+    parser.add_argument("--inputs", default="", help="the test runs in words, for the summary")
     return parser.parse_args()
 
 
-# testbenches
-
-def cocotb_jobs(args, build, python):
-    seeds = args.unit_seeds.split()
-    unit = ROOT / "dv" / "tests" / "unit"
-    jobs = [
-        Job("top", [python, ROOT / "dv/tests/top/run.py", "--build-dir", build / "top", "--set", args.top_set,
-                    "--seed", args.top_seed, "--jobs", args.jobs, "--result", build / "top" / "ci.result"],
-            result=build / "top" / "ci.result", env={"VERILATOR": build / "bin" / "verilator"}),
-        Job("det", [python, unit / "det/run.py"], result=build / "det" / "cocotb.result",
-            env={"DET_BUILD": build / "det"}),
-        Job("dec", [python, unit / "dec/run.py"], result=build / "dec" / "cocotb.result",
-            env={"DEC_BUILD": build / "dec"}),
-        Job("sbuf", [python, unit / "sbuf/run.py", "--build", build / "sbuf", "--seeds", *seeds,
-                     "--result", build / "sbuf" / "cocotb.result"],
-            result=build / "sbuf" / "cocotb.result"),
-        Job("ctl", [python, unit / "ctl/run_ctl.py", build / "ctl" / "sim", build / "ctl" / "test.result", *seeds],
-            result=build / "ctl" / "test.result"),
-        Job("enc", [python, unit / "enc/run_enc.py", "--build-dir", build / "enc", "--seeds", " ".join(seeds),
-                    "--result", build / "enc" / "unit.result"],
-            result=build / "enc" / "unit.result"),
-        Job("rec", [python, unit / "rec/run_rec.py", "--build-dir", build / "rec", "--seeds", " ".join(seeds),
-                    "--result", build / "rec" / "unit.result"],
-            result=build / "rec" / "unit.result"),
-    ]
-    return jobs
-
-
-def sv_jobs(args, build):
+def read_jobs(args):
     jobs = []
-    for spec in args.sv_test:
-        file_list, _, top = spec.partition(":")
-        name = Path(file_list).stem
-        job = Job(name, [], cwd=build / "sv" / name)
-        job.file_list = file_list
-        job.top = top or name
+    for spec in args.job:
+        name, result, data = spec.split(":")
+        job = Job(name, Path(result).resolve(), Path(data).resolve())
+        job.passed, job.failed = read_result(job.result)
+        if not job.result.exists():
+            job.problems.append(f"no result file {shown(job.result)}, the test has not run")
+        elif job.passed + job.failed == 0:
+            job.problems.append(f"no test results in {shown(job.result)}")
+        elif job.failed:
+            job.problems.append(f"{job.failed} tests failed")
+        check_sources(job)
+        check_data(job)
         jobs.append(job)
     return jobs
 
 
-def run_logged(job, command, log, cwd, env):
-    with open(log, "a") as handle:
-        handle.write("$ " + " ".join(str(part) for part in command) + "\n")
-        handle.flush()
-        # a session of its own, so that a time-out also stops the simulators it started
-        process = subprocess.Popen([str(part) for part in command], cwd=cwd, env=env, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=job.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            job.problems.append(f"timed out after {job.timeout} s")
-            return None
-
-
-def run_sv(job, args, build, env):
-    folder = build / "sv" / job.name
-    folder.mkdir(parents=True, exist_ok=True)
-    log = folder / "run.log"
-    log.unlink(missing_ok=True)
-    command = [build / "bin" / "verilator", *args.sv_flags.split(), "-f", job.file_list, "--top-module", job.top,
-               "-Mdir", folder / "obj", "-o", "../sim"]
-    status = run_logged(job, command, log, ROOT, env)
-    if status != 0:
-        if status is not None:
-            job.problems.append(f"build failed, see {log}")
-        job.failed = 1
-        return
-    error = re.compile(args.sv_error, re.MULTILINE)
-    for seed in args.unit_seeds.split():
-        seed_log = folder / f"seed{seed}.log"
-        seed_log.unlink(missing_ok=True)
-        status = run_logged(job, [build / "bin" / "cov-sim", folder / "sim", f"+verilator+seed+{seed}"],
-                            seed_log, folder, env)
-        if status == 0 and not error.search(seed_log.read_text(errors="replace")):
-            job.passed += 1
-        else:
-            job.failed += 1
-            job.problems.append(f"seed {seed} failed, see {seed_log}")
-
-
-def run_job(job, args, build):
-    data = build / "data" / job.name
-    data.mkdir(parents=True)
-    env = dict(os.environ)
-    env.update({key: str(value) for key, value in job.env.items()})
-    env["PATH"] = f"{build / 'bin'}{os.pathsep}{env['PATH']}"
-    env["SIM_CMD_PREFIX"] = str(build / "bin" / "cov-sim")
-    env["MT_COV_DATA"] = str(data)
-    job.timeout = args.timeout
-    start = time.time()
-    if job.command:
-        if job.result:
-            job.result.unlink(missing_ok=True)
-        log = build / "logs" / f"{job.name}.log"
-        status = run_logged(job, job.command, log, job.cwd, env)
-        job.passed, job.failed = read_result(job.result)
-        if status is None:
-            job.failed = max(job.failed, 1)
-        elif job.passed + job.failed == 0:
-            job.failed = 1
-            job.problems.append(f"no test results, see {log}")
-        elif job.failed:
-            job.problems.append(f"{job.failed} tests failed, see {log}")
-        elif status != 0:
-            job.failed = 1
-            job.problems.append(f"runner exited with status {status}, see {log}")
-    else:
-        run_sv(job, args, build, env)
-    job.seconds = time.time() - start
-    outcome = {"passed": job.passed, "failed": job.failed, "seconds": job.seconds, "problems": job.problems}
-    (build / "logs" / f"{job.name}.json").write_text(json.dumps(outcome))
-    check_data(job, data)
-    state = "done" if not job.problems else "FAILED"
-    print(f"coverage: {job.name} {state} in {job.seconds:.0f} s, {job.passed} passed, {job.failed} failed",
-          flush=True)
-    return job
+def shown(path):
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
 
 
 def read_result(path):
@@ -195,9 +70,9 @@ def read_result(path):
         return 0, 0
 
 
-def check_data(job, data):
+def check_data(job):
     """Every simulation must leave coverage, else the figures would hide a run that was lost."""
-    runs = data / "runs.txt"
+    runs = job.data_folder / "runs.txt"
     lines = runs.read_text().splitlines() if runs.exists() else []
     job.data = []
     lost = 0
@@ -210,9 +85,23 @@ def check_data(job, data):
             lost += 1
     job.simulations = len(lines)
     if not lines:
-        job.problems.append("no simulation ran under coverage")
+        job.problems.append(f"no simulation ran under coverage, no {shown(runs)}")
     elif lost:
         job.problems.append(f"{lost} of {len(lines)} simulations wrote no coverage")
+
+
+def check_sources(job):
+    """The data must come from the RTL as it is now, or points of two versions would be merged by line."""
+    record = job.data_folder / "rtl.txt"
+    if not record.exists():
+        job.problems.append(f"no record of the RTL it ran on in {shown(record)}")
+        return
+    before = read_checksums(record.read_text())
+    after = source_hashes()
+    changed = sorted(name for name in set(before) | set(after) if before.get(name) != after.get(name))
+    if changed:
+        job.problems.append(f"ran on other RTL than the current, {changed[0]} differs"
+                            + (f" and {len(changed) - 1} more" if len(changed) > 1 else ""))
 
 
 # coverage data
@@ -446,15 +335,14 @@ def source_hashes():
             for path in sorted((ROOT / "rtl").rglob("*")) if path.is_file()}
 
 
-def changed_sources(build):
-    """The RTL must not change during a run, or the points of two versions would be merged by line."""
-    record = build / "sources.txt"
-    if not record.exists():
-        return [f"no record of the RTL at the start of the run in {record}"]
-    before = dict(line.split() for line in record.read_text().splitlines() if line.strip())
-    after = source_hashes()
-    changed = sorted(name for name in set(before) | set(after) if before.get(name) != after.get(name))
-    return [f"{name} changed during the run" for name in changed]
+def read_checksums(text):
+    """Lines of sha1sum output, checksum and path."""
+    sums = {}
+    for line in text.splitlines():
+        digest, _, name = line.strip().partition("  ")
+        if digest and name:
+            sums[name] = digest
+    return sums
 
 
 # test plan cover points
@@ -481,7 +369,7 @@ def read_cover_points(path):
 
 # report
 
-def report(args, build, jobs, seconds):
+def report(args, build, jobs):
     problems = []
     entries, exclusion_problems = read_exclusions(HERE / "exclusions.txt")
     problems += exclusion_problems
@@ -539,7 +427,6 @@ def report(args, build, jobs, seconds):
             problems.append(f"{name} has procedural code but no coverage point and no exclusion")
         else:
             pointless.append(name)
-    problems += changed_sources(build)
 
     unit = unit_of_files()
     units = {}
@@ -567,7 +454,7 @@ def report(args, build, jobs, seconds):
 
     # cover points of the plan, merged over the top-level tests
     plan = plan_cover_points()
-    cover_yml = build / "top" / "coverage.yml"
+    cover_yml = args.cover_points
     measured = read_cover_points(cover_yml) if cover_yml.exists() else {}
     if not plan:
         problems.append("the verification plan has no cover point table")
@@ -586,10 +473,8 @@ def report(args, build, jobs, seconds):
     out = []
     out.append("Coverage summary")
     out.append("")
-    out.append(f"Line and branch coverage of rtl/ by Verilator, merged over {len(jobs)} testbenches "
-               f"(the unit runners with seeds {args.unit_seeds} where they take seeds, the top-level "
-               f"{args.top_set} set with seed {args.top_seed}) "
-               f"in {seconds / 60:.1f} minutes.")
+    out.append(f"Line and branch coverage of rtl/ by Verilator, merged over the {len(jobs)} test runs of "
+               f"make test that simulate with Verilator ({args.inputs}).")
     out.append("")
     out.append("Units")
     out.append("")
@@ -613,8 +498,8 @@ def report(args, build, jobs, seconds):
     out.append("")
     for job in jobs:
         state = "; ".join(job.problems) if job.problems else "ok"
-        out.append(f"{job.name:22} {job.passed:3} passed {job.failed:3} failed {job.simulations:3} simulations "
-                   f"{job.seconds:6.0f} s  {state}")
+        out.append(f"{job.name:30} {job.passed:3} passed {job.failed:3} failed {job.simulations:3} simulations  "
+                   f"{state}")
     out.append("")
     out.append("Exclusions")
     out.append("")
@@ -733,48 +618,11 @@ def main():
     args = parse_args()
     build = args.build if args.build.is_absolute() else ROOT / args.build
     build = build.resolve()
-    python = sys.executable
-    jobs = cocotb_jobs(args, build, python) + sv_jobs(args, build)
-    if args.only:
-        jobs = [job for job in jobs if job.name in args.only.split(",")]
-    start = time.time()
-
-    if not args.report_only:
-        verilator = shutil.which(args.verilator)
-        if verilator is None:
-            print(f"coverage: FAILED no {args.verilator} on PATH")
-            return 2
-        if shutil.which("verilator_coverage") is None:
-            print("coverage: FAILED no verilator_coverage on PATH")
-            return 2
-        (build / "sources.txt").parent.mkdir(parents=True, exist_ok=True)
-        (build / "sources.txt").write_text("".join(f"{name} {digest}\n" for name, digest in source_hashes().items()))
-        for folder in ("data", "logs"):
-            shutil.rmtree(build / folder, ignore_errors=True)
-        (build / "logs").mkdir(parents=True)
-        (build / "bin").mkdir(parents=True, exist_ok=True)
-        for name, text in (("verilator", VERILATOR_WRAPPER.format(verilator=verilator)), ("cov-sim", SIM_WRAPPER)):
-            path = build / "bin" / name
-            path.write_text(text)
-            path.chmod(0o755)
-        # the top level takes longest, so it starts first
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            jobs = list(pool.map(lambda job: run_job(job, args, build), jobs))
-        (build / "logs" / "seconds").write_text(f"{time.time() - start:.0f}\n")
-    else:
-        for job in jobs:
-            try:
-                outcome = json.loads((build / "logs" / f"{job.name}.json").read_text())
-                job.passed, job.failed = outcome["passed"], outcome["failed"]
-                job.seconds, job.problems = outcome["seconds"], outcome["problems"]
-            except (OSError, ValueError, KeyError):
-                job.problems = ["no record of its run"]
-            check_data(job, build / "data" / job.name)
-    try:
-        seconds = float((build / "logs" / "seconds").read_text())
-    except (OSError, ValueError):
-        seconds = float("nan")
-    return report(args, build, jobs, seconds)
+    build.mkdir(parents=True, exist_ok=True)
+    if not args.job:
+        print("coverage: FAILED no test runs given")
+        return 2
+    return report(args, build, read_jobs(args))
 
 
 if __name__ == "__main__":

@@ -3,10 +3,11 @@
 TOP_SET ?= ci
 TOP_RESULT := $(BUILD)/top/$(TOP_SET).result
 EXTRA_TEST_RESULTS += $(TOP_RESULT)
+COV_TESTS += top-ci:$(BUILD)/top/ci.result
 
 $(TOP_RESULT): FORCE
 	@mkdir -p $(@D)
-	@$(PYTHON) dv/tests/top/run.py --build-dir $(BUILD)/top --set $(TOP_SET) \
+	@$(call cov_run,top-$(TOP_SET)) VERILATOR=$(COV_BIN)/verilator $(PYTHON) dv/tests/top/run.py --build-dir $(BUILD)/top --set $(TOP_SET) \
 		--seed $(firstword $(TOP_SEEDS)) --result $@ > $(@:.result=.log) 2>&1 \
 		|| { test -s $@ || echo "0 1" > $@; }
 	@grep -E '^(pass|FAIL|top-test):' $(@:.result=.log) || true

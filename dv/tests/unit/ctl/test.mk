@@ -1,9 +1,10 @@
 # the control cluster runs under cocotb with a runner of its own
 CTL_TEST_RESULT := $(BUILD)/ctl/test.result
 EXTRA_TEST_RESULTS += $(CTL_TEST_RESULT)
+COV_TESTS += ctl:$(CTL_TEST_RESULT)
 
 $(CTL_TEST_RESULT): FORCE
 	@mkdir -p $(@D)
-	@$(PYTHON) dv/tests/unit/ctl/run_ctl.py $(BUILD)/ctl/sim $@ $(UNIT_SEEDS) > $(@D)/run.log 2>&1 \
+	@$(call cov_run,ctl) $(PYTHON) dv/tests/unit/ctl/run_ctl.py $(BUILD)/ctl/sim $@ $(UNIT_SEEDS) > $(@D)/run.log 2>&1 \
 		|| { echo "0 1" > $@; }
 	@grep -E '^ctl seed' $(@D)/run.log || true

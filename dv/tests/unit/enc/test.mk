@@ -4,11 +4,12 @@
 ENC_TEST_ARGS ?=
 ENC_RESULT := $(BUILD)/enc/unit.result
 EXTRA_TEST_RESULTS += $(ENC_RESULT)
+COV_TESTS += enc:$(ENC_RESULT)
 
 $(ENC_RESULT): FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(PYTHON) dv/tests/unit/enc/run_enc.py --build-dir $(BUILD)/enc --seeds "$(UNIT_SEEDS)" \
+	@$(call cov_run,enc) $(PYTHON) dv/tests/unit/enc/run_enc.py --build-dir $(BUILD)/enc --seeds "$(UNIT_SEEDS)" \
 		--result $@ $(ENC_TEST_ARGS) > $(@D)/unit.log 2>&1 || true
 	@[ -s $@ ] || echo "0 1" > $@
 	@tail -n 1 $(@D)/unit.log

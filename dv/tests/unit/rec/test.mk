@@ -2,11 +2,12 @@
 # It builds once and runs every unit seed.
 REC_RESULT := $(BUILD)/rec/unit.result
 EXTRA_TEST_RESULTS += $(REC_RESULT)
+COV_TESTS += rec:$(REC_RESULT)
 
 $(REC_RESULT): FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(PYTHON) dv/tests/unit/rec/run_rec.py --build-dir $(BUILD)/rec --seeds "$(UNIT_SEEDS)" \
+	@$(call cov_run,rec) $(PYTHON) dv/tests/unit/rec/run_rec.py --build-dir $(BUILD)/rec --seeds "$(UNIT_SEEDS)" \
 		--result $@ > $(@D)/unit.log 2>&1 || true
 	@[ -s $@ ] || echo "0 1" > $@
 	@tail -n 1 $(@D)/unit.log

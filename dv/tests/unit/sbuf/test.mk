@@ -2,11 +2,12 @@
 # It builds once and runs every unit seed.
 SBUF_RESULT := $(BUILD)/sbuf/cocotb.result
 EXTRA_TEST_RESULTS += $(SBUF_RESULT)
+COV_TESTS += sbuf:$(SBUF_RESULT)
 
 $(SBUF_RESULT): FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(PYTHON) dv/tests/unit/sbuf/run.py --build $(@D) --seeds $(UNIT_SEEDS) --result $@ \
+	@$(call cov_run,sbuf) $(PYTHON) dv/tests/unit/sbuf/run.py --build $(@D) --seeds $(UNIT_SEEDS) --result $@ \
 		> $(@D)/run.log 2>&1 || tail -n 5 $(@D)/run.log
 	@[ -s $@ ] || echo "0 1" > $@
 	@grep -E '^mt_sbuf' $(@D)/run.log || true
