@@ -21,6 +21,11 @@ TEST_MODULE = "test_top"
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder"}
 
+# The longest tests of the CI set start first, so that they do not start last
+# and hold up the whole set. A run's own times, when there are any, order it.
+SLOW_FIRST = ["ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "RecoveryTwoWindows", "SlotsFullInput",
+              "FirstPassConvergence", "AbortDecoding", "MixedStatuses", "Framing"]
+
 
 def test_names():
     text = (HERE / f"{TEST_MODULE}.py").read_text()
@@ -61,6 +66,19 @@ def verilator_build(args, build_dir):
     return binary
 
 
+def slowest_first(build_dir, names):
+    seconds = {}
+    for name in names:
+        try:
+            seconds[name] = float((build_dir / "run" / name / "seconds").read_text())
+        except (OSError, ValueError):
+            pass
+    if len(seconds) == len(names):
+        return sorted(names, key=lambda name: -seconds[name])
+    known = [name for name in SLOW_FIRST if name in names]
+    return known + [name for name in names if name not in known]
+
+
 def run_one(args, build_dir, name):
     test_dir = build_dir / "run" / name
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -96,6 +114,7 @@ def run_one(args, build_dir, name):
     if assertions:
         print(f"top-test: {name} {len(assertions)} assertion failures, first: {assertions[0][:300]}")
         passed, failed = 0, 1
+    (test_dir / "seconds").write_text(f"{time.time() - start:.0f}\n")
     verdict = "pass" if failed == 0 and passed else "FAIL"
     print(f"{verdict}: top {name} seed {args.seed} in {time.time() - start:.0f} s, see {test_dir}/sim.log",
           flush=True)
@@ -175,7 +194,7 @@ def main():
     results = []
     if binary is not None and binary.exists():
         with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(names)))) as pool:
-            results = list(pool.map(lambda name: run_one(args, build_dir, name), names))
+            results = list(pool.map(lambda name: run_one(args, build_dir, name), slowest_first(build_dir, names)))
     else:
         results = [(name, 0, 1) for name in names]
     merge_metrics(build_dir, names)
