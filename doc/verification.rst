@@ -123,14 +123,18 @@ the findings and S for the second reading.
      - checks
      - review cases
    * - StreamLineRate
-     - 4 sectors (24 in the long set) at 9 dB, line rate, no backpressure,
-       completion mode
+     - 4 sectors (24 in the long set) at 9.25 dB with transition jitter of
+       0.05 bit periods, line rate, no backpressure, completion mode
      - every packet against the model, no input stall after the first
-       sector, at most 7,373 cycles a sector at the output, at most
-       480 cycles per decoder iteration, and a model average of at most
-       2 passes and 8 iterations. The stall count, input and output cycles
-       per sector, first-sector latency and cycles per iteration are
-       reported.
+       sector, at most 7,373 cycles a sector at the input, and at the output
+       over the 24 sectors of the long set, at most 480 cycles per decoder
+       iteration, and a model average of at most 2 passes and 8 iterations,
+       over the sectors before they are sent and over the sectors as
+       received. The stall count, input and output cycles per sector,
+       first-sector latency, model averages and cycles per iteration are
+       reported. The output figure is not held to the target in the CI set,
+       because over 3 intervals one iteration more in the last sector than
+       in the first adds 141 cycles to it.
      - R1, R10, R12, use cases 1 and 3
    * - MixedStatuses
      - in-order and completion jobs with 40 % backpressure, a sector with a
@@ -275,6 +279,86 @@ the findings and S for the second reading.
        with the other's, and the first one still in flight at the second
        RECOVER
      - S4
+   * - ResetIdle
+     - one sector, a STATUS read showing no queued job, no held slot and at
+       most the granted input slot busy, reset, a push in the first cycle
+       after reset, then sectors for the new and the old tag
+     - the push accepted two edges after reset, the parameter registers at
+       their reset values, both sectors GOOD
+     - R5
+   * - ResetMidPacket
+     - reset once half the beats of a packet have left under 50 % ready, an
+       ID read in the first cycle after reset, then the same tag in
+       in-order mode and another tag
+     - the cut packet dropped and none of its beats after reset, the ID
+       read completing two edges after reset, the tag free again, both
+       sectors GOOD
+     - R5
+   * - AbortCompleted
+     - a noise sector at the full caps and an easy sector, both in-order,
+       and an easy completion sector, then ABORT of the second once the
+       third has left. The decoder takes the oldest waiting sector, so the
+       second, which the model decodes in one pass like the third, has
+       finished decoding and waits behind the first.
+     - the second tag leaves after the first as one status-only ABORTED
+       beat reporting its full counts or zero
+     - R6
+   * - AbortLastBeat
+     - the last beat of a packet held on ``m_axis`` by TREADY low, and
+       ABORT ending one edge (three in the second round) before that beat
+       transfers
+     - the whole packet unchanged, the tag leaving once
+     - R6
+   * - ApplyAfterStart
+     - at 8.5 dB, APPLY of a set whose OFFSET is two LSB below the one in
+       use, ending two edges after the start beat of a sector, then the
+       next sector
+     - the first sector decoded with the old OFFSET and the next with the
+       new one, where the model gives different results with the two
+     - R9
+
+Stream operating point
+~~~~~~~~~~~~~~~~~~~~~~
+
+StreamLineRate runs at the lowest SNR, in steps of 0.25 dB, at which the
+fixed-point model averages at most 2 passes and 8 counted iterations over
+the 24 sectors of the long set. The channel has the transition jitter of
+the accuracy comparison, 0.05 bit periods, and the parameter set is the one
+that the stimulus picks for the channel, with caps of 6 passes and
+40 iterations and a budget of 10. ``dv/model/stream_sweep.py`` draws the
+sectors as the stimulus does, from the test's seed, and gave the averages
+below. Every sector was GOOD from 8.5 dB on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - passes
+     - iterations
+   * - 8.00
+     - 4.000
+     - 40.000
+   * - 8.25
+     - 3.958
+     - 37.625
+   * - 8.50
+     - 3.000
+     - 23.833
+   * - 8.75
+     - 2.000
+     - 14.875
+   * - 9.00
+     - 1.583
+     - 10.625
+   * - 9.25
+     - 1.000
+     - 5.792
+   * - 9.50
+     - 1.000
+     - 3.875
+   * - 9.75
+     - 1.000
+     - 3.167
 
 Cover points
 ------------
@@ -315,6 +399,13 @@ the tests of a run.
      - idle, output packet, slots full, in mid-sector, codeword leaving
    * - after reset
      - APB access, sample beat and encoder beat in the first cycle
+
+The model cannot see the end of decoding, so it counts an abort as one of a
+completed sector only for a FORMAT_ERROR sector or for a sector that the test
+has shown complete at the ports. AbortCompleted does so for an in-order
+sector from the packet of a younger sector that left while the in-order one
+still waited. The model then accepts only one status-only ABORTED beat with
+the sector's full counts or zero.
 
 Running
 -------
@@ -458,10 +549,12 @@ Known failures
        sixth sector, while STATUS shows all six slots busy, and the input
        stalls only from the next beat on
 
-Cover bins not hit by either set: abort of a completed sector whose packet
-has not started (the model cannot see the end of decoding, so only a
-FORMAT_ERROR sector counts), the whole packet as abort outcome, the apply
-offset of -2, and reset while idle or with a packet on ``m_axis``.
+Five cover bins were hit by neither set of these runs: abort of a completed
+sector whose packet has not started, the whole packet as abort outcome, the
+apply offset of -2, and reset while idle or with a packet on ``m_axis``.
+The CI tests ResetIdle, ResetMidPacket, AbortCompleted, AbortLastBeat and
+ApplyAfterStart were added for them, and the coverage output of each showed
+its bin hit.
 
 Coverage
 --------

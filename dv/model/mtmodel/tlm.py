@@ -163,6 +163,7 @@ class Sector:
     result: object = None
     recovery: bool = False
     windows: tuple = ()
+    completed: bool = False
 
     @property
     def in_order(self):
@@ -488,10 +489,18 @@ class TopModel:
             self.discarding = True
         elif sector.first_cycle is not None:
             self.cover("abort", "packet")
-        elif sector.state == "format":
+        elif sector.state == "format" or sector.completed:
             self.cover("abort", "completed")
         else:
             self.cover("abort", "processing")
+
+    def mark_completed(self, tag):
+        """The testbench has seen, at the ports, that the sector bound to tag has finished decoding."""
+        sector = self.expected.get(tag)
+        if sector is None or sector.state != "filled" or sector.first_cycle is not None:
+            return False
+        sector.completed = True
+        return True
 
     def free_held(self, tag, cycle):
         del self.held[tag]
@@ -722,6 +731,12 @@ class TopModel:
                 if last["passes"] or last["iterations"]:
                     fail(f"ABORTED packet reports {last['passes']} passes and {last['iterations']} "
                          f"iterations for a sector that never finished arriving")
+            elif sector.completed:
+                # every pass has run, so the counts are the finished ones or zero
+                result = self.result(sector)
+                if (last["passes"], last["iterations"]) not in ((0, 0), (result.passes, result.iterations)):
+                    fail(f"ABORTED packet of a completed sector reports {last['passes']} passes and "
+                         f"{last['iterations']} iterations, the sector ran {result.passes} and {result.iterations}")
             else:
                 result = self.result(sector)
                 if last["passes"] > result.passes or last["iterations"] > result.iterations:

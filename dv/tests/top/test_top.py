@@ -3,7 +3,7 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 
 from encoder import FULL_LAST, LAST_KEEP, LONG, MIDDLE_KEEP, SHORT, PayloadItem, payload_beats, random_payload
 from env import TopTest, cover, save_metrics
@@ -12,6 +12,8 @@ from mtmodel.params import ParamSet
 from mtmodel.sector import FAILED, GOOD, run_sector
 from stimulus import MISCORRECTED, NOISE, NOISELESS, Stimulus
 from stream import FULL, LINE, RANDOM
+from stream_sweep import JITTER as STREAM_JITTER
+from stream_sweep import SECTORS as STREAM_SECTORS
 from timing import cycle_now
 
 SEED = int(os.environ.get("RANDOM_SEED", os.environ.get("COCOTB_RANDOM_SEED", "1")))
@@ -41,10 +43,11 @@ def seed_for(name):
 
 class SectorTest(TopTest):
     snr_db = 12.0
+    jitter = 0.0
 
     def start_of_simulation_phase(self):
         random.seed(seed_for(type(self).__name__))
-        self.stim = Stimulus(seed_for(type(self).__name__), self.snr_db)
+        self.stim = Stimulus(seed_for(type(self).__name__), self.snr_db, self.jitter)
 
     async def setup_channel(self):
         await self.set_params(self.stim.params)
@@ -98,13 +101,26 @@ class EncoderTest(SectorTest):
 class StreamLineRate(SectorTest):
     """Back-to-back sectors at line rate, no backpressure; measures stalls and cycles per sector."""
 
-    snr_db = 9.0
+    # the lowest SNR of the model sweep in stream_sweep.py at which 24 sectors stay within the load
+    snr_db = 9.25
+    jitter = STREAM_JITTER
 
     async def body(self):
-        count = 24 if self.long else 4
+        count = STREAM_SECTORS if self.long else 4
         self.env.output.sink.ready_probability = 1.0
         await self.setup_channel()
         sectors = [self.stim.sector(tag) for tag in range(count)]
+
+        # the stimulus must be at the load of use case 1 before any of it is sent
+        planned = [self.model_result(sector) for sector in sectors]
+        planned_passes = sum(result.passes for result in planned) / count
+        planned_iterations = sum(result.iterations for result in planned) / count
+        self.logger.info(f"{count} sectors at {self.snr_db} dB, jitter {self.jitter}: model averages "
+                         f"{planned_passes:.3f} passes and {planned_iterations:.3f} iterations")
+        self.require(planned_passes <= MAX_AVERAGE_PASSES and planned_iterations <= MAX_AVERAGE_ITERATIONS,
+                     f"model averages {planned_passes:.3f} passes and {planned_iterations:.3f} iterations "
+                     f"over the stimulus")
+
         await self.run_jobs([(tag, False, False) for tag in range(min(count, tlm.QUEUE_DEPTH))])
         sender = self.start_send(sectors)
         for tag in range(tlm.QUEUE_DEPTH, count):
@@ -120,25 +136,35 @@ class StreamLineRate(SectorTest):
         input_rate = (starts[-1] - starts[0]) / (count - 1)
         output_rate = (done[-1] - done[0]) / (count - 1) if len(done) > 1 else None
         self.logger.info(f"{count} sectors: {len(stalls)} stall cycles after the first sector, "
-                         f"{input_rate:.0f} input cycles per sector, "
+                         f"{input_rate:.1f} input cycles per sector, "
                          f"{output_rate} output cycles per sector, "
                          f"first sector latency {done[0] - sectors[0].last_cycle} cycles")
+
+        # averages of the sectors as the block received them
         results = [self.model.result(sector) for sector in self.model.sectors if sector.tag < count]
         passes = sum(result.passes for result in results) / len(results)
         iterations = sum(result.iterations for result in results) / len(results)
         cycles, layers, per_iteration = self.iteration_cycles()
-        self.logger.info(f"model average {passes:.2f} passes and {iterations:.2f} iterations, "
+        self.logger.info(f"model average {passes:.3f} passes and {iterations:.3f} iterations, "
                          f"decoder {per_iteration} cycles per iteration over {layers} layers")
         save_metrics(type(self).__name__, {
-            "sectors": count, "stalls_after_first": len(stalls), "input_cycles_per_sector": input_rate,
+            "sectors": count, "snr_db": self.snr_db, "jitter": self.jitter,
+            "stalls_after_first": len(stalls), "input_cycles_per_sector": input_rate,
             "output_cycles_per_sector": output_rate, "first_latency": done[0] - sectors[0].last_cycle,
             "model_passes": passes, "model_iterations": iterations})
-        self.require(passes <= MAX_AVERAGE_PASSES and iterations <= MAX_AVERAGE_ITERATIONS,
-                     f"model averages {passes:.2f} passes and {iterations:.2f} iterations")
+        self.require(len(results) == count and passes <= MAX_AVERAGE_PASSES
+                     and iterations <= MAX_AVERAGE_ITERATIONS,
+                     f"{len(results)} sectors received, model averages {passes:.3f} passes and "
+                     f"{iterations:.3f} iterations")
         self.expect(not stalls, f"input stalled on {len(stalls)} cycles after the first sector, "
                                 f"first at cycle {stalls[0] if stalls else None}")
-        self.expect(output_rate is not None and output_rate <= LINE_CYCLES_PER_SECTOR,
-                    f"{output_rate} cycles per sector at the output, the target is 7,373")
+        self.expect(input_rate <= LINE_CYCLES_PER_SECTOR,
+                    f"{input_rate:.1f} cycles per sector at the input, the target is 7,373")
+        # The output average carries the latency difference of the last and the first sector over
+        # count - 1 intervals, so it is held to the target over the 24 sectors of use case 1 only.
+        if count == STREAM_SECTORS:
+            self.expect(output_rate is not None and output_rate <= LINE_CYCLES_PER_SECTOR,
+                        f"{output_rate} cycles per sector at the output, the target is 7,373")
         self.expect(per_iteration is not None and per_iteration <= MAX_CYCLES_PER_ITERATION,
                     f"decoder averages {per_iteration} cycles per iteration, the target is 480")
 
@@ -881,3 +907,188 @@ class RecoveryTwoWindows(RecoveryTest):
         left = self.left_cycle(72)
         self.expect(left is not None and left > second.cycle,
                     f"the first recovery left at cycle {left}, before the second RECOVER at cycle {second.cycle}")
+
+
+@pyuvm.test()
+class ResetIdle(SectorTest):
+    """Reset of an idle block, with a push in the first cycle after it."""
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        await self.setup_channel()
+        await self.run_jobs([(150, False, False)], FULL)
+        await self.send([self.stim.sector(150)])
+        await self.quiesce()
+
+        # idle as the block reports it: no job queued, nothing held, at most the granted input slot busy
+        item = await self.read(tlm.STATUS)
+        queued = item.rdata & 0x1F
+        busy = (item.rdata >> 8) & ALL_SLOTS
+        held = (item.rdata >> 16) & ALL_SLOTS
+        self.require(queued == 0 and held == 0 and bin(busy).count("1") <= 1 and not self.model.expected,
+                     f"STATUS 0x{item.rdata:08X} before the reset, the block is not idle")
+        cover("reset", "idle")
+        await self.reset()
+        leave = cycle_now()
+
+        item = await self.write(tlm.JOB_PUSH, 151, gap=0)
+        cover("after_reset", "apb")
+        self.expect(not item.slverr and item.cycle == leave + 2,
+                    f"push in the first cycle after reset completed at cycle {item.cycle} with PSLVERR "
+                    f"{item.slverr}, reset ended at cycle {leave}")
+
+        # the parameters are back at their reset values, and the tag of the old job is free
+        await self.read(tlm.STAGING_NORMAL + 0x1C)
+        await self.read(tlm.ACTIVE_NORMAL + 0x1C)
+        await self.setup_channel()
+        await self.push(150, expect=True)
+        await self.cycles(PUSH_LEAD)
+        await self.send([self.stim.sector(151), self.stim.sector(150)])
+
+
+@pyuvm.test()
+class ResetMidPacket(SectorTest):
+    """Reset while a packet is half sent on m_axis; the rest never appears and the tag is free again."""
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 0.5
+        await self.setup_channel()
+        await self.run_jobs([(152, False, False)], FULL)
+        monitor = self.env.output.monitor
+        base = monitor.beats
+        dropped = monitor.dropped
+        await self.send([self.stim.sector(152)])
+        await self.wait_for(lambda: monitor.beats >= base + tlm.OUT_BEATS // 2)
+        await self.reset()
+        leave = cycle_now()
+
+        item = await self.read(tlm.ID, gap=0)
+        cover("after_reset", "apb")
+        self.expect(item.rdata == tlm.ID_VALUE and item.cycle == leave + 2,
+                    f"ID read 0x{item.rdata:08X} completed at cycle {item.cycle}, reset ended at cycle {leave}")
+        self.require(monitor.dropped == dropped + 1 and monitor.beats - base < tlm.OUT_BEATS,
+                     f"{monitor.beats - base} beats left before the reset, {monitor.dropped - dropped} "
+                     f"packets cut")
+        cover("reset", "output")
+
+        self.env.output.sink.ready_probability = 0.8
+        await self.setup_channel()
+        await self.run_jobs([(152, True, False), (153, False, False)], FULL)
+        await self.send([self.stim.sector(152), self.stim.sector(153)])
+
+
+@pyuvm.test()
+class AbortCompleted(SectorTest):
+    """Abort of an in-order sector that has finished decoding and waits behind an older sector."""
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        await self.setup_channel()
+        params = self.stim.params
+        slow = self.stim.sector(160, NOISE, label="slow")
+        waiting = self.stim.sector(161)
+        later = self.stim.sector(162)
+        outcomes = [self.model_result(sector) for sector in (slow, waiting, later)]
+        self.require(outcomes[0].status == FAILED and outcomes[0].iterations == params.iter_limit,
+                     f"slow sector {outcomes[0].status_name} after {outcomes[0].iterations} iterations")
+        self.require(all(result.status == GOOD and result.passes == 1 for result in outcomes[1:]),
+                     f"sectors 161 and 162 {[(r.status_name, r.passes) for r in outcomes[1:]]}, "
+                     f"expected GOOD in one pass")
+
+        await self.run_jobs([(160, True, False), (161, True, False), (162, False, False)], FULL)
+        sender = self.start_send([slow, waiting, later])
+
+        # The decoder takes the oldest waiting sector, so once 162 has left after a single pass, 161,
+        # which also converges in its first pass, has finished decoding. Its in-order packet waits for 160.
+        await self.wait_for(lambda: self.left_cycle(162) is not None, limit=100_000, step=4)
+        self.require(self.left_cycle(160) is None and self.left_cycle(161) is None,
+                     f"tags 160 and 161 left at cycles {self.left_cycle(160)} and {self.left_cycle(161)}, "
+                     f"before the abort")
+        self.require(self.model.mark_completed(161), "tag 161 is not a completed sector in the model")
+        await self.abort(161)
+        await sender
+        await self.quiesce()
+
+
+@pyuvm.test()
+class AbortLastBeat(SectorTest):
+    """Abort that lands while the last beat of its packet waits on m_axis; the whole packet leaves."""
+
+    async def hold_last_beat(self, tag):
+        """Takes beats until the last beat of the packet of tag is offered, and holds that one."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            user = int(dut.m_axis_tuser.value) if dut.m_axis_tvalid.value == 1 else None
+            if user is not None and dut.m_axis_tlast.value == 1 and user & 0xFF == tag \
+                    and not tlm.tuser_fields(user)["status_only"]:
+                dut.m_axis_tready.value = 0
+                return
+            dut.m_axis_tready.value = 1
+
+    async def body(self):
+        # the test drives m_axis_tready itself, and the sink at probability one never changes it
+        self.env.output.sink.ready_probability = 1.0
+        dut = self.dut
+        await self.setup_channel()
+        for round_, lag in enumerate((1, 3)):
+            tag = 170 + round_
+            await self.run_jobs([(tag, False, False)], FULL)
+            await self.send([self.stim.sector(tag)])
+            await self.hold_last_beat(tag)
+            beats = self.env.output.monitor.beats
+
+            # the ABORT access ends on the rising edge after its access phase is seen
+            task = cocotb.start_soon(self.abort(tag, gap=0))
+            while not (dut.psel.value == 1 and dut.penable.value == 1):
+                await FallingEdge(dut.clk)
+            for _ in range(lag):
+                await FallingEdge(dut.clk)
+            dut.m_axis_tready.value = 1
+            item = await task
+            await self.wait_for(lambda: self.left_cycle(tag) is not None, limit=100)
+            left = self.left_cycle(tag)
+            self.require(left is not None and left - item.cycle == lag
+                         and self.env.output.monitor.beats == beats + 1,
+                         f"last beat of tag {tag} at cycle {left}, {lag} edges after the abort at "
+                         f"cycle {item.cycle} expected")
+            await self.quiesce()
+
+
+@pyuvm.test()
+class ApplyAfterStart(SectorTest):
+    """APPLY of an OFFSET two LSB lower ending two edges after a start beat; that sector keeps the old one."""
+
+    snr_db = 8.5
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        old = self.stim.params
+        new = ParamSet.from_regs(old.to_regs())
+        new.offset = old.offset - 2
+        first = self.stim.sector(180)
+        second = self.stim.sector(181)
+        for sector in (first, second):
+            with_old, with_new = self.model_result(sector, old), self.model_result(sector, new)
+            self.require((with_old.status, with_old.passes, with_old.iterations, with_old.dataword)
+                         != (with_new.status, with_new.passes, with_new.iterations, with_new.dataword),
+                         f"tag {sector.tag} gives the same result with OFFSET {old.offset} and {new.offset}")
+
+        await self.set_params(old)
+        await self.set_params(new, apply=False)
+        await self.run_jobs([(180, False, False), (181, False, False)], FULL)
+        first.gate = Event()
+        sender = self.start_send([first])
+        await self.wait_for(lambda: self.dut.s_axis_tready.value == 1)
+
+        # the start beat is taken one edge after the gate, and APPLY ends two edges after it starts
+        await RisingEdge(self.dut.clk)
+        first.gate.set()
+        await RisingEdge(self.dut.clk)
+        item = await self.write(tlm.APPLY, 1, gap=0)
+        await sender
+        offset = first.first_cycle - item.cycle
+        cover("apply_offset", offset)
+        self.require(offset == -2, f"start beat at cycle {first.first_cycle}, APPLY at cycle {item.cycle}")
+        await self.send([second])
+        await self.quiesce()
