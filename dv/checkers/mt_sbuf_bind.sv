@@ -63,6 +63,12 @@ bind mt_sbuf mt_sbuf_chk #(
     .llr_det_ahead(u_llr.det_ahead),
     .llr_busy(u_llr.det_serve || u_llr.dec_serve),
     .llr_det_held(u_llr.det_blocked),
+    .llr_pointers({
+      u_llr.u_det_queue.read_ptr_q,
+      u_llr.u_det_queue.write_ptr_q,
+      u_llr.u_dec_queue.read_ptr_q,
+      u_llr.u_dec_queue.write_ptr_q
+    }),
     .hd_write_level(u_hd.write_count),
     .hd_read_level(u_hd.read_count),
     .hd_write_ahead(u_hd.write_head_ahead),

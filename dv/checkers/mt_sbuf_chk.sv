@@ -62,6 +62,7 @@ module mt_sbuf_chk (
     llr_det_ahead,
     llr_busy,
     llr_det_held,
+    llr_pointers,
     hd_write_level,
     hd_read_level,
     hd_write_ahead,
@@ -77,6 +78,7 @@ module mt_sbuf_chk (
 
   localparam int LLR_LEVEL_W = $clog2(LLR_QUEUE_DEPTH + 1);
   localparam int HD_LEVEL_W = $clog2(HD_QUEUE_DEPTH + 1);
+  localparam int LLR_PTR_W = $clog2(LLR_QUEUE_DEPTH);
   localparam int STOPS = 10;
 
   input wire clk;
@@ -140,6 +142,7 @@ module mt_sbuf_chk (
   input wire [LLR_LEVEL_W-1:0] llr_det_ahead;
   input wire llr_busy;
   input wire llr_det_held;
+  input wire [4*LLR_PTR_W-1:0] llr_pointers;
   input wire [HD_LEVEL_W-1:0] hd_write_level;
   input wire [HD_LEVEL_W-1:0] hd_read_level;
   input wire [HD_LEVEL_W-1:0] hd_write_ahead;
@@ -369,6 +372,15 @@ module mt_sbuf_chk (
       int'(llr_det_level) <= LLR_QUEUE_DEPTH && int'(llr_dec_level) <= LLR_QUEUE_DEPTH)
   else $error("%m: LLR request queue past its depth");
 
+  // the queues read their head with a pointer that must stay below the depth
+  a_llr_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(llr_pointers[0+:LLR_PTR_W]) < LLR_QUEUE_DEPTH &&
+      int'(llr_pointers[LLR_PTR_W+:LLR_PTR_W]) < LLR_QUEUE_DEPTH &&
+      int'(llr_pointers[2*LLR_PTR_W+:LLR_PTR_W]) < LLR_QUEUE_DEPTH &&
+      int'(llr_pointers[3*LLR_PTR_W+:LLR_PTR_W]) < LLR_QUEUE_DEPTH)
+  else $error("%m: LLR queue pointer past the last entry (%h)", llr_pointers);
+
   a_llr_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_det_level != '0 |-> llr_det_ahead <= llr_dec_level)
@@ -395,8 +407,7 @@ module mt_sbuf_chk (
   else $error("%m: hard-decision array idle with an access queued");
 
   c_llr_detector_held :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      llr_det_held);
+  cover property (@(posedge clk) disable iff (!rst_n) llr_det_held);
 
   // slots in range
   a_grant_slot :

@@ -106,8 +106,10 @@ module mt_ram_1r1w #(
       wire [MAW-1:0] macro_waddr;
       wire [BANK_BITS-1:0] read_bank;
       wire [BANK_BITS-1:0] write_bank;
-      reg [BANK_BITS-1:0] read_bank_q;
       wire [BANKS*SLICES*MW-1:0] macro_rdata;
+      // verilator lint_off UNUSEDSIGNAL
+      reg [BANKS-1:0] bank_read_q;
+      // verilator lint_on UNUSEDSIGNAL
       reg [WIDTH-1:0] rdata_mux;
       integer bank_index;
 
@@ -134,19 +136,20 @@ module mt_ram_1r1w #(
         assign write_bank = 1'b0;
       end
 
-      // read mux select
+      // The bank select is one flag a bank, loaded every cycle from re, so it is
+      // known one edge into reset without a reset of its own. Read data is defined
+      // only in the cycle after a read, and every other cycle shows bank 0.
       always @(posedge clk) begin
-        if (re) begin
-          read_bank_q <= read_bank;
+        for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+          bank_read_q[bank_index] <= re && (read_bank == bank_index[BANK_BITS-1:0]);
         end
       end
 
-      // Read data is held by the macros themselves, which keep rdata_out while ren_in
-      // is low. A bank index past the end selects bank 0.
+      // read mux
       always @(*) begin
         rdata_mux = macro_rdata[WIDTH-1:0];
         for (bank_index = 1; bank_index < BANKS; bank_index = bank_index + 1) begin
-          if (read_bank_q == bank_index[BANK_BITS-1:0]) begin
+          if (bank_read_q[bank_index]) begin
             rdata_mux = macro_rdata[bank_index*SLICES*MW+:WIDTH];
           end
         end
@@ -154,8 +157,8 @@ module mt_ram_1r1w #(
 
       assign rdata = rdata_mux;
 
-      // A read and a write of one address in the same cycle rely on the register
-      // file reading before it writes, which returns the old word.
+      // A read of the word written in the same cycle returns undefined data, so
+      // every user must keep the two apart or bypass the new word itself.
       genvar b;
       genvar s;
       for (b = 0; b < BANKS; b = b + 1) begin : g_bank
@@ -210,13 +213,25 @@ module mt_ram_1r1w #(
 
       assign rdata = rdata_q;
 
-      // the read samples the array before the write of the same edge lands
+      wire [WIDTH-1:0] read_word;
+
+      // An address past the end of a depth that is not a power of two reads the
+      // last word, so simulation and netlist agree.
+      if (DEPTH == (1 << AW)) begin : g_full
+        assign read_word = mem[raddr];
+      end else begin : g_partial
+        localparam [AW:0] LIMIT = DEPTH[AW:0];
+        assign read_word = ({1'b0, raddr} < LIMIT) ? mem[raddr] : mem[DEPTH-1];
+      end
+
+      // The flops return the old word on a read of the word being written. The
+      // register-file macros give no such promise.
       always @(posedge clk) begin
         if (we) begin
           mem[waddr] <= wdata;
         end
         if (re) begin
-          rdata_q <= mem[raddr];
+          rdata_q <= read_word;
         end
       end
     end

@@ -109,8 +109,10 @@ module mt_ram_sp #(
       wire [SLICES*MW-1:0] wide_wdata;
       wire [MAW-1:0] macro_addr;
       wire [BANK_BITS-1:0] bank;
-      reg [BANK_BITS-1:0] read_bank_q;
       wire [BANKS*SLICES*MW-1:0] macro_rdata;
+      // verilator lint_off UNUSEDSIGNAL
+      reg [BANKS-1:0] bank_read_q;
+      // verilator lint_on UNUSEDSIGNAL
       reg [WIDTH-1:0] rdata_mux;
       integer bank_index;
 
@@ -133,19 +135,20 @@ module mt_ram_sp #(
         assign bank = 1'b0;
       end
 
-      // read mux select
+      // The bank select is one flag a bank, loaded every cycle from ce, so it is
+      // known one edge into reset without a reset of its own. Read data is defined
+      // only in the cycle after a read, and every other cycle shows bank 0.
       always @(posedge clk) begin
-        if (ce && !we) begin
-          read_bank_q <= bank;
+        for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+          bank_read_q[bank_index] <= ce && !we && (bank == bank_index[BANK_BITS-1:0]);
         end
       end
 
-      // Read data is held by the macros themselves, which keep rd_out while ce_in
-      // is low. A bank index past the end selects bank 0.
+      // read mux
       always @(*) begin
         rdata_mux = macro_rdata[WIDTH-1:0];
         for (bank_index = 1; bank_index < BANKS; bank_index = bank_index + 1) begin
-          if (read_bank_q == bank_index[BANK_BITS-1:0]) begin
+          if (bank_read_q[bank_index]) begin
             rdata_mux = macro_rdata[bank_index*SLICES*MW+:WIDTH];
           end
         end
@@ -215,6 +218,17 @@ module mt_ram_sp #(
 
       assign rdata = rdata_q;
 
+      wire [WIDTH-1:0] read_word;
+
+      // An address past the end of a depth that is not a power of two reads the
+      // last word, so simulation and netlist agree.
+      if (DEPTH == (1 << AW)) begin : g_full
+        assign read_word = mem[addr];
+      end else begin : g_partial
+        localparam [AW:0] LIMIT = DEPTH[AW:0];
+        assign read_word = ({1'b0, addr} < LIMIT) ? mem[addr] : mem[DEPTH-1];
+      end
+
       // read data is undefined after a write
       always @(posedge clk) begin
         if (ce) begin
@@ -222,7 +236,7 @@ module mt_ram_sp #(
             mem[addr] <= wdata;
             rdata_q   <= {WIDTH{1'bx}};
           end else begin
-            rdata_q <= mem[addr];
+            rdata_q <= read_word;
           end
         end
       end

@@ -63,8 +63,20 @@ module mt_sbuf_queue #(
   assign second_stop = stop_q;
   assign count = count_q;
   assign head_index = read_ptr_q;
-  assign head = entry_q[read_ptr_q];
-  assign head_ahead = ahead_q[read_ptr_q];
+
+  // A depth that is not a power of two leaves pointer values past the last
+  // entry. The pointers never take them, and the guard keeps the read in range.
+  generate
+    if (DEPTH == (1 << PTR_W)) begin : g_full
+      assign head = entry_q[read_ptr_q];
+      assign head_ahead = ahead_q[read_ptr_q];
+    end else begin : g_partial
+      localparam [PTR_W:0] LIMIT = DEPTH[PTR_W:0];
+
+      assign head = ({1'b0, read_ptr_q} < LIMIT) ? entry_q[read_ptr_q] : entry_q[DEPTH-1];
+      assign head_ahead = ({1'b0, read_ptr_q} < LIMIT) ? ahead_q[read_ptr_q] : ahead_q[DEPTH-1];
+    end
+  endgenerate
 
   assign first_push = first_valid && !stop_q;
   assign second_push = second_valid && !stop_q;
