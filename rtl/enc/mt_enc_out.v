@@ -63,7 +63,9 @@ module mt_enc_out #(
 
   assign m_axis_enc_tkeep = {KEEP_W{1'b1}};
   assign m_axis_enc_tdata = port_beat[DATA_W-1:0];
-  assign m_axis_enc_tlast = port_beat[DATA_W];
+  // The port data register has no reset, so tlast is gated to stay known
+  // while tvalid is low.
+  assign m_axis_enc_tlast = m_axis_enc_tvalid && port_beat[DATA_W];
 
   // read sequencing and credits
   always @(posedge clk or negedge rst_n) begin
