@@ -101,7 +101,7 @@ GLS_SIM_RUN = $(POPPY) sim --timescale $(SIM_TIMESCALE) -nospecify -f $(1) --top
 # states, because the four-state run with the VPI plug-in took 60 ms a cycle on
 # a 39,000-cell netlist, some 300 times longer:
 # $(call GLS_COCOTB_BUILD,file list,top,folder,public config,cocotb lib dir,cocotb share dir,log)
-GLS_BUILD_JOBS ?= 4
+GLS_BUILD_JOBS ?= 2
 GLS_COCOTB_BUILD = $(POPPY) verilate -cc --exe --build -Mdir $(3) --top-module $(2) --prefix Vtop -o $(2) \
 	--vpi $(4) -LDFLAGS "-Wl,-rpath,$(5) -L$(5) -lcocotbvpi_verilator" --timescale $(SIM_TIMESCALE) \
 	--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
