@@ -28,3 +28,15 @@ bind mt_det mt_det_chk u_mt_det_chk (
     .subwindow_done(subwindow_done),
     .writer_busy(writer_busy)
 );
+
+bind mt_det_engine mt_det_engine_chk #(
+    .ADDRESS_W(ALPHA_ADDRESS_W)
+) u_mt_det_engine_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alpha_re(acs_backward_valid),
+    .alpha_raddr(alpha_read_address),
+    .alpha_we(acs_forward_valid),
+    .alpha_waddr(alpha_write_address),
+    .alpha_use(valid_l0_q)
+);

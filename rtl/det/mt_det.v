@@ -163,7 +163,6 @@ module mt_det (
   wire [SLOT_INDEX_W-1:0] warmup_slot;
   wire [SLOT_INDEX_W-1:0] backward_slot;
   wire [POSITION_W-1:0] reverse_position;
-  wire [POSITION_W-1:0] alpha_address;
 
   // target sums per branch, for the current and the two older noise terms
   function [IDEAL_W-1:0] ideal_sum;
@@ -340,7 +339,6 @@ module mt_det (
   assign warmup_slot = (period_q == 6'd0) ? 2'd2 : period_q[SLOT_INDEX_W-1:0];
   assign backward_slot = period_q[SLOT_INDEX_W-1:0] - 2'd2;
   assign reverse_position = ~cycle_q;
-  assign alpha_address = period_q[0] ? reverse_position : cycle_q;
 
   // sub-window loads
   mt_det_fetch u_fetch (
@@ -407,7 +405,7 @@ module mt_det (
           .period_first(first),
           .backward_edge(backward_edge),
           .edge_capture(edge_capture),
-          .alpha_address(alpha_address),
+          .alpha_bank(forward_slot[0]),
           .ideal_0(ideal0_q),
           .ideal_1(ideal1_q),
           .ideal_2(ideal2_q),

@@ -5,6 +5,7 @@ module mt_det_acs (
     enable,
     metric_in,
     gamma,
+    gamma_difference,
     metric
 );
 
@@ -15,12 +16,14 @@ module mt_det_acs (
   localparam BRANCHES = 32;
   localparam STATES = 16;
   localparam GAMMA_W = 14;
+  localparam DIFFERENCE_W = GAMMA_W + 1;
   localparam VECTOR_W = STATES * METRIC_W;
 
   input wire clk;
   input wire enable;
   input wire [VECTOR_W-1:0] metric_in;
   input wire [BRANCHES*GAMMA_W-1:0] gamma;
+  input wire [STATES*DIFFERENCE_W-1:0] gamma_difference;
   output wire [VECTOR_W-1:0] metric;
 
   reg [VECTOR_W-1:0] metric_q;
@@ -35,18 +38,28 @@ module mt_det_acs (
       localparam BRANCH_0 = FORWARD ? s : 2 * s;
       localparam BRANCH_1 = FORWARD ? s + STATES : 2 * s + 1;
 
+      wire [METRIC_W-1:0] metric_0;
+      wire [METRIC_W-1:0] metric_1;
       wire [METRIC_W-1:0] candidate_0;
       wire [METRIC_W-1:0] candidate_1;
       wire [METRIC_W-1:0] difference;
 
-      // modular metrics, so the sign of the difference picks the smaller
+      assign metric_0 = metric_in[FROM_0*METRIC_W+:METRIC_W];
+      assign metric_1 = metric_in[FROM_1*METRIC_W+:METRIC_W];
       assign candidate_0 = metric_in[FROM_0*METRIC_W+:METRIC_W] + {
         {(METRIC_W - GAMMA_W) {gamma[BRANCH_0*GAMMA_W+GAMMA_W-1]}}, gamma[BRANCH_0*GAMMA_W+:GAMMA_W]
       };
       assign candidate_1 = metric_in[FROM_1*METRIC_W+:METRIC_W] + {
         {(METRIC_W - GAMMA_W) {gamma[BRANCH_1*GAMMA_W+GAMMA_W-1]}}, gamma[BRANCH_1*GAMMA_W+:GAMMA_W]
       };
-      assign difference = candidate_0 - candidate_1;
+
+      // Modular metrics, so the sign of the difference picks the smaller. The
+      // difference takes the branch difference from the branch metric unit,
+      // which keeps one adder off the recursion.
+      assign difference = metric_0 - metric_1 + {
+        {(METRIC_W - DIFFERENCE_W) {gamma_difference[s*DIFFERENCE_W+DIFFERENCE_W-1]}},
+        gamma_difference[s*DIFFERENCE_W+:DIFFERENCE_W]
+      };
 
       always @(posedge clk) begin
         if (enable) begin

@@ -13,10 +13,13 @@ module mt_det_bm (
     coef_2,
     dshift,
     ashift,
-    gamma
+    gamma,
+    gamma_difference
 );
 
   `include "mt_params.vh"
+
+  parameter FORWARD = 1;
 
   localparam BRANCHES = 32;
   localparam STATES = 16;
@@ -31,6 +34,7 @@ module mt_det_bm (
   localparam SQUARE_W = 12;
   localparam AMETRIC_W = 14;
   localparam GAMMA_W = 14;
+  localparam DIFFERENCE_W = GAMMA_W + 1;
   localparam signed [WEIGHT_W-1:0] W_MAX = 63;
   localparam signed [SUM_W-1:0] ROUND_HALF = 8;
 
@@ -47,6 +51,7 @@ module mt_det_bm (
   input wire [SHIFT_W-1:0] dshift;
   input wire [SHIFT_W-1:0] ashift;
   output wire [BRANCHES*GAMMA_W-1:0] gamma;
+  output wire [STATES*DIFFERENCE_W-1:0] gamma_difference;
 
   wire signed [NOISE_W-1:0] received_0;
   wire signed [NOISE_W-1:0] received_1;
@@ -81,6 +86,8 @@ module mt_det_bm (
   reg signed [AMETRIC_W-1:0] ametric_s5;
 
   reg signed [GAMMA_W-1:0] gamma_s6[0:BRANCHES-1];
+  reg signed [DIFFERENCE_W-1:0] difference_s6[0:STATES-1];
+  wire [SQUARE_W-1:0] distance[0:BRANCHES-1];
 
   assign received_0 = {{(NOISE_W - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample[SAMPLE_W-1:0]};
   assign received_1 = {{(NOISE_W - SAMPLE_W) {sample_1[SAMPLE_W-1]}}, sample_1[SAMPLE_W-1:0]};
@@ -229,11 +236,10 @@ module mt_det_bm (
   // distance and a-priori term
   generate
     for (b = 0; b < BRANCHES; b = b + 1) begin : g_gamma
-      wire [SQUARE_W-1:0] distance;
       wire signed [GAMMA_W-1:0] distance_wide;
 
-      assign distance = erased_s5 ? {SQUARE_W{1'b0}} : square_s5[b] >> dshift;
-      assign distance_wide = {{(GAMMA_W - SQUARE_W) {1'b0}}, distance};
+      assign distance[b] = erased_s5 ? {SQUARE_W{1'b0}} : square_s5[b] >> dshift;
+      assign distance_wide = {{(GAMMA_W - SQUARE_W) {1'b0}}, distance[b]};
 
       always @(posedge clk) begin
         if (b % 2 == 1) begin
@@ -244,6 +250,33 @@ module mt_det_bm (
       end
 
       assign gamma[b*GAMMA_W+:GAMMA_W] = gamma_s6[b];
+    end
+  endgenerate
+
+  // Differences of the two branches into each state, for the compare of the
+  // ACS. The a-priori term cancels on forward pairs, which share a_k.
+  generate
+    for (b = 0; b < STATES; b = b + 1) begin : g_difference
+      localparam BRANCH_0 = FORWARD ? b : 2 * b;
+      localparam BRANCH_1 = FORWARD ? b + STATES : 2 * b + 1;
+
+      wire signed [DIFFERENCE_W-1:0] distance_0;
+      wire signed [DIFFERENCE_W-1:0] distance_1;
+      wire signed [DIFFERENCE_W-1:0] ametric_wide;
+
+      assign distance_0 = {{(DIFFERENCE_W - SQUARE_W) {1'b0}}, distance[BRANCH_0]};
+      assign distance_1 = {{(DIFFERENCE_W - SQUARE_W) {1'b0}}, distance[BRANCH_1]};
+      assign ametric_wide = {{(DIFFERENCE_W - AMETRIC_W) {ametric_s5[AMETRIC_W-1]}}, ametric_s5};
+
+      always @(posedge clk) begin
+        if (FORWARD) begin
+          difference_s6[b] <= distance_0 - distance_1;
+        end else begin
+          difference_s6[b] <= distance_0 - distance_1 - ametric_wide;
+        end
+      end
+
+      assign gamma_difference[b*DIFFERENCE_W+:DIFFERENCE_W] = difference_s6[b];
     end
   endgenerate
 

@@ -29,7 +29,7 @@ module mt_det_engine (
     period_first,
     backward_edge,
     edge_capture,
-    alpha_address,
+    alpha_bank,
     ideal_0,
     ideal_1,
     ideal_2,
@@ -54,6 +54,7 @@ module mt_det_engine (
   localparam HISTORY = 2;
   localparam IDEAL_W = 10;
   localparam GAMMA_W = 14;
+  localparam DIFFERENCE_W = GAMMA_W + 1;
   localparam AMETRIC_W = 14;
   localparam VECTOR_W = STATES * METRIC_W;
   localparam SLOT_SAMPLES_W = SUB_BITS * SAMPLE_ERASED_W;
@@ -63,7 +64,9 @@ module mt_det_engine (
   localparam TAPS_W = (HISTORY + 1) * SAMPLE_ERASED_W;
   localparam BM_LATENCY = 6;
   localparam ISSUE_LATENCY = BM_LATENCY + 1;
-  localparam CONTROL_W = 8 + 2 * POSITION_W;
+  localparam ALPHA_ADDRESS_W = POSITION_W + 1;
+  localparam CONTROL_W = 5 + ALPHA_ADDRESS_W;
+  localparam START_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -93,7 +96,7 @@ module mt_det_engine (
   input wire period_first;
   input wire backward_edge;
   input wire edge_capture;
-  input wire [POSITION_W-1:0] alpha_address;
+  input wire alpha_bank;
   input wire [BRANCHES*IDEAL_W-1:0] ideal_0;
   input wire [STATES*IDEAL_W-1:0] ideal_1;
   input wire [8*IDEAL_W-1:0] ideal_2;
@@ -106,27 +109,30 @@ module mt_det_engine (
   output wire [SLOT_LLR_W-1:0] llr_words;
   output wire subwindow_done;
 
-  reg history_copy_q;
-  reg [SLOT_INDEX_W-1:0] history_slot_q;
-  reg forward_valid_q;
-  reg forward_init_q;
-  reg [SLOT_INDEX_W-1:0] forward_slot_q;
-  reg [POSITION_W-1:0] forward_position_q;
-  reg warmup_valid_q;
-  reg [SLOT_INDEX_W-1:0] warmup_slot_q;
-  reg backward_valid_q;
-  reg [SLOT_INDEX_W-1:0] backward_slot_q;
-  reg [POSITION_W-1:0] reverse_position_q;
-  reg period_first_q;
-  reg backward_edge_q;
-  reg edge_capture_q;
-  reg [POSITION_W-1:0] alpha_address_q;
-  reg [NP_SETS*COEF_W-1:0] coef_1_q;
-  reg [NP_SETS*COEF_W-1:0] coef_2_q;
-  reg [SHIFT_W-1:0] dshift_q;
-  reg [SHIFT_W-1:0] ashift_q;
-  reg [OSHIFT_W-1:0] oshift_q;
-  reg [OSCALE_W-1:0] oscale_q;
+  (* keep *) reg history_copy_q;
+  (* keep *) reg [SLOT_INDEX_W-1:0] history_slot_q;
+  (* keep *) reg forward_valid_q;
+  (* keep *) reg forward_init_q;
+  (* keep *) reg [SLOT_INDEX_W-1:0] forward_slot_q;
+  (* keep *) reg [POSITION_W-1:0] forward_position_q;
+  (* keep *) reg warmup_valid_q;
+  (* keep *) reg [SLOT_INDEX_W-1:0] warmup_slot_q;
+  (* keep *) reg backward_valid_q;
+  (* keep *) reg [SLOT_INDEX_W-1:0] backward_slot_q;
+  (* keep *) reg [POSITION_W-1:0] reverse_position_q;
+  (* keep *) reg period_first_q;
+  (* keep *) reg backward_edge_q;
+  (* keep *) reg edge_capture_q;
+  (* keep *) reg alpha_bank_q;
+  (* keep *) reg [BRANCHES*IDEAL_W-1:0] ideal_0_q;
+  (* keep *) reg [STATES*IDEAL_W-1:0] ideal_1_q;
+  (* keep *) reg [8*IDEAL_W-1:0] ideal_2_q;
+  (* keep *) reg [NP_SETS*COEF_W-1:0] coef_1_q;
+  (* keep *) reg [NP_SETS*COEF_W-1:0] coef_2_q;
+  (* keep *) reg [SHIFT_W-1:0] dshift_q;
+  (* keep *) reg [SHIFT_W-1:0] ashift_q;
+  (* keep *) reg [OSHIFT_W-1:0] oshift_q;
+  (* keep *) reg [OSCALE_W-1:0] oscale_q;
 
   reg [SLOT_SAMPLES_W-1:0] sample_q[0:SLOTS-1];
   reg [HISTORY_W-1:0] history_q[0:SLOTS-1];
@@ -140,6 +146,9 @@ module mt_det_engine (
   reg [LLR_W-1:0] backward_apriori_q;
 
   reg [VECTOR_W-1:0] edge_q;
+  (* keep *) reg [STATES-1:0] forward_init_copy_q;
+  (* keep *) reg [STATES-1:0] first_copy_q;
+  (* keep *) reg [STATES-1:0] edge_copy_q;
   reg [VECTOR_W-1:0] beta_l0_q;
   reg [BRANCHES*GAMMA_W-1:0] gamma_l0_q;
   reg [AMETRIC_W-1:0] ametric_l0_q;
@@ -156,20 +165,23 @@ module mt_det_engine (
 
   wire [CONTROL_W-1:0] issue_tag;
   wire [CONTROL_W-1:0] acs_tag;
+  wire [START_W-1:0] issue_start;
+  wire [START_W-1:0] start_tag;
   wire acs_forward_valid;
-  wire acs_forward_init;
   wire acs_warmup_valid;
   wire acs_backward_valid;
-  wire acs_first;
-  wire acs_edge;
   wire acs_capture;
   wire acs_last;
-  wire [POSITION_W-1:0] acs_address;
+  wire [ALPHA_ADDRESS_W-1:0] alpha_write_address;
+  wire [ALPHA_ADDRESS_W-1:0] alpha_read_address;
   wire [POSITION_W-1:0] acs_position;
 
   wire [BRANCHES*GAMMA_W-1:0] forward_gamma;
   wire [BRANCHES*GAMMA_W-1:0] warmup_gamma;
   wire [BRANCHES*GAMMA_W-1:0] backward_gamma;
+  wire [STATES*DIFFERENCE_W-1:0] forward_difference;
+  wire [STATES*DIFFERENCE_W-1:0] warmup_difference;
+  wire [STATES*DIFFERENCE_W-1:0] backward_difference;
   wire [LLR_W-1:0] backward_apriori;
 
   wire [VECTOR_W-1:0] alpha_in;
@@ -186,7 +198,8 @@ module mt_det_engine (
   wire [LLR_W-1:0] llr_value;
 
   // Local copies of the broadcast controls and parameters keep the fanout of
-  // the sequencer and parameter registers off the buffer read paths.
+  // the sequencer and parameter registers off the buffer read paths. They are
+  // kept, because synthesis would otherwise merge the copies of all engines.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_copy_q   <= 1'b0;
@@ -217,7 +230,10 @@ module mt_det_engine (
     warmup_slot_q <= warmup_slot;
     backward_slot_q <= backward_slot;
     reverse_position_q <= reverse_position;
-    alpha_address_q <= alpha_address;
+    alpha_bank_q <= alpha_bank;
+    ideal_0_q <= ideal_0;
+    ideal_1_q <= ideal_1;
+    ideal_2_q <= ideal_2;
     coef_1_q <= coef_1;
     coef_2_q <= coef_2;
     dshift_q <= dshift;
@@ -260,15 +276,12 @@ module mt_det_engine (
   // control travels alongside the branch metrics
   assign issue_tag = {
     forward_valid_q,
-    forward_init_q,
     warmup_valid_q,
     backward_valid_q,
-    period_first_q,
-    backward_edge_q,
     edge_capture_q,
-    alpha_address_q,
-    reverse_position_q,
-    reverse_position_q == {POSITION_W{1'b0}}
+    alpha_bank_q,
+    forward_position_q,
+    forward_position_q == {POSITION_W{1'b1}}
   };
 
   mt_det_delay #(
@@ -282,63 +295,70 @@ module mt_det_engine (
   );
 
   assign acs_forward_valid = acs_tag[CONTROL_W-1];
-  assign acs_forward_init = acs_tag[CONTROL_W-2];
-  assign acs_warmup_valid = acs_tag[CONTROL_W-3];
-  assign acs_backward_valid = acs_tag[CONTROL_W-4];
-  assign acs_first = acs_tag[CONTROL_W-5];
-  assign acs_edge = acs_tag[CONTROL_W-6];
-  assign acs_capture = acs_tag[CONTROL_W-7];
-  assign acs_address = acs_tag[2*POSITION_W:POSITION_W+1];
-  assign acs_position = acs_tag[POSITION_W:1];
+  assign acs_warmup_valid = acs_tag[CONTROL_W-2];
+  assign acs_backward_valid = acs_tag[CONTROL_W-3];
+  assign acs_capture = acs_tag[CONTROL_W-4];
+  assign alpha_write_address = acs_tag[ALPHA_ADDRESS_W:1];
+  assign alpha_read_address = ~alpha_write_address;
+  assign acs_position = alpha_read_address[POSITION_W-1:0];
   assign acs_last = acs_tag[0];
 
   // branch metrics
-  mt_det_bm u_forward_bm (
+  mt_det_bm #(
+      .FORWARD(1)
+  ) u_forward_bm (
       .clk(clk),
       .sample(forward_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
       .sample_1(forward_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
       .sample_2(forward_taps_q[0+:SAMPLE_ERASED_W]),
       .apriori(forward_apriori_q),
-      .ideal_0(ideal_0),
-      .ideal_1(ideal_1),
-      .ideal_2(ideal_2),
+      .ideal_0(ideal_0_q),
+      .ideal_1(ideal_1_q),
+      .ideal_2(ideal_2_q),
       .coef_1(coef_1_q),
       .coef_2(coef_2_q),
       .dshift(dshift_q),
       .ashift(ashift_q),
-      .gamma(forward_gamma)
+      .gamma(forward_gamma),
+      .gamma_difference(forward_difference)
   );
 
-  mt_det_bm u_warmup_bm (
+  mt_det_bm #(
+      .FORWARD(0)
+  ) u_warmup_bm (
       .clk(clk),
       .sample(warmup_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
       .sample_1(warmup_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
       .sample_2(warmup_taps_q[0+:SAMPLE_ERASED_W]),
       .apriori(warmup_apriori_q),
-      .ideal_0(ideal_0),
-      .ideal_1(ideal_1),
-      .ideal_2(ideal_2),
+      .ideal_0(ideal_0_q),
+      .ideal_1(ideal_1_q),
+      .ideal_2(ideal_2_q),
       .coef_1(coef_1_q),
       .coef_2(coef_2_q),
       .dshift(dshift_q),
       .ashift(ashift_q),
-      .gamma(warmup_gamma)
+      .gamma(warmup_gamma),
+      .gamma_difference(warmup_difference)
   );
 
-  mt_det_bm u_backward_bm (
+  mt_det_bm #(
+      .FORWARD(0)
+  ) u_backward_bm (
       .clk(clk),
       .sample(backward_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
       .sample_1(backward_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
       .sample_2(backward_taps_q[0+:SAMPLE_ERASED_W]),
       .apriori(backward_apriori_q),
-      .ideal_0(ideal_0),
-      .ideal_1(ideal_1),
-      .ideal_2(ideal_2),
+      .ideal_0(ideal_0_q),
+      .ideal_1(ideal_1_q),
+      .ideal_2(ideal_2_q),
       .coef_1(coef_1_q),
       .coef_2(coef_2_q),
       .dshift(dshift_q),
       .ashift(ashift_q),
-      .gamma(backward_gamma)
+      .gamma(backward_gamma),
+      .gamma_difference(backward_difference)
   );
 
   mt_det_delay #(
@@ -351,10 +371,55 @@ module mt_det_engine (
       .out_data(backward_apriori)
   );
 
+  // The restart selects sit inside the recursions, so each state metric gets
+  // its own copy of them. Keep stops synthesis from merging the copies, and
+  // those of the other engines, back into one register.
+  assign issue_start = {forward_init_q, period_first_q, backward_edge_q};
+
+  mt_det_delay #(
+      .WIDTH(START_W),
+      .DEPTH(ISSUE_LATENCY - 1)
+  ) u_start_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_data(issue_start),
+      .out_data(start_tag)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_init_copy_q <= {STATES{1'b0}};
+      first_copy_q <= {STATES{1'b0}};
+      edge_copy_q <= {STATES{1'b0}};
+    end else begin
+      forward_init_copy_q <= {STATES{start_tag[2]}};
+      first_copy_q <= {STATES{start_tag[1]}};
+      edge_copy_q <= {STATES{start_tag[0]}};
+    end
+  end
+
   // recursions, each starting from its own initial metrics
-  assign alpha_in  = acs_forward_init ? {VECTOR_W{1'b0}} : alpha_state;
-  assign warmup_in = acs_first ? {VECTOR_W{1'b0}} : warmup_state;
-  assign beta_in   = !acs_first ? beta_state : acs_edge ? edge_q : warmup_state;
+  genvar s;
+  generate
+    for (s = 0; s < STATES; s = s + 1) begin : g_start
+      wire [METRIC_W-1:0] alpha_state_s;
+      wire [METRIC_W-1:0] warmup_state_s;
+      wire [METRIC_W-1:0] beta_state_s;
+      wire [METRIC_W-1:0] edge_s;
+
+      assign alpha_state_s = alpha_state[s*METRIC_W+:METRIC_W];
+      assign warmup_state_s = warmup_state[s*METRIC_W+:METRIC_W];
+      assign beta_state_s = beta_state[s*METRIC_W+:METRIC_W];
+      assign edge_s = edge_q[s*METRIC_W+:METRIC_W];
+
+      assign alpha_in[s*METRIC_W+:METRIC_W] = forward_init_copy_q[s] ? {METRIC_W{1'b0}} :
+          alpha_state_s;
+      assign warmup_in[s*METRIC_W+:METRIC_W] = first_copy_q[s] ? {METRIC_W{1'b0}} :
+          warmup_state_s;
+      assign beta_in[s*METRIC_W+:METRIC_W] = !first_copy_q[s] ? beta_state_s :
+          edge_copy_q[s] ? edge_s : warmup_state_s;
+    end
+  endgenerate
 
   mt_det_acs #(
       .FORWARD(1)
@@ -363,6 +428,7 @@ module mt_det_engine (
       .enable(acs_forward_valid),
       .metric_in(alpha_in),
       .gamma(forward_gamma),
+      .gamma_difference(forward_difference),
       .metric(alpha_state)
   );
 
@@ -373,6 +439,7 @@ module mt_det_engine (
       .enable(acs_warmup_valid),
       .metric_in(warmup_in),
       .gamma(warmup_gamma),
+      .gamma_difference(warmup_difference),
       .metric(warmup_state)
   );
 
@@ -383,6 +450,7 @@ module mt_det_engine (
       .enable(acs_backward_valid),
       .metric_in(beta_in),
       .gamma(backward_gamma),
+      .gamma_difference(backward_difference),
       .metric(beta_state)
   );
 
@@ -394,18 +462,18 @@ module mt_det_engine (
     end
   end
 
-  // Forward writes and backward reads share one address per cycle, and the
-  // read returns the previous sub-window's alpha before the write lands.
+  // Sub-windows alternate between two banks of the alpha store, so the
+  // backward read never meets the forward write of the same cycle.
   mt_ram_1r1w #(
       .WIDTH(VECTOR_W),
-      .DEPTH(SUB_BITS)
+      .DEPTH(2 * SUB_BITS)
   ) u_alpha_store (
       .clk(clk),
       .re(acs_backward_valid),
-      .raddr(acs_address),
+      .raddr(alpha_read_address),
       .rdata(alpha_read),
       .we(acs_forward_valid),
-      .waddr(acs_address),
+      .waddr(alpha_write_address),
       .wdata(alpha_in)
   );
 
