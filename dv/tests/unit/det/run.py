@@ -23,14 +23,24 @@ class TopPublicVerilator(Verilator):
 
 
 def main():
-    jobs = os.cpu_count() or 1
+    jobs = int(os.environ.get("DET_JOBS", os.cpu_count() or 1))
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
     build = Path(os.environ.get("DET_BUILD", ROOT / "build" / "det"))
     seed = os.environ.get("RANDOM_SEED", "1")
-    sources = [ROOT / line for line in (ROOT / "rtl" / "mt_det.f").read_text().split()
-               if not line.startswith("+")]
+    # The platform's macro models stand in for the RAMs, as on the chip, and
+    # give undefined read data wherever the platform promises none.
+    sources = []
+    defines = {}
+    for line in (ROOT / "dv" / "tests" / "unit" / "common" / "macro_models.f").read_text().split():
+        if line.startswith("+define+"):
+            defines[line[len("+define+"):]] = 1
+        else:
+            sources.append(ROOT / line)
+    sources += [ROOT / line for line in (ROOT / "rtl" / "mt_det.f").read_text().split()
+                if not line.startswith("+")]
     sources += [ROOT / "dv" / "checkers" / name for name in (
-        "mt_chan_chk.sv", "mt_eb_chk.sv", "mt_eb_bind.sv", "mt_det_chk.sv", "mt_det_bind.sv")]
+        "mt_chan_chk.sv", "mt_eb_chk.sv", "mt_eb_bind.sv", "mt_det_chk.sv", "mt_det_engine_chk.sv",
+        "mt_det_bind.sv")]
     sources.append(HERE / "tb_mt_det.sv")
 
     runner = TopPublicVerilator()
@@ -39,6 +49,7 @@ def main():
         includes=[ROOT / "rtl" / "include"],
         hdl_toplevel="tb_mt_det",
         build_dir=build / "sim",
+        defines=defines,
         build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
                     "-Wno-lint", "-Wno-style", "-j", str(jobs)],
         timescale=("1ns", "1ps"),
