@@ -227,3 +227,73 @@ dropped. Sweep reads set no bits, and the scoreboard is empty at every load.
 When an invocation stops (converged or killed), the layer being read still
 reads to its end and its writes are dropped, because a layer cut short is
 never finalized and its bits would never clear.
+
+Memories
+--------
+
+Every array sits behind one of two wrappers in ``rtl/common``: ``mt_ram_sp``
+with one port, and ``mt_ram_1r1w`` with one read and one write port on one
+clock. An array of up to 4,096 bits is built from flops. A larger one is
+tiled from the platform macros when ``MT_USE_MACROS`` is defined, as it is for
+synthesis and layout: one-port ``fakeram7_*`` macros for ``mt_ram_sp`` and
+``fakeregfile_*`` macros for ``mt_ram_1r1w``. The wrapper picks the macro
+shape with the smallest total footprint, splits the word into slices of the
+macro width and the depth into banks of the macro depth, and selects the bank
+of the last read at its output.
+
+The design relies on the following behaviour of a macro and of the wrappers,
+and on nothing else. An integrator who maps the wrappers to the memories of
+another process must check each row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - one-port macro (``mt_ram_sp``)
+     - 1R1W macro (``mt_ram_1r1w``)
+   * - ports used
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``
+     - ``rclk`` and ``wclk`` on one clock, ``ren_in``, ``raddr_in``,
+       ``rdata_out``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``
+       tied high
+   * - write
+     - ``ce_in`` and ``we_in`` high at a rising edge write the whole word
+     - ``wen_in`` high at a rising edge writes the whole word
+   * - read
+     - ``ce_in`` high and ``we_in`` low at a rising edge read the word
+     - ``ren_in`` high at a rising edge reads the word
+   * - read latency
+     - data valid after the next rising edge, for that one cycle
+     - data valid after the next rising edge, for that one cycle
+   * - read data undefined
+     - in every cycle that does not follow a read of that macro: after an
+       idle cycle, after a write and before the first read
+     - in every cycle that does not follow a read of that macro, and after
+       a read of the word written at the same edge
+   * - read and write of one address at one edge
+     - not possible
+     - the write lands, the read data is undefined
+
+No unit relies on read data held across an idle cycle, or on the data of a
+read that collides with a write. Every user takes the read data into a
+register or an elastic buffer in the cycle after the read, or discards it.
+This is checked in simulation, not proved: the top-level CI set passes on the
+macro build with the models described below.
+
+The wrappers keep the same rules, whatever they are built from, so a unit
+never depends on whether an array became flops or macros. The flop build does
+hold its read data while idle and returns the old word on a collision, but no
+unit may count on either. At its output a macro build shows the bank read in the
+previous cycle, and bank 0 in a cycle that follows no read. Its bank select is
+one flag a bank, loaded at every edge from the enables, so it has no reset and
+is known from the first edge at which the enables are known. A flop array
+whose depth is not a power of two returns its last word for an address past
+the end, so simulation and netlist agree.
+
+The simulation models of the macros in ``dv/tests/unit/common`` drive X on the
+read data in every cycle where it is undefined, and a fresh random word under
+Verilator, which has no X, so a design that relies on held or colliding data
+fails in both simulators. The wrapper testbenches run on both builds. On the
+macro build they compare read data only in the cycle after a read, check that
+the four-state models show X wherever the table says undefined, and make
+collisions without comparing their data.
