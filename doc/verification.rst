@@ -407,6 +407,140 @@ sector from the packet of a younger sector that left while the in-order one
 still waited. The model then accepts only one status-only ABORTED beat with
 the sector's full counts or zero.
 
+Formal proofs
+-------------
+
+The control units are proved at three slots by SymbiYosys (``make formal``,
+which runs every task of every script in ``formal/``). Each harness drives the
+unit's inputs freely within the channel rules and a model of the neighbouring
+units, and every property of the unit is also a concurrent assertion of its
+bound checker, so the unit and top-level tests check it at six slots. An
+unbounded proof holds in every reachable state. A bounded check holds for
+every run from reset up to the stated depth only. The output unit's bounded
+checks reach status-only packets and no packet with data, because a data
+packet takes 264 beats.
+
+The output unit's harness adds a scheduler model in which every sector is
+bound before it completes and takes the next sequence number, a recovery job
+takes the next number when it completes, the live sequence number is the
+oldest bound sector's, registered, and no bind stretches the sectors in
+flight over more than eight numbers. The register block's harness follows
+one tag chosen freely, with APB writes that act one cycle after their setup
+phase and only if that phase was not rejected, and a model of the slots of
+the scheduler and of the records of the output unit. Lemmas of the harnesses
+(``l_*``) tie the checker's counts to the unit's state and are checked by the
+bounded tasks only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - property
+     - assertions
+     - depth
+     - engine
+   * - mt_sched
+     - every slot has at most one owner, the one the slot table names, and is
+       free or held only when no unit holds it and no kill is pending
+     - ``a_one_owner``, ``a_sbf_owner``, ``a_det_owner``, ``a_dec_owner``,
+       ``a_out_owner``, ``a_free_quiet``, ``a_free_resolved``,
+       ``a_held_completed``
+     - unbounded
+     - abc pdr
+   * - mt_sched
+     - every grant, go and completion is answered before the next, and a
+       completion follows a started job
+     - ``a_grant_once``, ``a_dgo_once``, ``a_cgo_once``, ``a_cpl_once``,
+       ``a_cpl_started``
+     - unbounded
+     - abc pdr
+   * - mt_sched
+     - a grant within 3 cycles, a go within 4 cycles between aborts, a
+       completion within 3 cycles, and no tag in two live slots
+     - ``a_grant_progress``, ``a_det_progress``, ``a_dec_progress``,
+       ``a_cpl_progress``, ``a_tag_unique``
+     - unbounded
+     - abc pdr
+   * - mt_out
+     - every completion and every slotless abort starts one packet, and a
+       completion comes only to a slot whose last packet was released
+     - ``a_start_once``, ``a_start_qab_once``, ``a_cpl_free``
+     - unbounded
+     - abc pdr
+   * - mt_out
+     - every packet leaves with one release, after its last beat, and no
+       more than four packets wait for their records
+     - ``a_rel_once``, ``a_rec_after_packet``, ``a_sent_backlog``
+     - unbounded
+     - abc pdr
+   * - mt_out
+     - every started packet leaves with exactly one record, in start order,
+       with the slot of its entry
+     - ``a_rec_once``
+     - 20 cycles
+     - abc bmc3
+   * - mt_out
+     - records carry the tag of their completion or slotless abort
+     - ``a_rec_tag``
+     - simulation only
+     - the simulator
+   * - mt_out
+     - an entry killed before its packet starts never leaves as GOOD: every
+       beat and the record say ABORTED
+     - ``a_killed_beat``
+     - unbounded
+     - abc pdr
+   * - mt_out
+     - as above, for the record
+     - ``a_killed_rec``
+     - 20 cycles
+     - abc bmc3
+   * - mt_out
+     - an in-order entry starts after every older in-order entry, and after
+       every older live sector of the scheduler model
+     - ``a_in_order_sequence``, ``a_in_order_oldest_live`` (harness only)
+     - 20 cycles
+     - abc bmc3
+   * - mt_out
+     - every start takes the oldest entry that was eligible at its pick
+     - ``a_oldest_first``
+     - 20 cycles
+     - abc bmc3
+   * - mt_out
+     - while the engine is idle with an eligible entry or a queued slotless
+       abort, a packet starts within 2 cycles
+     - ``a_start_bound``
+     - unbounded
+     - abc pdr
+   * - mt_reg_tags
+     - no tag is accepted by a push or as the new tag of a RECOVER while it
+       is queued, in a slot, held or reserved, and RELEASE and RECOVER name
+       a held tag
+     - ``a_push_free``, ``a_recover_free``, ``a_recover_held``
+     - 7 cycles
+     - abc bmc3
+   * - mt_reg_tags
+     - every accepted tag leaves the queue exactly once, as a job answer or a
+       slotless abort, a lookup of a queued tag is never answered unknown,
+       and every binding is recorded once
+     - ``a_job_once``, ``a_unknown_not_queued``, ``a_qab_once``,
+       ``a_rec_once``
+     - 7 cycles
+     - abc bmc3
+   * - mt_reg_tags
+     - job answers, releases and recovery commands reach slots in the state
+       they expect
+     - ``a_answer_asked``, ``a_release_held``, ``a_rcmd_held`` (harness
+       only)
+     - 7 cycles
+     - abc bmc3
+
+Each script also has a cover task that reaches a held slot, a recovery, a
+slotless abort, a cut packet, a start of a killed entry and two in-order
+entries waiting together. On a scratch copy of the output unit that keeps the
+status of a killed entry, ``a_killed_beat`` fired in the control-cluster unit
+test.
+
 Running
 -------
 

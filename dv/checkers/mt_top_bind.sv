@@ -323,6 +323,61 @@ bind mt_sched mt_ctl_chk #(
     .rel_slot(out_rel_data)
 );
 
+bind mt_out mt_out_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_out_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_data(sch_cpl_data),
+    .qab_valid(reg_qab_valid),
+    .qab_stop(reg_qab_stop),
+    .qab_tag(reg_qab_data),
+    .kill_valid(sch_kill_out_valid),
+    .kill_slot(sch_kill_out_data),
+    .live_valid(sch_live_valid),
+    .live_seq(sch_live_seq),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_slot(out_rel_data),
+    .rec_valid(out_rec_valid),
+    .rec_stop(out_rec_stop),
+    .rec_data(out_rec_data),
+    .m_valid(m_axis_tvalid),
+    .m_ready(m_axis_tready),
+    .m_last(m_axis_tlast),
+    .m_user(m_axis_tuser),
+    .start_slot(start_slot),
+    .start_qab(start_qab),
+    .start_index(pick_slot_q),
+    .engine_idle(eng_q == ENG_IDLE)
+);
+
+bind mt_reg_tags mt_reg_tags_chk u_tags_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_tag(wr_tag),
+    .wr_new_tag(wr_new_tag),
+    .write_push(write_push),
+    .write_abort(write_abort),
+    .write_release(write_release),
+    .write_recover(write_recover),
+    .write_unreserve(write_unreserve),
+    .lkp_valid(sch_lkp_valid),
+    .lkp_stop(sch_lkp_stop),
+    .lkp_tag(sch_lkp_data[LKP_TAG_LSB+:TAG_W]),
+    .lkp_job(lkp_job),
+    .lkp_unknown(lkp_unknown),
+    .qab_valid(reg_qab_valid),
+    .qab_stop(reg_qab_stop),
+    .qab_tag(reg_qab_data),
+    .rec_take(rec_take),
+    .rec_tag(rec_tag),
+    .rec_slotted(rec_slot != SLOT_NONE),
+    .rec_keep_held(rec_keep_held),
+    .watch_tag(8'd0)
+);
+
 bind mt_top mt_chan_chk #(
     .WIDTH(RC_W)
 ) u_chk_reg_rcmd (

@@ -1,0 +1,124 @@
+`default_nettype none
+
+module mt_reg_tags_chk #(
+    // 0 follows every tag, 1 only watch_tag (for the formal proof)
+    parameter bit WATCH_ONE = 1'b0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [7:0] wr_tag,
+    input wire [7:0] wr_new_tag,
+    input wire write_push,
+    input wire write_abort,
+    input wire write_release,
+    input wire write_recover,
+    input wire write_unreserve,
+    input wire lkp_valid,
+    input wire lkp_stop,
+    input wire [7:0] lkp_tag,
+    input wire lkp_job,
+    input wire lkp_unknown,
+    input wire qab_valid,
+    input wire qab_stop,
+    input wire [7:0] qab_tag,
+    input wire rec_take,
+    input wire [7:0] rec_tag,
+    input wire rec_slotted,
+    input wire rec_keep_held,
+    input wire [7:0] watch_tag
+);
+
+  localparam int TRACKED = WATCH_ONE ? 1 : 256;
+
+  // Life of every tag, counted from the writes, the lookups, the slotless
+  // aborts and the records: pushed and waiting in the queue, aborted in the
+  // queue and not yet sent as a slotless abort, reserved after that abort,
+  // bound to a slot (a job answer or a RECOVER) and not yet recorded, held.
+  // A tag whose reservation has ended is free again while its slotless abort
+  // still waits, so a second push of it is accepted.
+  logic [1:0] queued_q[TRACKED];
+  logic [1:0] aborted_q[TRACKED];
+  logic [1:0] bound_q[TRACKED];
+  logic [TRACKED-1:0] reserved_q;
+  logic [TRACKED-1:0] held_q;
+
+  function automatic int index(input logic [7:0] tag);
+    return WATCH_ONE ? 0 : int'(tag);
+  endfunction
+
+  function automatic logic follows(input logic [7:0] tag);
+    return !WATCH_ONE || tag == watch_tag;
+  endfunction
+
+  function automatic logic in_use(input logic [7:0] tag);
+    return follows(tag) && (queued_q[index(tag)] != '0 || bound_q[index(tag)] != '0 ||
+        reserved_q[index(tag)] || held_q[index(tag)]);
+  endfunction
+
+  wire lkp_xfer = lkp_valid && !lkp_stop;
+  wire qab_xfer = qab_valid && !qab_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TRACKED; t++) begin
+        queued_q[t]  <= '0;
+        aborted_q[t] <= '0;
+        bound_q[t]   <= '0;
+      end
+      reserved_q <= '0;
+      held_q <= '0;
+    end else begin
+      for (int t = 0; t < TRACKED; t++) begin
+        automatic logic [7:0] tag = WATCH_ONE ? watch_tag : 8'(t);
+        automatic logic abort_queued = write_abort && wr_tag == tag && queued_q[t] != '0;
+        automatic logic abort_held = write_abort && wr_tag == tag && queued_q[t] == '0 &&
+            held_q[t];
+        automatic logic pop = lkp_job && lkp_tag == tag || abort_queued;
+        queued_q[t] <= queued_q[t] + (write_push && wr_tag == tag) - pop;
+        aborted_q[t] <= aborted_q[t] + abort_queued - (qab_xfer && qab_tag == tag);
+        bound_q[t] <= bound_q[t] + (lkp_job && lkp_tag == tag) +
+            (write_recover && wr_new_tag == tag) - (rec_take && rec_slotted && rec_tag == tag);
+        if (abort_queued) begin
+          reserved_q[t] <= 1'b1;
+        end
+        if (lkp_xfer && lkp_tag == tag || write_unreserve && wr_tag == tag) begin
+          reserved_q[t] <= 1'b0;
+        end
+        if (abort_held || (write_release || write_recover) && wr_tag == tag) begin
+          held_q[t] <= 1'b0;
+        end
+        if (rec_keep_held && rec_tag == tag) begin
+          held_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // no tag is accepted while it is queued, in a slot, held or reserved
+  a_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_push || !in_use(wr_tag));
+  a_recover_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_recover || !in_use(wr_new_tag));
+  a_recover_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(write_recover || write_release) || !follows(wr_tag) || held_q[index(wr_tag)]);
+
+  // every accepted tag leaves the queue once, bound to a slot or as a
+  // slotless abort, and every binding is recorded once
+  a_job_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(lkp_job && follows(lkp_tag)) || queued_q[index(lkp_tag)] == 2'd1);
+  a_unknown_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(lkp_unknown && follows(lkp_tag)) || queued_q[index(lkp_tag)] == '0);
+  a_qab_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(qab_xfer && follows(qab_tag)) || aborted_q[index(qab_tag)] != '0);
+  a_rec_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rec_take && rec_slotted && follows(rec_tag)) || bound_q[index(rec_tag)] == 2'd1);
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,378 @@
+`default_nettype none
+
+module mt_out_formal #(
+    parameter int NUM_SLOTS = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire sch_cpl_valid,
+    input wire [45:0] sch_cpl_data,
+    input wire reg_qab_valid,
+    input wire [7:0] reg_qab_data,
+    input wire sch_kill_out_valid,
+    input wire [2:0] sch_kill_out_data,
+    input wire sch_live_valid,
+    input wire [7:0] sch_live_seq,
+    input wire out_rel_stop,
+    input wire out_rec_stop,
+    input wire out_hrd_req_stop,
+    input wire sbf_hrd_rsp_valid,
+    input wire [255:0] sbf_hrd_rsp_data,
+    input wire m_axis_tready,
+
+    // scheduler model: a sector is bound to a slot, or a recovery job
+    input wire bind_valid,
+    input wire [2:0] bind_slot,
+    input wire bind_recovery
+);
+
+  `include "mt_params.vh"
+
+  wire sch_cpl_stop;
+  wire reg_qab_stop;
+  wire sch_kill_out_stop;
+  wire out_rel_valid;
+  wire [REL_W-1:0] out_rel_data;
+  wire out_rec_valid;
+  wire [REC_W-1:0] out_rec_data;
+  wire out_hrd_req_valid;
+  wire [HD_REQ_W-1:0] out_hrd_req_data;
+  wire sbf_hrd_rsp_stop;
+  wire m_axis_tvalid;
+  wire [HD_WORD_W/2-1:0] m_axis_tdata;
+  wire [HD_WORD_W/16-1:0] m_axis_tkeep;
+  wire m_axis_tlast;
+  wire [OUT_TUSER_W-1:0] m_axis_tuser;
+
+  mt_out #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_cpl_valid(sch_cpl_valid),
+      .sch_cpl_stop(sch_cpl_stop),
+      .sch_cpl_data(sch_cpl_data),
+      .reg_qab_valid(reg_qab_valid),
+      .reg_qab_stop(reg_qab_stop),
+      .reg_qab_data(reg_qab_data),
+      .sch_kill_out_valid(sch_kill_out_valid),
+      .sch_kill_out_stop(sch_kill_out_stop),
+      .sch_kill_out_data(sch_kill_out_data),
+      .sch_live_valid(sch_live_valid),
+      .sch_live_seq(sch_live_seq),
+      .out_rel_valid(out_rel_valid),
+      .out_rel_stop(out_rel_stop),
+      .out_rel_data(out_rel_data),
+      .out_rec_valid(out_rec_valid),
+      .out_rec_stop(out_rec_stop),
+      .out_rec_data(out_rec_data),
+      .out_hrd_req_valid(out_hrd_req_valid),
+      .out_hrd_req_stop(out_hrd_req_stop),
+      .out_hrd_req_data(out_hrd_req_data),
+      .sbf_hrd_rsp_valid(sbf_hrd_rsp_valid),
+      .sbf_hrd_rsp_stop(sbf_hrd_rsp_stop),
+      .sbf_hrd_rsp_data(sbf_hrd_rsp_data),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser)
+  );
+
+  wire [SLOT_W-1:0] cpl_slot = sch_cpl_data[CPL_SLOT_LSB+:SLOT_W];
+  wire [SEQ_W-1:0] cpl_seq = sch_cpl_data[CPL_SEQ_LSB+:SEQ_W];
+  wire [STATUS_W-1:0] cpl_status = sch_cpl_data[CPL_STATUS_LSB+:STATUS_W];
+  wire rel_xfer = out_rel_valid && !out_rel_stop;
+  wire req_xfer = out_hrd_req_valid && !out_hrd_req_stop;
+
+  function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return diff[SEQ_W-1];
+  endfunction
+
+  // reset in the first cycle
+  logic started_q;
+  initial started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+
+  always @(*) begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Scheduler model. A bound sector is live from its binding to its release
+  // and takes the next sequence number. A recovery job is never live and
+  // takes the next number when it completes.
+  logic [NUM_SLOTS-1:0] live_q;
+  logic [NUM_SLOTS-1:0] recovery_q;
+  logic [NUM_SLOTS-1:0] done_q;
+  logic [NUM_SLOTS-1:0] in_order_q;
+  logic [NUM_SLOTS-1:0] kill_ok_q;
+  logic [SEQ_W-1:0] seq_q[NUM_SLOTS];
+  logic [SEQ_W-1:0] seq_next_q;
+  logic model_live_valid_q;
+  logic [SEQ_W-1:0] model_live_seq_q;
+  logic [2:0] reads_q;
+  logic qab_retry_q;
+  logic [7:0] qab_data_q;
+
+  // oldest live sector, registered as in the scheduler
+  logic live_any;
+  logic [SEQ_W-1:0] live_oldest;
+  always @(*) begin
+    live_any = |live_q;
+    live_oldest = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (live_q[s]) begin
+        live_oldest = seq_q[s];
+      end
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (live_q[s] && older(seq_q[s], live_oldest)) begin
+        live_oldest = seq_q[s];
+      end
+    end
+  end
+
+  // The scheduler dispatches oldest first, so every sector in flight lies
+  // within a few numbers of the newest. A bind that would stretch the window
+  // past SEQ_WINDOW is left out.
+  localparam int SEQ_WINDOW = 8;
+  logic too_far;
+  always @(*) begin
+    too_far = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if ((live_q[s] || done_q[s]) && 8'(seq_next_q - seq_q[s]) >= SEQ_WINDOW - 1) begin
+        too_far = 1'b1;
+      end
+    end
+  end
+
+  wire slot_idle = bind_slot < NUM_SLOTS && !live_q[bind_slot] && !recovery_q[bind_slot] &&
+      !done_q[bind_slot];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      recovery_q <= '0;
+      done_q <= '0;
+      in_order_q <= '0;
+      kill_ok_q <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        seq_q[s] <= '0;
+      end
+      seq_next_q <= '0;
+      model_live_valid_q <= 1'b0;
+      model_live_seq_q <= '0;
+      reads_q <= '0;
+      qab_retry_q <= 1'b0;
+      qab_data_q <= '0;
+    end else begin
+      model_live_valid_q <= live_any;
+      model_live_seq_q <= live_oldest;
+      reads_q <= reads_q + req_xfer - sbf_hrd_rsp_valid;
+      qab_retry_q <= reg_qab_valid && reg_qab_stop;
+      qab_data_q <= reg_qab_data;
+      if (bind_valid && !bind_recovery) begin
+        seq_next_q <= seq_next_q + 1'b1;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (bind_valid && bind_slot == s) begin
+          live_q[s] <= !bind_recovery;
+          recovery_q[s] <= bind_recovery;
+          seq_q[s] <= seq_next_q;
+          kill_ok_q[s] <= 1'b0;
+        end
+        if (sch_cpl_valid && cpl_slot == s) begin
+          done_q[s] <= 1'b1;
+          in_order_q[s] <= sch_cpl_data[CPL_IN_ORDER_LSB];
+          seq_q[s] <= cpl_seq;
+          kill_ok_q[s] <= 1'b1;
+        end
+        if (sch_kill_out_valid && sch_kill_out_data == s) begin
+          kill_ok_q[s] <= 1'b0;
+        end
+        if (rel_xfer && out_rel_data == s) begin
+          live_q[s] <= 1'b0;
+          recovery_q[s] <= 1'b0;
+          done_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // environment: the channel rules of the scheduler, the register block and
+  // the sample buffer
+  always @(*) begin
+    if (rst_n) begin
+      if (bind_valid) begin
+        assume (slot_idle && !too_far);
+      end
+      if (sch_cpl_valid) begin
+        assume (cpl_slot < NUM_SLOTS && (live_q[cpl_slot] || recovery_q[cpl_slot]) &&
+                !done_q[cpl_slot] && !(bind_valid && bind_slot == cpl_slot));
+        assume (cpl_seq == (recovery_q[cpl_slot] ? seq_next_q : seq_q[cpl_slot]));
+        assume (!recovery_q[cpl_slot] || !sch_cpl_data[CPL_IN_ORDER_LSB]);
+        assume (cpl_status <= ST_FORMAT_ERROR);
+        assume (sch_cpl_data[CPL_DATA_LSB] == (cpl_status == ST_GOOD ||
+                cpl_status == ST_FAILED || cpl_status == ST_MISCORRECTED));
+      end
+      if (sch_kill_out_valid) begin
+        assume (sch_kill_out_data < NUM_SLOTS && (kill_ok_q[sch_kill_out_data] ||
+                sch_cpl_valid && cpl_slot == sch_kill_out_data));
+      end
+      assume (sch_live_valid == model_live_valid_q && sch_live_seq == model_live_seq_q);
+      if (sbf_hrd_rsp_valid) begin
+        assume (reads_q != '0);
+      end
+      if (qab_retry_q) begin
+        assume (reg_qab_valid && reg_qab_data == qab_data_q);
+      end
+    end
+  end
+
+  // An in-order packet starts only when every older live sector has left.
+  // This needs the scheduler model, so it is proved here only.
+  wire [SLOT_W-1:0] start_index = u_out.pick_slot_q;
+  logic older_live;
+  always @(*) begin
+    older_live = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (s != start_index && live_q[s] && older(seq_q[s], seq_q[start_index])) begin
+        older_live = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && u_out.start_slot && start_index < NUM_SLOTS && in_order_q[start_index]) begin
+      a_in_order_oldest_live : assert (!older_live);
+    end
+  end
+
+  // Lemmas that tie the checker's and the model's state to the unit's own,
+  // so that the properties above become inductive.
+  wire [SLOT_W-1:0] rec_main_slot = u_out.u_rec_eb.main_data_q[REC_SLOT_LSB+:SLOT_W];
+  wire [SLOT_W-1:0] rec_skid_slot = u_out.u_rec_eb.skid_data_q[REC_SLOT_LSB+:SLOT_W];
+  wire [STATUS_W-1:0] rec_main_status = u_out.u_rec_eb.main_data_q[REC_STATUS_LSB+:STATUS_W];
+  wire [STATUS_W-1:0] rec_skid_status = u_out.u_rec_eb.skid_data_q[REC_STATUS_LSB+:STATUS_W];
+  wire rec_main = u_out.u_rec_eb.main_valid_q;
+  wire rec_skid = u_out.u_rec_eb.skid_valid_q;
+  wire engine_busy = u_out.eng_q != 2'd0;
+  wire [1:0] head = u_out.u_chk.sent_head_q;
+  wire [1:0] skid_at = head + 2'(rec_main);
+  wire [1:0] cur_at = head + 2'(rec_main) + 2'(rec_skid);
+  wire [SLOT_W-1:0] cur_slot = u_out.cur_slotless_q ? '1 : u_out.cur_slot_q;
+
+  logic [NUM_SLOTS-1:0] pick_older;
+  always @(*) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      pick_older[s] = u_out.u_chk.eligible_q[s] &&
+          older(u_out.u_chk.seq_q[s], u_out.u_chk.seq_q[u_out.pick_slot_q]);
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      l_rec_skid : assert (!rec_skid || rec_main);
+      l_sent_count : assert (u_out.u_chk.sent_count_q == 3'(rec_main) + 3'(rec_skid) +
+                             3'(engine_busy));
+      if (rec_main) begin
+        l_rec_main_slot : assert (u_out.u_chk.sent_slot_q[head] == rec_main_slot);
+        l_rec_main_killed : assert (!u_out.u_chk.sent_killed_q[head] ||
+                                    rec_main_status == ST_ABORTED);
+      end
+      if (rec_skid) begin
+        l_rec_skid_slot : assert (u_out.u_chk.sent_slot_q[skid_at] == rec_skid_slot);
+        l_rec_skid_killed : assert (!u_out.u_chk.sent_killed_q[skid_at] ||
+                                    rec_skid_status == ST_ABORTED);
+      end
+      if (engine_busy) begin
+        l_cur_slot : assert (u_out.u_chk.sent_slot_q[cur_at] == cur_slot);
+        l_cur_killed : assert (u_out.u_chk.sent_killed_q[cur_at] == u_out.u_chk.packet_killed_q);
+        if (u_out.u_chk.packet_killed_q) begin
+          l_cur_aborted : assert (u_out.cur_status_q == ST_ABORTED && !u_out.cur_data_q);
+          if (u_out.eng_q == 2'd2) begin
+            l_last_aborted : assert (u_out.last_status_q == ST_ABORTED);
+          end
+        end
+      end
+      if (u_out.pick_valid_q && !u_out.pick_qab_q) begin
+        l_pick : assert (u_out.pick_slot_q < NUM_SLOTS &&
+                         u_out.u_chk.eligible_q[u_out.pick_slot_q] && pick_older == '0);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lemma
+    wire waiting = u_out.u_chk.waiting_q[s];
+    always @(*) begin
+      if (rst_n) begin
+        l_waiting : assert (waiting == (u_out.ent_valid_q[s] && !u_out.ent_active_q[s]));
+        l_window : assert (!(live_q[s] || done_q[s]) ||
+                           8'(seq_next_q - seq_q[s]) < SEQ_WINDOW);
+        if (model_live_valid_q && live_q[s]) begin
+          l_live_oldest : assert (!older(seq_q[s], model_live_seq_q));
+        end
+        if (waiting) begin
+          l_entry : assert (u_out.ent_seq_q[s] == u_out.u_chk.seq_q[s] &&
+                            u_out.ent_in_order_q[s] == u_out.u_chk.in_order_q[s] &&
+                            u_out.ent_killed_q[s] == u_out.u_chk.killed_q[s]);
+          l_model : assert (u_out.u_chk.seq_q[s] == seq_q[s] && done_q[s] &&
+                            u_out.u_chk.in_order_q[s] == in_order_q[s]);
+          l_in_order_live : assert (!in_order_q[s] || live_q[s]);
+        end
+      end
+    end
+  end
+
+  // reachability
+  always @(*) begin
+    if (rst_n) begin
+      c_in_order_pair : cover (u_out.start_slot && in_order_q[start_index] &&
+                               |(u_out.u_chk.waiting_q & u_out.u_chk.in_order_q));
+      c_killed_start : cover (u_out.start_slot && u_out.u_chk.start_killed);
+      c_slotless : cover (out_rec_valid && !out_rec_stop &&
+                          out_rec_data[REC_SLOT_LSB+:SLOT_W] == '1);
+      c_cut : cover (u_out.kill_cur);
+    end
+  end
+
+endmodule
+
+bind mt_out mt_out_chk #(
+    .NUM_SLOTS (NUM_SLOTS),
+    .CHECK_TAGS(1'b0)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_data(sch_cpl_data),
+    .qab_valid(reg_qab_valid),
+    .qab_stop(reg_qab_stop),
+    .qab_tag(reg_qab_data),
+    .kill_valid(sch_kill_out_valid),
+    .kill_slot(sch_kill_out_data),
+    .live_valid(sch_live_valid),
+    .live_seq(sch_live_seq),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_slot(out_rel_data),
+    .rec_valid(out_rec_valid),
+    .rec_stop(out_rec_stop),
+    .rec_data(out_rec_data),
+    .m_valid(m_axis_tvalid),
+    .m_ready(m_axis_tready),
+    .m_last(m_axis_tlast),
+    .m_user(m_axis_tuser),
+    .start_slot(start_slot),
+    .start_qab(start_qab),
+    .start_index(pick_slot_q),
+    .engine_idle(eng_q == ENG_IDLE)
+);
+
+`default_nettype wire
