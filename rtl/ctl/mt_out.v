@@ -584,9 +584,11 @@ module mt_out #(
     if (!rst_n) begin
       m_valid_q <= 1'b0;
       m_last_q  <= 1'b0;
+      m_user_q  <= {OUT_TUSER_W{1'b0}};
     end else if (load_beat) begin
       m_valid_q <= 1'b1;
       m_last_q  <= load_last;
+      m_user_q  <= beat_user;
     end else if (m_axis_tready) begin
       m_valid_q <= 1'b0;
     end
@@ -595,7 +597,6 @@ module mt_out #(
   always @(posedge clk) begin
     if (load_beat) begin
       m_data_q <= send_data ? beat_half : {BEAT_DATA_W{1'b0}};
-      m_user_q <= beat_user;
     end
   end
 
