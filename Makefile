@@ -329,7 +329,7 @@ gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
 	{ echo "+incdir+rtl/include"; echo "$(2)"; echo "$(GLS_NETLIST)"; \
 		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; echo "-f $(GLS_MACRO_MODELS)"; } > $(1)
 
-.PHONY: all lint test unit-test top-test model-test elab formal synth pnr pnr-report clean FORCE
+.PHONY: gls-reset gls-test
 
 gls-reset: $(GLS_DIR)/reset.ok
 
