@@ -4,7 +4,9 @@
 PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_sbuf \
 	mt_cnu mt_shf mt_synd mt_lseq mt_det_engine
 
-# decoder and detector unit by unit
+# The decoder (some 270,000 cells) and the detector (some 1.5 million) are laid
+# out unit by unit, from the file list of their parent. Every other block is
+# laid out whole at its shipped parameters.
 PNR_LIST_mt_cnu := rtl/mt_dec.f
 PNR_LIST_mt_shf := rtl/mt_dec.f
 PNR_LIST_mt_synd := rtl/mt_dec.f
