@@ -537,9 +537,11 @@ bounded tasks only.
 
 Each script also has a cover task that reaches a held slot, a recovery, a
 slotless abort, a cut packet, a start of a killed entry and two in-order
-entries waiting together. On a scratch copy of the output unit that keeps the
-status of a killed entry, ``a_killed_beat`` fired in the control-cluster unit
-test.
+entries waiting together. Each checker was seen to fire in the
+control-cluster unit test on a fault planted in a scratch copy:
+``a_killed_beat`` when the output unit kept the status of a killed entry,
+``a_unknown_not_queued`` when a queue entry never matched a lookup, and
+``a_push_free`` when a push ignored a reserved tag.
 
 Running
 -------
