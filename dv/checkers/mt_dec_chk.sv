@@ -127,6 +127,78 @@ module mt_lseq_ul_chk (
 
 endmodule
 
+// Memories of the decoder. The posterior memory, the check sign store and the Q
+// buffer are 1R1W register files, which return undefined data for a read of the
+// word written on the same edge, and the check magnitude store is a one-port
+// macro. The design keeps every read apart from a write of the same word, and it
+// uses read data only in the cycle after the read.
+module mt_dec_mem_chk #(
+    parameter int BLOCK_W = 8,
+    parameter int CIRC_W  = 9
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire post_re,
+    input wire [BLOCK_W-1:0] post_raddr,
+    input wire post_we,
+    input wire [BLOCK_W-1:0] post_waddr,
+    input wire sign_re,
+    input wire [CIRC_W-1:0] sign_raddr,
+    input wire sign_we,
+    input wire [CIRC_W-1:0] sign_waddr,
+    input wire mag_ce,
+    input wire mag_we,
+    input wire mag_load
+);
+
+  // the scoreboard holds a read of a block until the write of its last layer has landed
+  a_post_read_apart_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_re && post_we |-> (post_raddr != post_waddr))
+  else $error("%m: posterior block %0d read and written on one edge", post_raddr);
+
+  // a circulant's signs are read once an iteration and written four cycles after the read
+  a_sign_read_apart_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sign_re && sign_we |-> (sign_raddr != sign_waddr))
+  else $error("%m: check sign word %0d read and written on one edge", sign_raddr);
+
+  // the one-port store answers only a read, and its data is taken in the next cycle
+  a_mag_load_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) mag_load |-> $past(mag_ce && !mag_we))
+  else $error("%m: check state loaded in a cycle that follows no read of the store");
+
+  c_post_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) post_re && post_we);
+
+  c_sign_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) sign_re && sign_we);
+
+endmodule
+
+// Q buffer of the check node array
+module mt_cnu_chk #(
+    parameter int ADDR_W = 7
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire re,
+    input wire [ADDR_W-1:0] raddr,
+    input wire we,
+    input wire [ADDR_W-1:0] waddr
+);
+
+  // a layer's reads write a position of its slot's half only after that slot's
+  // writer has read it, so a read never meets the write of its word
+  a_qbuf_read_apart_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) re && we |-> (raddr != waddr))
+  else $error("%m: Q buffer word %0d read and written on one edge", raddr);
+
+  c_qbuf_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) re && we);
+
+endmodule
+
 module mt_synd_chk #(
     parameter int LANES = 256
 ) (
@@ -202,6 +274,36 @@ bind mt_lseq_ul mt_lseq_ul_chk u_mt_lseq_ul_chk (
     .lwr_in_stop(lwr_in_stop),
     .hwr_push(ul_valid_q && hard_unload),
     .hwr_in_stop(hwr_in_stop)
+);
+
+bind mt_dec mt_dec_mem_chk #(
+    .BLOCK_W(BLOCK_W),
+    .CIRC_W (CODE_CIRC_W)
+) u_mt_dec_mem_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .post_re(post_re),
+    .post_raddr(post_raddr),
+    .post_we(post_we),
+    .post_waddr(post_waddr),
+    .sign_re(sign_re),
+    .sign_raddr(sign_raddr),
+    .sign_we(sign_we),
+    .sign_waddr(sign_waddr),
+    .mag_ce(mag_ce),
+    .mag_we(mag_we),
+    .mag_load(mag_load)
+);
+
+bind mt_cnu mt_cnu_chk #(
+    .ADDR_W(QBUF_ADDR_W)
+) u_mt_cnu_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .re(w0_valid),
+    .raddr(qbuf_raddr),
+    .we(s4_valid_q),
+    .waddr(qbuf_waddr)
 );
 
 bind mt_synd mt_synd_chk #(

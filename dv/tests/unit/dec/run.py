@@ -16,11 +16,20 @@ def main():
                if not line.startswith("+")]
     sources += [ROOT / "dv" / "checkers" / name for name in (
         "mt_chan_chk.sv", "mt_eb_chk.sv", "mt_eb_bind.sv", "mt_dec_chk.sv")]
+    # DEC_MACROS=1 builds the memories as the platform's macros, with the
+    # project's models, whose read data is defined only in the cycle after a read
+    macros = os.environ.get("DEC_MACROS", "0") == "1"
+    defines = {}
+    if macros:
+        models = ROOT / "dv" / "tests" / "unit" / "common" / "macro_models.f"
+        sources += [ROOT / line for line in models.read_text().split() if not line.startswith("+")]
+        defines["MT_USE_MACROS"] = 1
 
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
         includes=[ROOT / "rtl" / "include"],
+        defines=defines,
         hdl_toplevel="mt_dec",
         build_dir=build / "sim",
         build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
