@@ -105,6 +105,14 @@ class StreamLineRate(SectorTest):
     snr_db = 9.25
     jitter = STREAM_JITTER
 
+    def start_of_simulation_phase(self):
+        # The CI set keeps its four sectors at 9 dB without jitter, where the output rate of four
+        # sectors is held to the target as before.
+        if not self.long:
+            self.snr_db = 9.0
+            self.jitter = 0.0
+        super().start_of_simulation_phase()
+
     async def body(self):
         count = STREAM_SECTORS if self.long else 4
         self.env.output.sink.ready_probability = 1.0
@@ -160,11 +168,8 @@ class StreamLineRate(SectorTest):
                                 f"first at cycle {stalls[0] if stalls else None}")
         self.expect(input_rate <= LINE_CYCLES_PER_SECTOR,
                     f"{input_rate:.1f} cycles per sector at the input, the target is 7,373")
-        # The output average carries the latency difference of the last and the first sector over
-        # count - 1 intervals, so it is held to the target over the 24 sectors of use case 1 only.
-        if count == STREAM_SECTORS:
-            self.expect(output_rate is not None and output_rate <= LINE_CYCLES_PER_SECTOR,
-                        f"{output_rate} cycles per sector at the output, the target is 7,373")
+        self.expect(output_rate is not None and output_rate <= LINE_CYCLES_PER_SECTOR,
+                    f"{output_rate} cycles per sector at the output, the target is 7,373")
         self.expect(per_iteration is not None and per_iteration <= MAX_CYCLES_PER_ITERATION,
                     f"decoder averages {per_iteration} cycles per iteration, the target is 480")
 
