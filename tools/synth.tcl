@@ -101,7 +101,14 @@ report_worst_slack -max -digits 1 > $out_dir/worst_slack.rpt
 report_tns -max -digits 1 > $out_dir/tns.rpt
 
 # Paths from an input to an output cross the unit border without a register.
-report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 200 -format end -digits 1 \
+# The reset inputs are left out: a unit's reset comes from the synchronizer's
+# register, and the clear arcs of the registers are timed as recovery and removal.
+set feed_inputs {}
+foreach port [all_inputs -no_clocks] {
+  set name [get_property $port name]
+  if {[lsearch -exact $resets $name] < 0} { lappend feed_inputs $name }
+}
+report_checks -from [get_ports $feed_inputs] -to [all_outputs] -path_count 200 -format end -digits 1 \
     > $out_dir/feedthrough.rpt
 
 # summary rows
