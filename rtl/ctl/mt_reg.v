@@ -287,7 +287,9 @@ module mt_reg #(
   reg push_rejected_q;
   reg pslverr_q;
   reg reset_exit_q;
-  wire [WRITE_KINDS-1:0] write_go = {WRITE_KINDS{apb_access}} & write_kind_q;
+  // The kind is held for exactly the cycle after the setup phase, which the APB
+  // protocol makes the access phase, so no port reaches the write strobes.
+  wire [WRITE_KINDS-1:0] write_go = write_kind_q;
 
   // write requests
   wire write_push = write_go[WR_JOB_PUSH];
@@ -556,6 +558,7 @@ module mt_reg #(
       reset_exit_q <= 1'b1;
     end else begin
       reset_exit_q <= 1'b0;
+      write_kind_q <= {WRITE_KINDS{1'b0}};
       if (apb_setup) begin
         prdata <= pwrite || access_error ? 32'd0 : read_data;
         pslverr_q <= access_error;

@@ -232,7 +232,8 @@ module mt_reg_tags #(
   assign lkp_job = lkp_take && !lkp_reserved && |lkp_queue_hit;
   assign lkp_unknown = lkp_take && !lkp_reserved && !(|lkp_queue_hit);
 
-  assign sch_lkp_stop = !lkp_take;
+  // stop from own state only, so no path runs from the lookup's valid to its stop
+  assign sch_lkp_stop = abort_cmd_valid_q || release_any || cmd_in_stop || write_abort;
 
   reg lkp_in_order;
   reg lkp_hold;

@@ -193,8 +193,10 @@ module mt_sched #(
   wire sev_len_ok = sbf_sev_data[SEV_LEN_OK_LSB];
   wire [PSET_W-1:0] sev_pset = sbf_sev_data[SEV_PSET_LSB+:PSET_W];
   wire lkp_in_stop;
-  wire sev_start = sbf_sev_valid && sev_kind == SEV_KIND_START;
-  assign sbf_sev_stop = sev_start && lkp_in_stop;
+  // Every event waits while the lookup buffer is full, so the stop never depends on
+  // the event's own kind bit and no path crosses the unit border. A filled event can
+  // wait a few cycles behind a stalled lookup, which mt_reg always drains.
+  assign sbf_sev_stop = lkp_in_stop;
   wire sev_take = sbf_sev_valid && !sbf_sev_stop;
 
   mt_eb #(
