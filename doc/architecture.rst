@@ -5,8 +5,9 @@ The block is built from the units below, connected only by elastic channels
 (valid/stop protocol of Synchronous Elastic Systems, the elastic channel
 protocol section). Every unit output channel leaves through ``mt_eb``, a
 capacity-two elastic buffer with registered stop, so no combinational path
-crosses a unit boundary. A receiver may drive the stop of an incoming
-channel from its own logic and the channel's registered valid. Field layouts
+crosses a unit boundary. A receiver drives the stop of an incoming channel
+from its own registers alone, never from the channel's valid or data, so no
+path runs from a unit input to a unit output (``make synth`` counts them). Field layouts
 of every channel are in ``rtl/include/mt_params.vh`` (``*_LSB`` and ``*_W``
 localparams).
 
@@ -227,6 +228,12 @@ dropped. Sweep reads set no bits, and the scoreboard is empty at every load.
 When an invocation stops (converged or killed), the layer being read still
 reads to its end and its writes are dropped, because a layer cut short is
 never finalized and its bits would never clear.
+
+The cluster's modules run in fixed-latency lockstep set by the sequencer's
+stage registers rather than through elastic buffers, and mt_cnu passes some
+of its inputs combinationally to its outputs (synthesis of mt_cnu alone
+counts 200 such paths). mt_dec as a whole has no path from an input to an
+output.
 
 Memories
 --------

@@ -123,18 +123,16 @@ the findings and S for the second reading.
      - checks
      - review cases
    * - StreamLineRate
-     - 4 sectors (24 in the long set) at 9.25 dB with transition jitter of
-       0.05 bit periods, line rate, no backpressure, completion mode
+     - 24 sectors at 9.25 dB with transition jitter of 0.05 bit periods in
+       the long set, and 4 sectors at 9 dB without jitter in the CI set, at
+       line rate, no backpressure, completion mode
      - every packet against the model, no input stall after the first
-       sector, at most 7,373 cycles a sector at the input, and at the output
-       over the 24 sectors of the long set, at most 480 cycles per decoder
-       iteration, and a model average of at most 2 passes and 8 iterations,
-       over the sectors before they are sent and over the sectors as
-       received. The stall count, input and output cycles per sector,
-       first-sector latency, model averages and cycles per iteration are
-       reported. The output figure is not held to the target in the CI set,
-       because over 3 intervals one iteration more in the last sector than
-       in the first adds 141 cycles to it.
+       sector, at most 7,373 cycles a sector at the input and at the
+       output, at most 480 cycles per decoder iteration, and a model
+       average of at most 2 passes and 8 iterations, over the sectors
+       before they are sent and over the sectors as received. The stall
+       count, input and output cycles per sector, first-sector latency,
+       model averages and cycles per iteration are reported.
      - R1, R10, R12, use cases 1 and 3
    * - MixedStatuses
      - in-order and completion jobs with 40 % backpressure, a sector with a
@@ -320,9 +318,9 @@ the findings and S for the second reading.
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 
-StreamLineRate runs at the lowest SNR, in steps of 0.25 dB, at which the
-fixed-point model averages at most 2 passes and 8 counted iterations over
-the 24 sectors of the long set. The channel has the transition jitter of
+In the long set, StreamLineRate runs at the lowest SNR, in steps of
+0.25 dB, at which the fixed-point model averages at most 2 passes and 8
+counted iterations over its 24 sectors. The channel has the transition jitter of
 the accuracy comparison, 0.05 bit periods, and the parameter set is the one
 that the stimulus picks for the channel, with caps of 6 passes and
 40 iterations and a budget of 10. ``dv/model/stream_sweep.py`` draws the
@@ -563,23 +561,18 @@ with ``-O0`` (``--opt`` of the runner).
 Results
 -------
 
-Both sets were run with seed 1, random initial state and every bound
-checker on an 8-core machine that other jobs kept at a load of 15 to 37, so
-the times below are upper bounds.
+Both sets were run with seed 1, random initial state, every bound checker
+and the macro simulation models, on the tree at d3a5bdd.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
-     - wall time
    * - CI set, ``make build/top/ci.result``
-     - 18 passed, SlotsFullInput failed (known failure)
-     - 221 s with a build of 99 s at a load of 15 to 28, 396 s with a
-       build of 220 s at a load of 27 to 37
+     - 24 passed, every cover bin of the plan hit
    * - long set, ``make build/top/long.result TOP_SET=long``
-     - 19 passed, SlotsFullInput failed (known failure)
-     - 400 s without the build, at a load of 15 to 27
+     - 25 passed
 
 Build time
 ~~~~~~~~~~
@@ -630,26 +623,23 @@ Use cases
      - target
      - measured
    * - 1, stream reads
-     - StreamLineRate, 24 sectors at 9 dB, where the model averages
-       1.04 passes and 6.50 iterations
+     - StreamLineRate, 24 sectors at 9.25 dB with jitter of 0.05 bit
+       periods, where the model averages 1.000 passes and 5.79 iterations
      - no stall after the first sector, at most 7,373 cycles a sector
-     - 0 stall cycles, 7,372.9 input and 7,372.8 output cycles a sector,
-       6,183 cycles from the last beat of the first sector to its packet,
+     - 0 stall cycles, 7,372.8 input and 7,354.4 output cycles a sector,
+       6,184 cycles from the last beat of the first sector to its packet,
        every packet equal to the model
    * - 2, hard sector
      - HardSectorInOrder, a 5 dB sector among eight at 9 dB
      - FAILED with its unsatisfied count, later sectors around it, stalls
        only with six slots full
-     - FAILED with 1,309 and 1,330 unsatisfied checks as in the model.
-       In-order mode stalled the input for 361 cycles. Of the 121 STATUS
-       reads during the stalls, 120 showed six busy slots, and after the
-       one that showed a free slot the input resumed within 8 cycles. In
-       completion mode 3 later sectors left before the hard one and the
-       input never stalled.
+     - FAILED with 1,179 (in order) and 1,200 (completion mode)
+       unsatisfied checks as in the model, 3 later sectors leaving before
+       it in completion mode, and no input stall in either mode
    * - 3, decoder budget
      - every test, from the layer counters
      - at most 480 cycles per iteration
-     - 423.7 over 2,181 layers in StreamLineRate (long set), 420.9 to
+     - 423.7 over 1,980 layers in StreamLineRate (long set), 420.9 to
        423.8 in every other test
    * - 5, recovery
      - RecoveryWindows, RecoveryTwoWindows
@@ -669,51 +659,33 @@ testbench.
 Known failures
 ~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - stimulus
-     - expected
-     - seen
-   * - SlotsFullInput
-     - six sectors in the six slots with ``m_axis_tready`` low, then the
-       start beat of a seventh sector presented at once
-     - ``s_axis_tready`` low from the last beat of the sixth sector until
-       a packet has left, because no slot is free
-     - the start beat is taken on the cycle after the last beat of the
-       sixth sector, while STATUS shows all six slots busy, and the input
-       stalls only from the next beat on
-
-Five cover bins were hit by neither set of these runs: abort of a completed
-sector whose packet has not started, the whole packet as abort outcome, the
-apply offset of -2, and reset while idle or with a packet on ``m_axis``.
-The CI tests ResetIdle, ResetMidPacket, AbortCompleted, AbortLastBeat and
-ApplyAfterStart were added for them, and the coverage output of each showed
-its bin hit.
+None. SlotsFullInput, listed here before, passes since the interface
+specification allows the input elastic buffer to take up to two sample beats
+while all six slots are busy.
 
 Coverage
 --------
 
-``make coverage`` measures the line and branch coverage of the RTL with
-Verilator. Every unit testbench and the top-level testbench is built again
-in ``build/cov`` with ``--coverage-line`` and ``--coverage-user``, from the
-same file lists and test modules as ``make test``, and runs with the unit
-seeds and the CI set of the top level. Each simulation writes a coverage
-file of its own, and ``verilator_coverage`` merges them. A source location
-counts once, and it is covered when any instance in any testbench reached
-it. Verilator counts the lines of procedural code and, as branches, the arms
-of ``if``, ``case`` and the conditional operator, so a file of instances and
-assignments alone (``mt_top``) has no points.
+``make coverage`` reports the line and branch coverage of the RTL from the
+Verilator runs of ``make test``: the unit testbenches with the unit seeds and
+the top-level CI set. Those builds have ``--coverage-line`` and
+``--coverage-user`` on, and each simulation writes its own coverage file
+with the checksums of the RTL it ran on. ``make coverage`` first runs the
+tests whose data is missing or was taken on other RTL, then merges the files
+with ``verilator_coverage``. A source location counts once, and it is
+covered when any instance in any testbench reached it. Verilator counts the
+lines of procedural code and, as branches, the arms of ``if``, ``case`` and
+the conditional operator, so a file of instances and assignments alone
+(``mt_top``) has no points.
 
 The target is 90% of the lines and 90% of the branches of the RTL, and
 every bin of the cover points above. The script exits with 1 when the
-figures fall short of it, and with 2 when a build or a test fails, a
-simulation writes no coverage, the RTL changes during the run or a part of
-the report is missing. Exclusions are listed in ``dv/cov/exclusions.txt``,
-one a line with its reason, by line range or by function name. An exclusion
-that matches no point, or that holds a point that was hit, fails the run.
-``make coverage-report`` reports again on the data of the last run.
+figures fall short of it, and with 2 when a test failed or has not run, a
+simulation left no data, data comes from other RTL or a part of the report
+is missing. Exclusions are listed in ``dv/cov/exclusions.txt``, one a line
+with its reason, by line range or by function name. An exclusion that
+matches no point, or that holds a point that was hit, fails the run.
+``make coverage-report`` reports again on the data as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -737,8 +709,8 @@ the encoder are excluded, because they run at elaboration only. So are the
 default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
-The full run took 7.2 minutes on 8 cores shared with other jobs, with every
-test passing.
+The figures below come from ``.ci/run`` on the tree at d3a5bdd, with
+every test passing.
 
 .. list-table::
    :header-rows: 1
@@ -747,31 +719,36 @@ test passing.
      - lines
      - branches
    * - common
-     - 100.0% (52/52)
-     - 100.0% (28/28)
-   * - ctl
-     - 99.3% (958/965)
-     - 98.9% (431/436)
+     - 100.0% (54/54)
+     - 100.0% (32/32)
    * - dec
-     - 99.3% (555/559)
+     - 99.3% (559/563)
      - 99.0% (199/201)
    * - det
-     - 98.5% (324/329)
-     - 98.0% (145/148)
+     - 94.7% (356/376)
+     - 95.6% (153/160)
    * - enc
      - 100.0% (222/222)
      - 100.0% (96/96)
+   * - out
+     - 100.0% (231/231)
+     - 98.9% (91/92)
    * - rec
      - 100.0% (38/38)
      - 95.5% (21/22)
+   * - reg
+     - 99.7% (340/341)
+     - 99.4% (172/173)
    * - sbuf
-     - 100.0% (118/118)
-     - 100.0% (66/66)
+     - 100.0% (120/120)
+     - 100.0% (70/70)
+   * - sched
+     - 98.3% (396/403)
+     - 96.0% (166/173)
    * - total
-     - 99.3% (2267/2283)
-     - 98.9% (986/997)
+     - 98.6% (2316/2348)
+     - 98.1% (1000/1019)
 
-The run falls short of the target on the five cover bins listed above as
-never hit. Two cover statements of the checkers were not reached either:
-a full pending queue in the recovery unit and back-to-back start beats in
-the sample buffer.
+Every one of the 57 bins of the plan's 15 cover points was hit. Two cover
+statements of the checkers were not reached: a full pending queue in the
+recovery unit and back-to-back start beats in the sample buffer.
