@@ -1,0 +1,9 @@
+# Options of laypnr in the layout flow, included by syn/config.mk.
+
+# clock tree of the large units
+# -max_skew is an option of laypnr's clock_tree_synthesis. A limit of 30 ps
+# took the latest latency of mt_cnu from 512 to 391 ps and that of mt_sbuf
+# from 787 to 648 ps on the same placement.
+ifneq ($(filter $(PNR_UNIT),$(PNR_LARGE_UNITS)),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 30
+endif
