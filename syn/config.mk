@@ -38,3 +38,15 @@ endif
 
 # hold repair of the port inputs after the clock tree
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
+
+# The large units hold every port input against a clock latency of several
+# hundred picoseconds. Their tree is balanced to a tight skew, which also
+# lowers the latest latency, and their hold repair may use the kit's delay
+# cells.
+PNR_LARGE_UNITS := mt_lseq
+ifneq ($(filter $(PNR_UNIT),$(PNR_LARGE_UNITS)),)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold_delay.tcl
+endif
+
+# options of the router's own
+include $(dir $(DESIGN_CONFIG))../tools/layout.mk
