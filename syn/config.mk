@@ -44,6 +44,11 @@ export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 # lowers the latest latency, and their hold repair may use the kit's delay
 # cells.
 PNR_LARGE_UNITS := mt_lseq
+
+# Settings of one block, which may also join it to the large units, are kept in
+# syn/blocks/<unit>.mk and override those above.
+-include $(dir $(DESIGN_CONFIG))blocks/$(PNR_UNIT).mk
+
 ifneq ($(filter $(PNR_UNIT),$(PNR_LARGE_UNITS)),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold_delay.tcl
 endif
