@@ -1,0 +1,13 @@
+# clock tree and hold repair of the large units
+PNR_LARGE_UNITS += mt_shf
+
+export MACRO_PLACE_HALO = 6 6
+
+# The macros are fenced 25 um inside the die edge, which is about 370 um at
+# the default utilization. Every RAM has its pins on its left side, and a
+# column of them placed against the left edge left a 6 um strip for some
+# 7,700 nets of ports and macro pins, where global routing failed.
+export RTLMP_FENCE_LX = 25
+export RTLMP_FENCE_LY = 25
+export RTLMP_FENCE_UX = 345
+export RTLMP_FENCE_UY = 345
