@@ -1,0 +1,220 @@
+"""Stimulus and expected results of the gate-level sector test, written by the model for tb_gls_test."""
+
+import argparse
+import random
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path[:0] = [str(ROOT / "dv" / "tests" / "top"), str(ROOT / "dv" / "model")]
+
+from mtmodel import tlm  # noqa: E402
+from mtmodel.code import default_code  # noqa: E402
+from mtmodel.sector import GOOD  # noqa: E402
+from stimulus import Stimulus  # noqa: E402
+from stream import START_BIT  # noqa: E402
+
+SECTORS = 2
+SNR_DB = 12.0
+
+# cycles between the last push and the first start beat, past the 16 of the push setup
+PUSH_LEAD = 24
+
+# cycles without a transfer on any stream port before the testbench gives up
+WATCHDOG_CYCLES = 150_000
+
+# program of the register bus, one operation a line
+OP_END = 0
+OP_WRITE = 1
+OP_READ = 2
+OP_RANGE = 3
+OP_IDLE = 4
+OP_STREAM = 5
+OP_QUIESCE = 6
+OP_IRQ = 7
+OP_RECORD = 8
+OP_STATUS = 9
+
+# STATUS fields compared exactly: queued jobs, held slots and the record flag
+STATUS_EXACT_MASK = 0x01FF001F
+
+
+class Program:
+    """Bus operations, and the model run alongside them with nominal cycle numbers."""
+
+    def __init__(self, model):
+        self.model = model
+        self.lines = []
+        self.cycle = 16
+        self.reads = 0
+
+    def add(self, op, addr=0, data=0, mask=0, high=0, slverr=0):
+        self.lines.append(op | (addr << 8) | (data << 24) | (mask << 56) | (high << 88) | (slverr << 120))
+
+    def access(self, addr, write, data, rdata):
+        self.cycle += 3
+        access = tlm.register_access(addr)
+        slverr = int(access is None or (write and access == tlm.RO) or (not write and access == tlm.WO))
+        found = self.model.apb(self.cycle, addr, write, data, rdata, slverr)
+        if found:
+            raise ValueError(f"model refused its own access: {found}")
+        return slverr
+
+    def write(self, addr, data):
+        slverr = self.access(addr, True, data, 0)
+        self.add(OP_WRITE, addr, data, slverr=slverr)
+
+    def read(self, addr):
+        expected = self.model.read_value(addr)
+        if expected is None:
+            raise ValueError(f"the model gives no value for register 0x{addr:03X}")
+        self.access(addr, False, 0, expected)
+        self.add(OP_READ, addr, expected, tlm.MASK32)
+        self.reads += 1
+
+    def idle(self, cycles):
+        self.cycle += cycles
+        self.add(OP_IDLE, data=cycles)
+
+
+def sector_beats(stim, tags, rng):
+    beats = []
+    items = [stim.sector(tag) for tag in tags]
+    for item in items:
+        for index, (data, flags) in enumerate(zip(item.data, item.flags)):
+            start = index == 0 and item.start
+            user = flags | (START_BIT if start else 0)
+            tid = item.tag if index == 0 else rng.getrandbits(8)
+            beats.append((data, user, tid, int(index == item.last_at)))
+    return beats
+
+
+def expected_packet(model, sector, cycle):
+    result = model.result(sector)
+    user = model.expected_tuser(sector)
+    data = [int.from_bytes(result.dataword[tlm.BYTES_PER_BEAT * index:tlm.BYTES_PER_BEAT * (index + 1)], "little")
+            for index in range(tlm.OUT_BEATS)]
+    return tlm.Packet(data, [user] * tlm.OUT_BEATS, [tlm.KEEP_ALL] * tlm.OUT_BEATS,
+                      list(range(cycle, cycle + tlm.OUT_BEATS)))
+
+
+def build(seed):
+    rng = random.Random(seed)
+    stim = Stimulus(seed, snr_db=SNR_DB)
+    model = tlm.TopModel(code=default_code())
+    program = Program(model)
+    tags = list(range(SECTORS))
+
+    # identity, parameters and jobs
+    program.read(tlm.ID)
+    for index, value in enumerate(stim.params.to_regs()):
+        program.write(tlm.STAGING_NORMAL + 4 * index, value)
+    program.write(tlm.APPLY, 1)
+    for index in range(len(stim.params.to_regs())):
+        program.read(tlm.ACTIVE_NORMAL + 4 * index)
+    for tag in tags:
+        program.write(tlm.JOB_PUSH, tag)
+    program.idle(PUSH_LEAD)
+
+    # sectors at the full rate
+    beats = sector_beats(stim, tags, rng)
+    program.add(OP_STREAM)
+    for data, user, tid, last in beats:
+        program.cycle += 1
+        model.beat(program.cycle, data, user, tid, last)
+    statuses = [model.result(sector).status for sector in model.sectors]
+    if len(model.sectors) != SECTORS or any(status != GOOD for status in statuses):
+        raise ValueError(f"stimulus: model statuses {statuses}, expected {SECTORS} GOOD sectors")
+
+    # packets in tag order; the testbench matches them by tag
+    packets = {}
+    for sector in list(model.sectors):
+        program.cycle += 2000
+        packet = expected_packet(model, sector, program.cycle)
+        packets[sector.tag] = packet
+        found = model.packet(packet)
+        if found:
+            raise ValueError(f"model refused its own packet: {found}")
+    program.add(OP_QUIESCE, data=WATCHDOG_CYCLES)
+    program.cycle += 64
+    model.quiescent = True
+
+    # registers once the block is idle
+    status_low = len(model.queue) | ((1 << 24) if model.records else 0)
+    program.add(OP_STATUS, tlm.STATUS, status_low, STATUS_EXACT_MASK)
+    program.reads += 1
+    program.add(OP_READ, tlm.IRQ_STATUS, model.irq_status, tlm.MASK32)
+    program.reads += 1
+    for index, name in enumerate(tlm.COUNTER_NAMES):
+        low, high = model.counters[name]
+        program.add(OP_RANGE, tlm.COUNTERS + 4 * index, low & tlm.MASK32, high=high & tlm.MASK32)
+        program.reads += 1
+    program.write(tlm.IRQ_ENABLE, tlm.IRQ_MASK)
+    program.idle(4)
+    program.add(OP_IRQ, data=int(model.irq_expected()))
+
+    # records in delivery order, which the testbench takes from the packets it saw
+    records = {}
+    for order, record in enumerate(list(model.records)):
+        rec0 = ((1 << 31) | record.tag | (record.status << 8) | (record.passes << 12)
+                | (record.iterations << 16) | (int(record.held) << 24))
+        records[record.tag] = (rec0, record.unsat)
+        program.add(OP_RECORD, tlm.REC0, order)
+        program.add(OP_RECORD, tlm.REC1, order)
+        program.reads += 2
+        program.write(tlm.REC_POP, 0)
+    if model.records:
+        raise ValueError(f"model keeps {len(model.records)} records after the pops")
+    program.add(OP_READ, tlm.REC0, 0, 1 << 31)
+    program.reads += 1
+    program.write(tlm.IRQ_STATUS, tlm.IRQ_MASK)
+    program.add(OP_READ, tlm.IRQ_STATUS, model.irq_status, tlm.MASK32)
+    program.reads += 1
+    program.idle(4)
+    program.add(OP_IRQ, data=0)
+    program.write(tlm.IRQ_ENABLE, 0)
+    program.add(OP_END)
+    return program, beats, packets, records, tags
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True, help="folder for the vector files and their include file")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    program, beats, packets, records, tags = build(args.seed)
+
+    (out / "program.hex").write_text("".join(f"{line:032x}\n" for line in program.lines))
+    (out / "input.hex").write_text("".join(f"{last:01x}{tid:02x}{user:03x}{data:012x}\n"
+                                           for data, user, tid, last in beats))
+    expected = []
+    for tag in tags:
+        packet = packets[tag]
+        expected += [f"{user:09x}{data:032x}\n" for data, user in zip(packet.data, packet.user)]
+    (out / "packets.hex").write_text("".join(expected))
+    (out / "tags.hex").write_text("".join(f"{tag:02x}{records[tag][0]:08x}{records[tag][1]:08x}\n" for tag in tags))
+
+    include = [
+        f"localparam int VEC_PROGRAM_LINES = {len(program.lines)};",
+        f"localparam int VEC_INPUT_BEATS = {len(beats)};",
+        f"localparam int VEC_SECTORS = {len(tags)};",
+        f"localparam int VEC_PACKET_BEATS = {tlm.OUT_BEATS};",
+        f"localparam int VEC_READS = {program.reads};",
+        f"localparam int VEC_SEED = {args.seed};",
+        f'localparam string VEC_PROGRAM_FILE = "{out / "program.hex"}";',
+        f'localparam string VEC_INPUT_FILE = "{out / "input.hex"}";',
+        f'localparam string VEC_PACKET_FILE = "{out / "packets.hex"}";',
+        f'localparam string VEC_TAG_FILE = "{out / "tags.hex"}";',
+    ]
+    (out / "gls_vectors.svh").write_text("\n".join(include) + "\n")
+    print(f"gls-vectors: seed {args.seed}, {len(tags)} sectors of {len(beats) // len(tags)} beats, "
+          f"{len(tags) * tlm.OUT_BEATS} packet beats, {len(program.lines)} bus operations with {program.reads} reads")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
