@@ -7,6 +7,7 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[3]
+MACRO_MODELS = ROOT / "dv" / "tests" / "unit" / "common" / "macro_models.f"
 
 
 def count_results(path):
@@ -27,11 +28,15 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", default=[1])
     parser.add_argument("--result", required=True, type=Path)
     parser.add_argument("--testcase", nargs="*")
+    parser.add_argument("--flops", action="store_true", help="build the memories from flops")
     args = parser.parse_args()
 
     build = args.build.resolve()
     result = args.result.resolve()
     result.parent.mkdir(parents=True, exist_ok=True)
+    # The memories are the platform's macros with the project's models, whose
+    # read data is undefined in every cycle that does not follow a read.
+    memories = [] if args.flops else ["-f", str(MACRO_MODELS)]
     runner = get_runner("verilator")
     runner.build(
         hdl_toplevel="mt_sbuf",
@@ -39,6 +44,7 @@ def main():
         cwd=ROOT,
         timescale=("1ns", "1ps"),
         build_args=[
+            *memories,
             "-f", str(HERE / "tb_mt_sbuf.f"),
             "--assert",
             "-Wno-fatal",

@@ -1,5 +1,7 @@
 # The sample buffer testbench is cocotb on Verilator with a runner of its own.
-# It builds once and runs every unit seed.
+# It builds once and runs every unit seed. The memories are built as the
+# platform's macros with the project's models, whose read data is undefined
+# except in the cycle after a read (--flops of the runner builds them from flops).
 SBUF_RESULT := $(BUILD)/sbuf/cocotb.result
 EXTRA_TEST_RESULTS += $(SBUF_RESULT)
 COV_TESTS += sbuf:$(SBUF_RESULT)
