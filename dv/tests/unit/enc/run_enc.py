@@ -8,6 +8,7 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = Path(__file__).resolve().parents[4]
 HERE = Path(__file__).resolve().parent
 FILE_LIST = ROOT / "rtl" / "mt_enc.f"
+MACRO_MODELS = ROOT / "dv" / "tests" / "unit" / "common" / "macro_models.f"
 CHECKERS = [
     ROOT / "dv" / "checkers" / "mt_chan_chk.sv",
     ROOT / "dv" / "checkers" / "mt_eb_chk.sv",
@@ -85,11 +86,23 @@ def main():
     parser.add_argument("--result", default=None)
     parser.add_argument("--long", action="store_true", help=f"{LONG_PAYLOADS} payloads back to back")
     parser.add_argument("--testcase", default=None)
+    parser.add_argument("--flops", action="store_true", help="build the memories from flops")
     args = parser.parse_args()
 
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     sources, includes = read_file_list(FILE_LIST)
+
+    # The memories are the platform's macros with the project's models, whose
+    # read data is undefined in every cycle that does not follow a read.
+    defines = {}
+    if not args.flops:
+        for line in MACRO_MODELS.read_text().split():
+            if line.startswith("+define+"):
+                defines[line[len("+define+"):]] = 1
+            else:
+                sources.append(ROOT / line)
+
     runner = get_runner("verilator")
     passed = 0
     failed = 0
@@ -97,6 +110,7 @@ def main():
         runner.build(
             sources=sources + CHECKERS,
             includes=includes,
+            defines=defines,
             hdl_toplevel="mt_enc",
             build_args=[
                 "--assert",

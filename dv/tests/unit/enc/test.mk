@@ -1,6 +1,8 @@
 # The encoder testbench is cocotb on Verilator with a runner of its own. It
 # builds once and runs every unit seed. ENC_TEST_ARGS=--long runs 200 payloads
-# back to back in the first test.
+# back to back in the first test. The memories are built as the platform's
+# macros with the project's models, whose read data is undefined except in the
+# cycle after a read (ENC_TEST_ARGS=--flops builds them from flops).
 ENC_TEST_ARGS ?=
 ENC_RESULT := $(BUILD)/enc/unit.result
 EXTRA_TEST_RESULTS += $(ENC_RESULT)
