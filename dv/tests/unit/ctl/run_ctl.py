@@ -1,9 +1,10 @@
 """Builds the control-cluster harness in Verilator and runs its cocotb tests.
 
-Usage: run_ctl.py BUILD_DIR RESULT_FILE [SEED ...]
+Usage: run_ctl.py [--flops] BUILD_DIR RESULT_FILE [SEED ...]
 The result file gets one line with the passed and failed counts over all seeds.
 """
 
+import argparse
 import os
 import sys
 import xml.etree.ElementTree as ET
@@ -13,17 +14,20 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[3]
+MACRO_MODELS = "dv/tests/unit/common/macro_models.f"
 
 
-def expand(list_file, sources, includes):
+def expand(list_file, sources, includes, defines):
     for line in (REPO / list_file).read_text().split("\n"):
         line = line.strip()
         if not line or line.startswith("//"):
             continue
         if line.startswith("-f "):
-            expand(line[3:].strip(), sources, includes)
+            expand(line[3:].strip(), sources, includes, defines)
         elif line.startswith("+incdir+"):
             includes.append(REPO / line[len("+incdir+"):])
+        elif line.startswith("+define+"):
+            defines[line[len("+define+"):]] = 1
         else:
             sources.append(REPO / line)
 
@@ -39,16 +43,27 @@ def count(results_xml):
 
 
 def main():
-    build_dir = Path(sys.argv[1]).resolve()
-    result_file = Path(sys.argv[2]).resolve()
-    seeds = sys.argv[3:] or ["1"]
-    sources, includes = [], []
-    expand("dv/tests/unit/ctl/tb_mt_ctl.f", sources, includes)
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build_dir", type=Path)
+    parser.add_argument("result_file", type=Path)
+    parser.add_argument("seeds", nargs="*")
+    parser.add_argument("--flops", action="store_true", help="build the memories from flops")
+    args = parser.parse_args()
+    build_dir = args.build_dir.resolve()
+    result_file = args.result_file.resolve()
+    seeds = args.seeds or ["1"]
+    sources, includes, defines = [], [], {}
+    # the macro build, as for the chip; the cluster holds no memory wrapper
+    # today, so both builds simulate the same logic
+    if not args.flops:
+        expand(MACRO_MODELS, sources, includes, defines)
+    expand("dv/tests/unit/ctl/tb_mt_ctl.f", sources, includes, defines)
     # the runner hands its own search path to the simulator
     sys.path[:0] = [str(HERE), str(REPO / "dv/model")]
     os.environ["MT_REPO"] = str(REPO)
     runner = get_runner("verilator")
-    runner.build(sources=sources, includes=includes, hdl_toplevel="tb_mt_ctl", build_dir=build_dir,
+    runner.build(sources=sources, includes=includes, defines=defines, hdl_toplevel="tb_mt_ctl",
+                 build_dir=build_dir,
                  build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
                              "-Wno-MODDUP", "-Wno-SYNCASYNCNET"],
                  timescale=("1ns", "1ps"), log_file=build_dir / "build.log")

@@ -1,4 +1,5 @@
-# the control cluster runs under cocotb with a runner of its own
+# The control cluster runs under cocotb with a runner of its own, with the
+# macro define and models as for the chip, although the cluster holds no memory.
 CTL_TEST_RESULT := $(BUILD)/ctl/test.result
 EXTRA_TEST_RESULTS += $(CTL_TEST_RESULT)
 COV_TESTS += ctl:$(CTL_TEST_RESULT)
