@@ -8,6 +8,7 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = Path(__file__).resolve().parents[4]
 HERE = Path(__file__).resolve().parent
 FILE_LIST = ROOT / "rtl" / "mt_rec.f"
+MACRO_MODELS = ROOT / "dv" / "tests" / "unit" / "common" / "macro_models.f"
 CHECKERS = [
     ROOT / "dv" / "checkers" / "mt_chan_chk.sv",
     ROOT / "dv" / "checkers" / "mt_eb_chk.sv",
@@ -79,11 +80,23 @@ def main():
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--result", default=None)
     parser.add_argument("--testcase", default=None)
+    parser.add_argument("--flops", action="store_true", help="build the memories from flops")
     args = parser.parse_args()
 
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     sources, includes = read_file_list(FILE_LIST)
+
+    # the macro build, as for the chip; mt_rec holds no memory wrapper today, so
+    # both builds simulate the same logic
+    defines = {}
+    if not args.flops:
+        for line in MACRO_MODELS.read_text().split():
+            if line.startswith("+define+"):
+                defines[line[len("+define+"):]] = 1
+            else:
+                sources.append(ROOT / line)
+
     runner = get_runner("verilator")
     passed = 0
     failed = 0
@@ -91,6 +104,7 @@ def main():
         runner.build(
             sources=sources + CHECKERS,
             includes=includes,
+            defines=defines,
             hdl_toplevel="mt_rec",
             build_args=[
                 "--assert",

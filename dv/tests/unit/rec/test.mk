@@ -1,5 +1,6 @@
 # The recovery unit testbench is cocotb on Verilator with a runner of its own.
-# It builds once and runs every unit seed.
+# It builds once and runs every unit seed, with the macro define and models
+# as for the chip, although the unit holds no memory.
 REC_RESULT := $(BUILD)/rec/unit.result
 EXTRA_TEST_RESULTS += $(REC_RESULT)
 COV_TESTS += rec:$(REC_RESULT)
