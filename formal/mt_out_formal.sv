@@ -308,10 +308,51 @@ module mt_out_formal #(
     end
   end
 
+  // release buffer, engine and output register
+  wire rel_main = u_out.u_rel_eb.main_valid_q;
+  wire rel_skid = u_out.u_rel_eb.skid_valid_q;
+  wire [SLOT_W-1:0] rel_main_slot = u_out.u_rel_eb.main_data_q;
+  wire [SLOT_W-1:0] rel_skid_slot = u_out.u_rel_eb.skid_data_q;
+  wire engine_send = u_out.eng_q == 2'd1;
+  wire engine_last = u_out.eng_q == 2'd2;
+
+  always @(*) begin
+    if (rst_n) begin
+      l_rel_skid : assert (!rel_skid || rel_main);
+      l_rel_main_slot : assert (!rel_main || rel_main_slot < NUM_SLOTS);
+      l_rel_skid_slot : assert (!rel_skid || rel_skid_slot < NUM_SLOTS &&
+                                rel_skid_slot != rel_main_slot);
+      l_pick_slot : assert (u_out.pick_slot_q < NUM_SLOTS);
+      l_engine : assert (u_out.eng_q != 2'd3);
+      l_idle_quiet : assert (engine_busy || !u_out.m_valid_q);
+      l_send_beat : assert (!(engine_send && u_out.m_valid_q && u_out.m_last_q));
+      l_last_beat : assert (!(engine_last && u_out.m_valid_q) || u_out.m_last_q);
+      l_packets : assert (u_out.u_chk.packets_q == 3'(rec_main) + 3'(rec_skid) +
+                          3'(engine_last && !u_out.m_valid_q));
+      l_sent_tail : assert (u_out.u_chk.sent_tail_q == 2'(head + u_out.u_chk.sent_count_q));
+      l_qab_count : assert (u_out.u_chk.qab_waiting_q == 4'(u_out.qab_count_q) &&
+                            u_out.qab_count_q <= 3'd4);
+      if (engine_busy && !u_out.cur_slotless_q) begin
+        l_cur_entry : assert (u_out.cur_slot_q < NUM_SLOTS &&
+                              u_out.ent_valid_q[u_out.cur_slot_q] &&
+                              u_out.ent_active_q[u_out.cur_slot_q]);
+      end
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lemma
     wire waiting = u_out.u_chk.waiting_q[s];
+    wire releasing = rel_main && rel_main_slot == s || rel_skid && rel_skid_slot == s;
     always @(*) begin
       if (rst_n) begin
+        l_active : assert (u_out.ent_active_q[s] == (engine_busy && !u_out.cur_slotless_q &&
+                                                   u_out.cur_slot_q == s));
+        l_unreleased : assert (u_out.u_chk.unreleased_q[s] ==
+                               (u_out.ent_valid_q[s] || releasing) &&
+                               !(u_out.ent_valid_q[s] && releasing));
+        l_done : assert (done_q[s] == u_out.u_chk.unreleased_q[s] &&
+                         !(live_q[s] && recovery_q[s]) &&
+                         (!done_q[s] || live_q[s] || recovery_q[s]));
         l_waiting : assert (waiting == (u_out.ent_valid_q[s] && !u_out.ent_active_q[s]));
         l_window : assert (!(live_q[s] || done_q[s]) ||
                            8'(seq_next_q - seq_q[s]) < SEQ_WINDOW);
