@@ -472,7 +472,7 @@ module mt_reg #(
   reg [IRQ_W-1:0] irq_set;
   always @* begin
     irq_set = {IRQ_W{1'b0}};
-    irq_set[IRQ_RECORD] = record_push;
+    irq_set[IRQ_RECORD] = record_push || record_drop;
     irq_set[IRQ_JOB_REJECT] = apb_access && push_rejected_q;
     irq_set[IRQ_UNKNOWN_TAG] = lkp_unknown;
     irq_set[IRQ_ABORT_UNKNOWN] = abort_unknown;
