@@ -242,6 +242,7 @@ class TopModel:
         self.next_seq = 0
         self.last_queue_change = cycle
         self.reset_cycle = cycle
+        self.leave_cycle = None
         self.quiescent = False
         self.delivered = []
         self.enc_beats = []
@@ -282,6 +283,10 @@ class TopModel:
             return None
         return False
 
+    def left_reset(self, cycle):
+        """The block left reset on the edge at cycle."""
+        self.leave_cycle = cycle
+
     def outstanding(self):
         return len(self.expected)
 
@@ -292,6 +297,14 @@ class TopModel:
         found = []
         access = register_access(addr)
         name = f"{'write' if write else 'read'} 0x{addr:03X}"
+
+        # an access set up before the block left reset ends with PSLVERR and has no effect
+        if self.leave_cycle is not None and cycle == self.leave_cycle + 1:
+            self.cover("after_reset", "setup_in_reset")
+            if not slverr:
+                found.append(self.error(f"cycle {cycle}: {name} set up before the block left reset at cycle "
+                                        f"{self.leave_cycle} ended without PSLVERR"))
+            return found
 
         def expect_error(expected):
             if expected is not None and bool(slverr) != expected:
@@ -536,8 +549,6 @@ class TopModel:
                         windows=self.windows())
         self.sectors.append(sector)
         self.expected[new_tag] = sector
-        # the specification does not say whether SECTORS counts a recovery job
-        self.count("SECTORS", 0, 1)
         self.cover("recover_windows", len(sector.windows))
 
     # sample input
