@@ -16,6 +16,8 @@ class ApbItem(uvm_sequence_item):
         self.rdata = None
         self.slverr = None
         self.cycle = None
+        self.strobe = 0xF
+        self.waits = 0
 
     def __str__(self):
         kind = "write" if self.write else "read"
@@ -23,10 +25,11 @@ class ApbItem(uvm_sequence_item):
 
 
 class ApbAccess(uvm_sequence):
-    def __init__(self, name="apb_access", addr=0, write=False, data=0, gap=None):
+    def __init__(self, name="apb_access", addr=0, write=False, data=0, gap=None, strobe=0xF):
         super().__init__(name)
         self.item = ApbItem("apb_item", addr, write, data)
         self.item.gap = gap
+        self.item.strobe = strobe
 
     async def body(self):
         await self.start_item(self.item)
@@ -60,7 +63,7 @@ class ApbDriver(uvm_driver):
             dut.paddr.value = item.addr
             dut.pwrite.value = int(item.write)
             dut.pwdata.value = item.data if item.write else random.getrandbits(32)
-            dut.pstrb.value = 0xF
+            dut.pstrb.value = item.strobe if item.write else 0
             dut.pprot.value = random.getrandbits(3)
             dut.psel.value = 1
             dut.penable.value = 0
@@ -68,10 +71,12 @@ class ApbDriver(uvm_driver):
 
             # access phase
             dut.penable.value = 1
+            item.waits = 0
             while True:
                 await RisingEdge(dut.clk)
                 if dut.pready.value == 1:
                     break
+                item.waits += 1
             item.rdata = dut.prdata.value.to_unsigned()
             item.slverr = int(dut.pslverr.value)
             item.cycle = cycle_now()
@@ -109,13 +114,13 @@ class ApbAgent(uvm_agent):
     def connect_phase(self):
         self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
 
-    async def access(self, addr, write=False, data=0, gap=None):
-        sequence = ApbAccess("apb_access", addr, write, data, gap)
+    async def access(self, addr, write=False, data=0, gap=None, strobe=0xF):
+        sequence = ApbAccess("apb_access", addr, write, data, gap, strobe)
         await sequence.start(self.sequencer)
         return sequence.item
 
-    async def write(self, addr, data, gap=None):
-        return await self.access(addr, True, data, gap)
+    async def write(self, addr, data, gap=None, strobe=0xF):
+        return await self.access(addr, True, data, gap, strobe)
 
     async def read(self, addr, gap=None):
         return await self.access(addr, False, 0, gap)

@@ -34,7 +34,7 @@ COVER_BINS = {
     "recover_windows": [0, 1, 2],
     "encoder": ["good", "short", "long", "keep"],
     "reset": ["idle", "input", "output", "slots_full", "encoder"],
-    "after_reset": ["apb", "stream", "encoder"],
+    "after_reset": ["apb", "stream", "encoder", "setup_in_reset"],
 }
 
 
@@ -259,6 +259,7 @@ class TopTest(uvm_test):
         for _ in range(2):
             await RisingEdge(dut.clk)
             self.check_reset_outputs("before the second edge after reset")
+        self.model.left_reset(cycle_now())
 
     def check_reset_outputs(self, when):
         dut = self.dut
@@ -270,8 +271,8 @@ class TopTest(uvm_test):
 
     # registers and jobs
 
-    async def write(self, addr, data, gap=None):
-        return await self.apb.write(addr, data, gap)
+    async def write(self, addr, data, gap=None, strobe=0xF):
+        return await self.apb.write(addr, data, gap, strobe)
 
     async def read(self, addr, gap=None):
         return await self.apb.read(addr, gap)
@@ -291,6 +292,14 @@ class TopTest(uvm_test):
             await self.write(tlm.STAGING_NORMAL + 4 * index, value)
         if apply:
             await self.write(tlm.APPLY, 1)
+
+    async def check_irq(self, when, settle=4):
+        """Compares the irq pin with IRQ_STATUS and IRQ_ENABLE of the model a few cycles after a change."""
+        await self.cycles(settle)
+        expected = int(self.model.irq_expected())
+        self.expect(int(self.dut.irq.value) == expected,
+                    f"irq is {self.dut.irq.value} {when}, expected {expected} with IRQ_STATUS "
+                    f"0x{self.model.irq_status:02X} and IRQ_ENABLE 0x{self.model.irq_enable:02X}")
 
     def expect(self, condition, text):
         if not condition:

@@ -3,7 +3,7 @@ import numpy as np
 from mtmodel.channel import ChannelModel, ThermalAsperity, pick_registers
 from mtmodel.code import INFO_COLS, Z, default_code
 from mtmodel.params import ParamSet
-from mtmodel.tlm import SECTOR_BEATS, pack_beats
+from mtmodel.tlm import SAMPLES_PER_BEAT, SECTOR_BEATS, pack_beats
 from stream import SectorItem
 
 GOOD = "good"
@@ -66,6 +66,22 @@ class Stimulus:
     def asperity_sector(self, tag, first, length=2000, label="asperity"):
         """A sector with an unflagged thermal asperity, which only an erasure window can mark."""
         return self.sector(tag, label=label, asperity=ThermalAsperity(first, length, flagged=False))
+
+    def striped_erasures(self, tag, lanes, stretches, amplitude=28, label="striped erasures"):
+        """A sector whose samples in the given lanes of each beat are hit inside the stretches and flagged."""
+        samples, _ = self.samples(GOOD)
+        erased = self.stripe(lanes, stretches, len(samples))
+        samples = np.where(erased, np.clip(samples + amplitude, -32, 31), samples)
+        data, flags = pack_beats(samples, erased)
+        return SectorItem("sector", tag, data, flags, True, len(data) - 1, label)
+
+    @staticmethod
+    def stripe(lanes, stretches, length):
+        index = np.arange(length)
+        inside = np.zeros(length, dtype=bool)
+        for first, last in stretches:
+            inside |= (index >= first) & (index <= last)
+        return inside & np.isin(index % SAMPLES_PER_BEAT, lanes)
 
     def unterminated(self, tag, beats, kind=GOOD):
         return self.sector(tag, kind, beats, last_at=-1, label="unterminated")

@@ -2,16 +2,17 @@ import os
 import random
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import Event, FallingEdge, RisingEdge
 
 from encoder import FULL_LAST, LAST_KEEP, LONG, MIDDLE_KEEP, SHORT, PayloadItem, payload_beats, random_payload
 from env import TopTest, cover, save_metrics
 from mtmodel import tlm
-from mtmodel.params import ParamSet
+from mtmodel.params import RESET_REGS, ParamSet
 from mtmodel.sector import FAILED, GOOD, run_sector
 from stimulus import MISCORRECTED, NOISE, NOISELESS, Stimulus
-from stream import FULL, LINE, RANDOM
+from stream import FULL, LINE, RANDOM, SectorItem
 from stream_sweep import JITTER as STREAM_JITTER
 from stream_sweep import SECTORS as STREAM_SECTORS
 from timing import cycle_now
@@ -80,6 +81,13 @@ class SectorTest(TopTest):
 
     async def set_window(self, index, first, last):
         await self.write(tlm.EW0 + 4 * index, first | (last << 16))
+
+    async def abort_queued(self, tags):
+        """Aborts queued jobs and waits for their status-only packets."""
+        target = len(self.env.scoreboard.packets) + len(tags)
+        for tag in tags:
+            await self.abort(tag)
+        await self.wait_for(lambda: len(self.env.scoreboard.packets) >= target, 20_000, 16)
 
     async def run_jobs(self, jobs, pacing=LINE):
         """Pushes every job, waits past the push window, then sends the sectors."""
@@ -1097,3 +1105,451 @@ class ApplyAfterStart(SectorTest):
         self.require(offset == -2, f"start beat at cycle {first.first_cycle}, APPLY at cycle {item.cycle}")
         await self.send([second])
         await self.quiesce()
+
+
+@pyuvm.test()
+class RegisterDecode(SectorTest):
+    """Unaligned and aliased addresses, writes to the active sets, reads of command registers and write strobes."""
+
+    async def write(self, addr, data, gap=None, strobe=0xF):
+        item = await super().write(addr, data, gap, strobe)
+        self.items.append(item)
+        return item
+
+    async def read(self, addr, gap=None):
+        item = await super().read(addr, gap)
+        self.items.append(item)
+        return item
+
+    def targets(self):
+        """Every writable address with data whose effect a later read or push would show."""
+        targets = [(tlm.APPLY, 3), (tlm.JOB_PUSH, 9 | 1 << 8), (tlm.ABORT, 1), (tlm.RECOVER, 1 | 10 << 8),
+                   (tlm.RELEASE, 1), (tlm.TAG_UNRESERVE, 2), (tlm.REC_POP, 0), (tlm.COUNT_CLEAR, 0),
+                   (tlm.IRQ_STATUS, tlm.IRQ_MASK), (tlm.IRQ_ENABLE, tlm.IRQ_MASK), (tlm.EW_CTRL, 2)]
+        targets += [(addr, random.getrandbits(32)) for addr in (tlm.EW0, tlm.EW1)]
+        targets += [(base + 4 * index, random.getrandbits(32))
+                    for base in (tlm.STAGING_NORMAL, tlm.STAGING_RECOVERY) for index in range(8)]
+        return targets
+
+    async def body(self):
+        self.items = []
+
+        # a queued job, a reserved tag with its record, JOB_REJECT, and staging sets unlike the active ones
+        await self.push(1, expect=True)
+        await self.push(2, expect=True)
+        await self.abort_queued([2])
+        await self.push(1, expect=False)
+        for base in (tlm.STAGING_NORMAL, tlm.STAGING_RECOVERY):
+            for index in range(8):
+                await self.write(base + 4 * index, random.getrandbits(32))
+        await self.write(tlm.EW0, random.getrandbits(32))
+        await self.write(tlm.EW_CTRL, 1)
+        await self.quiesce()
+
+        # unaligned and aliased addresses end with PSLVERR, read zero and do nothing
+        for addr, data in self.targets():
+            for wrong in (addr + 1, addr + 2, addr + 3, addr | 0x200, addr | 0x400, addr | 0x800):
+                await self.write(wrong, data)
+                await self.read(wrong)
+
+        # writes to the active sets and reads of command registers, REC_POP with a record waiting
+        for base in (tlm.ACTIVE_NORMAL, tlm.ACTIVE_RECOVERY):
+            for index in range(8):
+                await self.write(base + 4 * index, random.getrandbits(32))
+        for addr in (tlm.RECOVER, tlm.RELEASE, tlm.REC_POP, tlm.REC_POP):
+            await self.read(addr)
+        await self.quiesce()
+
+        # nothing changed
+        for addr in [tlm.IRQ_ENABLE, tlm.EW0, tlm.EW1, tlm.EW_CTRL, tlm.REC1] + [
+                base + 4 * index for base in (tlm.STAGING_NORMAL, tlm.STAGING_RECOVERY, tlm.ACTIVE_NORMAL,
+                                              tlm.ACTIVE_RECOVERY) for index in range(8)]:
+            await self.read(addr)
+        item = await self.read(tlm.STATUS)
+        self.expect(item.rdata & 0x1F == 1 and item.rdata >> 24 & 1,
+                    f"STATUS 0x{item.rdata:08X}, expected one queued job and a record available")
+        self.expect(item.rdata & 0xFE0000E0 == 0, f"STATUS 0x{item.rdata:08X} has unlisted bits set")
+        item = await self.read(tlm.IRQ_STATUS)
+        expected = tlm.IRQ_RECORD | tlm.IRQ_JOB_REJECT
+        self.expect(item.rdata == expected, f"IRQ_STATUS 0x{item.rdata:02X}, expected 0x{expected:02X}")
+        item = await self.read(tlm.REC0)
+        expected = 1 << 31 | 2 | tlm.ABORTED << 8
+        self.expect(item.rdata == expected, f"REC0 0x{item.rdata:08X}, expected 0x{expected:08X}")
+        item = await self.read(tlm.COUNTERS + 4 * tlm.COUNTER_NAMES.index("ABORTED"))
+        self.expect(item.rdata == 1, f"ABORTED counter {item.rdata}, expected 1")
+        await self.check_irq("with IRQ_ENABLE clear")
+        await self.push(2, expect=False)
+        await self.push(9, expect=True)
+        await self.push(1, expect=False)
+
+        # PSTRB is ignored, so every write is a full word
+        for index, strobe in enumerate((0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x6)):
+            await self.write(tlm.STAGING_NORMAL + 4 * index, random.getrandbits(32), strobe=strobe)
+            await self.read(tlm.STAGING_NORMAL + 4 * index)
+        await self.write(tlm.EW1, random.getrandbits(32), strobe=0x1)
+        await self.read(tlm.EW1)
+        item = await self.write(tlm.JOB_PUSH, 20, strobe=0x0)
+        self.expect(not item.slverr, "push of tag 20 with PSTRB 0 rejected")
+        await self.write(tlm.IRQ_STATUS, tlm.IRQ_JOB_REJECT, strobe=0x0)
+
+        # five bits of queued jobs show a full queue
+        tags = [1, 9, 20] + list(range(21, 21 + tlm.QUEUE_DEPTH - 3))
+        for tag in tags[3:]:
+            await self.push(tag, expect=True)
+        await self.quiesce()
+        item = await self.read(tlm.STATUS)
+        self.expect(item.rdata & 0x1F == tlm.QUEUE_DEPTH, f"STATUS 0x{item.rdata:08X} with 16 jobs queued")
+        for tag in tags:
+            await self.abort(tag)
+        await self.quiesce()
+        for tag in tags + [2]:
+            await self.write(tlm.TAG_UNRESERVE, tag)
+
+        # every access phase after reset takes one cycle
+        slow = [item for item in self.items if item.waits]
+        self.expect(not slow, f"{len(slow)} accesses waited on PREADY, first {slow[0] if slow else None}")
+
+
+@pyuvm.test()
+class IrqCauses(EncoderTest):
+    """Every IRQ_STATUS bit from its own cause, the irq pin under each enable, clears one bit at a time, COUNT_CLEAR."""
+
+    async def expect_status(self, expected, when):
+        await self.quiesce()
+        item = await self.read(tlm.IRQ_STATUS)
+        self.expect(item.rdata == expected, f"IRQ_STATUS 0x{item.rdata:02X} {when}, expected 0x{expected:02X}")
+        await self.check_irq(when)
+
+    async def expect_counters(self, expected, when):
+        await self.quiesce()
+        for index, name in enumerate(tlm.COUNTER_NAMES):
+            item = await self.read(tlm.COUNTERS + 4 * index)
+            self.expect(item.rdata == expected.get(name, 0),
+                        f"counter {name} {item.rdata} {when}, expected {expected.get(name, 0)}")
+
+    async def slotless_aborts(self, tags):
+        for tag in tags:
+            await self.push(tag, expect=True)
+        await self.abort_queued(tags)
+        for tag in tags:
+            await self.write(tlm.TAG_UNRESERVE, tag)
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        self.source.pacing = FULL
+        await self.write(tlm.IRQ_ENABLE, 0)
+
+        # each cause sets its own bit, with irq low while nothing is enabled
+        await self.abort(200)
+        status = tlm.IRQ_ABORT_UNKNOWN
+        await self.expect_status(status, "after an abort of a free tag")
+        await self.push(3, expect=True)
+        await self.push(3, expect=False)
+        status |= tlm.IRQ_JOB_REJECT
+        await self.expect_status(status, "after a rejected push")
+        await self.abort_queued([3])
+        await self.write(tlm.TAG_UNRESERVE, 3)
+        status |= tlm.IRQ_RECORD
+        await self.expect_status(status, "after a slotless ABORTED packet")
+        await self.send([self.stim.sector(77, label="unknown")])
+        status |= tlm.IRQ_UNKNOWN_TAG
+        await self.expect_status(status, "after a sector with an unknown tag")
+        await self.encode([self.payload(SHORT)])
+        status |= tlm.IRQ_ENC_ERROR
+        await self.expect_status(status, "after a short payload")
+        first = list(range(100, 100 + tlm.RECORD_DEPTH))
+        await self.slotless_aborts(first)
+        status |= tlm.IRQ_RECORD_OVERFLOW
+        await self.expect_status(status, "after 17 records")
+        await self.expect_counters({"ABORTED": 17, "UNKNOWN": 1, "RECORD_DROPS": 1}, "after 17 packets")
+
+        # every bit alone drives irq
+        for bit in range(6):
+            await self.write(tlm.IRQ_ENABLE, 1 << bit)
+            await self.check_irq(f"with IRQ_ENABLE 0x{1 << bit:02X}")
+        await self.write(tlm.IRQ_ENABLE, 0)
+        await self.check_irq("with IRQ_ENABLE clear")
+
+        # zeros and unlisted bits clear nothing, then one bit at a time
+        await self.write(tlm.IRQ_STATUS, 0)
+        await self.write(tlm.IRQ_STATUS, ~tlm.IRQ_MASK & tlm.MASK32)
+        await self.expect_status(tlm.IRQ_MASK, "after writes of zero and of unlisted bits")
+        for bit in range(6):
+            await self.write(tlm.IRQ_ENABLE, 1 << bit)
+            await self.write(tlm.IRQ_STATUS, 1 << bit)
+            status &= ~(1 << bit)
+            await self.expect_status(status, f"after bit {bit} was cleared with only it enabled")
+            await self.write(tlm.IRQ_ENABLE, tlm.IRQ_MASK)
+            await self.check_irq(f"with every bit enabled after bit {bit} was cleared")
+
+        # the oldest sixteen records are kept, in packet order
+        for tag in [3] + first[:-1]:
+            item = await self.read(tlm.REC0)
+            expected = 1 << 31 | tag | tlm.ABORTED << 8
+            self.expect(item.rdata == expected, f"REC0 0x{item.rdata:08X}, expected 0x{expected:08X}")
+            await self.write(tlm.REC_POP, 0)
+        item = await self.read(tlm.REC0)
+        self.expect(not item.rdata >> 31, f"REC0 0x{item.rdata:08X} valid after sixteen pops")
+
+        # COUNT_CLEAR, then counting from zero
+        await self.write(tlm.COUNT_CLEAR, 0)
+        await self.expect_counters({}, "after COUNT_CLEAR")
+        await self.slotless_aborts([4])
+        await self.expect_counters({"ABORTED": 1}, "after one more packet")
+        await self.expect_status(tlm.IRQ_RECORD, "after one more packet")
+        item = await self.read(tlm.REC0)
+        expected = 1 << 31 | 4 | tlm.ABORTED << 8
+        self.expect(item.rdata == expected, f"REC0 0x{item.rdata:08X}, expected 0x{expected:08X}")
+        await self.write(tlm.IRQ_ENABLE, 0)
+
+
+@pyuvm.test()
+class RecordDropIrq(SectorTest):
+    """A packet whose record is dropped at a full FIFO sets RECORD as well as RECORD_OVERFLOW."""
+
+    async def body(self):
+        tags = list(range(120, 120 + tlm.RECORD_DEPTH))
+        for tag in tags:
+            await self.push(tag, expect=True)
+        await self.abort_queued(tags)
+        await self.quiesce()
+        await self.write(tlm.IRQ_STATUS, tlm.IRQ_MASK)
+        await self.write(tlm.IRQ_ENABLE, tlm.IRQ_RECORD)
+        await self.check_irq("with IRQ_STATUS cleared")
+
+        await self.push(140, expect=True)
+        await self.abort_queued([140])
+        await self.quiesce()
+        item = await self.read(tlm.IRQ_STATUS)
+        expected = tlm.IRQ_RECORD | tlm.IRQ_RECORD_OVERFLOW
+        self.expect(item.rdata == expected, f"IRQ_STATUS 0x{item.rdata:02X} after a packet whose record was "
+                                            f"dropped, expected 0x{expected:02X}")
+        await self.check_irq("with RECORD enabled after a packet whose record was dropped")
+        item = await self.read(tlm.COUNTERS + 4 * tlm.COUNTER_NAMES.index("RECORD_DROPS"))
+        self.expect(item.rdata == 1, f"RECORD_DROPS {item.rdata}, expected 1")
+        for tag in tags + [140]:
+            await self.write(tlm.TAG_UNRESERVE, tag)
+
+
+@pyuvm.test()
+class ErasureFlags(SectorTest):
+    """Erasure flags on s_axis_tuser in two lanes of every beat at both ends of a sector, where the lanes matter."""
+
+    lanes = (0, 1)
+    stretches = ((0, 1599), (35264, 36863))
+
+    async def body(self):
+        params = self.stim.capped_params(2, 8, 4)
+        sector = self.stim.striped_erasures(190, self.lanes, self.stretches)
+        result = self.model_result(sector, params)
+        self.require(result.status == GOOD, f"sector {result.status_name} with its own flags")
+        samples, _ = tlm.unpack_beats(sector.data, sector.flags)
+        length = len(samples)
+        others = (("no flags", np.zeros(length, dtype=bool)),
+                  ("mirrored lanes", self.stim.stripe([7 - lane for lane in self.lanes], self.stretches, length)),
+                  ("next lanes", self.stim.stripe([lane + 1 for lane in self.lanes], self.stretches, length)))
+        for name, erased in others:
+            other = run_sector(samples, erased, params, keep_debug=False)
+            self.require((other.status, other.passes, other.iterations, other.dataword)
+                         != (result.status, result.passes, result.iterations, result.dataword),
+                         f"the sector gives the same result with {name}")
+
+        await self.set_params(params)
+        await self.run_jobs([(190, False, False)], LINE)
+        await self.send([sector])
+        await self.quiesce()
+
+
+@pyuvm.test()
+class ZeroCaps(SectorTest):
+    """PASS_CAP, ITER_CAP and BUDGET of zero each act as one, on one sector sent under three tags."""
+
+    snr_db = 8.5
+
+    # the caps with one field zero, and the same field at its largest value
+    cases = (((0, 40, 3), (7, 40, 3)), ((6, 0, 10), (6, 63, 10)), ((6, 40, 0), (6, 40, 63)))
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        base = self.stim.sector(0)
+        for index, (zero, largest) in enumerate(self.cases):
+            tag = 195 + index
+            sector = SectorItem("sector", tag, base.data, base.flags, True, None, f"caps {zero}")
+            params = self.stim.capped_params(*zero)
+            results = [self.model_result(sector, caps) for caps in (params, self.stim.capped_params(*largest))]
+            summary = [(result.status, result.passes, result.iterations, result.dataword) for result in results]
+            self.require(summary[0] != summary[1],
+                         f"caps {zero}: {[(r.status_name, r.passes, r.iterations) for r in results]} with zero "
+                         f"and with the largest value")
+            await self.set_params(params)
+            await self.run_jobs([(tag, False, False)], FULL)
+            await self.send([sector])
+            await self.quiesce()
+
+
+@pyuvm.test()
+class ResetAccessEdge(SectorTest):
+    """Accesses set up before the block leaves reset end with PSLVERR one edge after it and have no effect."""
+
+    async def reset_with_access(self, addr, write, data, lead):
+        """Reset, with an access whose setup phase ends lead edges before the block leaves reset."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            self.check_reset_outputs("in reset")
+        dut.rst_n.value = 1
+        task = None
+        for edge in range(2):
+            if edge == 1 - lead:
+                task = cocotb.start_soon(self.apb.access(addr, write, data, gap=0))
+            await RisingEdge(dut.clk)
+            self.check_reset_outputs("before the second edge after reset")
+        leave = cycle_now()
+        self.model.left_reset(leave)
+        item = await task
+        self.expect(item.slverr == 1 and item.cycle == leave + 1,
+                    f"{item} set up {lead} edges before the block left reset at cycle {leave} completed at "
+                    f"cycle {item.cycle}, expected PSLVERR at cycle {leave + 1}")
+        return item
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        await self.push(5, expect=True)
+        normal = list(tlm.STAGING_NORMAL + 4 * index for index in range(8))
+        cases = ((tlm.JOB_PUSH, True, 6, 0), (normal[7], True, 0x3F3F0707, 1), (tlm.ID, False, 0, 0),
+                 (tlm.JOB_PUSH, True, 7, 1), (normal[0], True, 0x01010101, 0), (tlm.IRQ_ENABLE, True, tlm.IRQ_MASK, 1))
+        for addr, write, data, lead in cases:
+            await self.reset_with_access(addr, write, data, lead)
+            await self.cycles(8)
+
+        # reset emptied the queue, and the accesses left every register at its reset value
+        await self.quiesce()
+        item = await self.read(tlm.STATUS)
+        self.expect(item.rdata & 0x1F == 0, f"STATUS 0x{item.rdata:08X} after reset, expected no queued job")
+        for addr, value in zip(normal, RESET_REGS):
+            item = await self.read(addr)
+            self.expect(item.rdata == value, f"register 0x{addr:03X} 0x{item.rdata:08X}, expected 0x{value:08X}")
+        item = await self.read(tlm.IRQ_ENABLE)
+        self.expect(item.rdata == 0, f"IRQ_ENABLE 0x{item.rdata:02X}, expected 0")
+        for tag in (5, 6, 7):
+            await self.push(tag, expect=True)
+        await self.setup_channel()
+        await self.cycles(PUSH_LEAD)
+        await self.send([self.stim.sector(6)])
+        await self.quiesce()
+        for tag in (5, 7):
+            await self.abort(tag)
+        await self.quiesce()
+        for tag in (5, 7):
+            await self.write(tlm.TAG_UNRESERVE, tag)
+
+
+@pyuvm.test()
+class RecoverRules(SectorTest):
+    """RECOVER onto its own held tag, RELEASE and RECOVER of a queued tag, and SECTORS beside a recovery job."""
+
+    async def expect_sectors(self, count, when):
+        await self.quiesce()
+        item = await self.read(tlm.COUNTERS + 4 * tlm.COUNTER_NAMES.index("SECTORS"))
+        self.expect(item.rdata == count, f"SECTORS {item.rdata} {when}, expected {count}")
+
+    async def expect_status(self, queued, held, when):
+        await self.quiesce()
+        item = await self.read(tlm.STATUS)
+        seen = (item.rdata & 0x1F, bin(item.rdata >> 16 & ALL_SLOTS).count("1"))
+        self.expect(seen == (queued, held), f"STATUS 0x{item.rdata:08X} {when}, expected {queued} queued and "
+                                            f"{held} held")
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        fast = self.stim.fast_fail_params()
+        held = self.stim.sector(40, NOISE)
+        result = self.model_result(held, fast)
+        self.require(result.status == FAILED, f"noise sector {result.status_name}")
+        await self.set_params(fast)
+        await self.set_recovery_params(fast)
+        await self.run_jobs([(40, False, True), (41, True, False)], FULL)
+        await self.send([held])
+        await self.expect_status(1, 1, "with tag 40 held and tag 41 queued")
+
+        # the held tag is in use, and a queued tag is not held
+        await self.recover(40, 40, expect=False)
+        item = await self.write(tlm.RELEASE, 41)
+        self.expect(item.slverr, "RELEASE of queued tag 41 accepted")
+        await self.recover(41, 42, expect=False)
+        await self.expect_status(1, 1, "after the rejected RECOVER and RELEASE")
+
+        # an accepted RECOVER frees the held tag, and the new tag is in use while the job runs
+        await self.recover(40, 42, expect=True)
+        await self.push(42, expect=False)
+        await self.cycles(PUSH_LEAD)
+        await self.push(40, expect=True)
+        await self.expect_status(2, 1, "with recovery job 42 held again")
+        await self.expect_sectors(1, "after one bound sector and one recovery job")
+        item = await self.write(tlm.RELEASE, 42)
+        self.expect(not item.slverr, "RELEASE of held tag 42 rejected")
+
+        # the queued jobs still bind, in-order 41 first
+        await self.send([self.stim.sector(41), self.stim.sector(40)])
+        await self.expect_sectors(3, "after three bound sectors and one recovery job")
+
+
+@pyuvm.test()
+class EncoderOverlap(EncoderTest):
+    """The encoder takes the next payload while it sends the previous codeword."""
+
+    async def body(self):
+        self.encoder.sink.ready_probability = 1.0
+        self.encoder.source.gap_probability = 0.0
+        await self.cycles(32)
+        payloads = [self.payload() for _ in range(3)]
+        await self.encode(payloads)
+        await self.quiesce()
+        codewords = self.env.scoreboard.codewords
+        self.expect(len(codewords) == len(payloads), f"{len(codewords)} codewords, expected {len(payloads)}")
+        for index, (payload, (_, last)) in enumerate(zip(payloads[1:], codewords)):
+            self.expect(payload.first_cycle is not None and payload.first_cycle < last,
+                        f"payload {index + 1} started at cycle {payload.first_cycle}, after codeword {index} "
+                        f"ended at cycle {last}")
+
+
+@pyuvm.test()
+class WindowBounds(RecoveryTest):
+    """Erasure windows take in their first and last samples, seen in a recovery whose result moves with every bound."""
+
+    asperity = 20000
+    windows = ((20000, 20999), (21001, 21223))
+
+    async def body(self):
+        fast = self.stim.fast_fail_params()
+        sector = self.stim.asperity_sector(64, self.asperity)
+        samples, erased = tlm.unpack_beats(sector.data, sector.flags)
+
+        def outcome(windows):
+            result = run_sector(samples, erased, fast, erasure_windows=windows, keep_debug=False)
+            return result.status, result.unsat, result.dataword
+
+        result = self.model_result(sector, fast)
+        self.require(result.status == FAILED, f"sector {result.status_name} at caps of one")
+        expected = outcome(self.windows)
+        for index in range(2):
+            for end in range(2):
+                for step in (-1, 1):
+                    moved = [list(window) for window in self.windows]
+                    moved[index][end] += step
+                    self.require(outcome([tuple(window) for window in moved]) != expected,
+                                 f"windows {moved} give the result of {self.windows}")
+
+        await self.set_params(fast)
+        await self.set_recovery_params(fast)
+        await self.run_jobs([(64, False, True)], FULL)
+        await self.send([sector])
+        await self.quiesce()
+        for index, (first, last) in enumerate(self.windows):
+            await self.set_window(index, first, last)
+        await self.write(tlm.EW_CTRL, 3)
+        await self.recover(64, 65, expect=True)
+        await self.quiesce()
+        item = await self.write(tlm.RELEASE, 65)
+        self.expect(not item.slverr, "RELEASE of the failed recovery job rejected")
