@@ -340,6 +340,36 @@ module mt_out_formal #(
     end
   end
 
+  // tags of the records, the packet in progress and the slotless aborts
+  wire [TAG_W-1:0] rec_main_tag = u_out.u_rec_eb.main_data_q[REC_TAG_LSB+:TAG_W];
+  wire [TAG_W-1:0] rec_skid_tag = u_out.u_rec_eb.skid_data_q[REC_TAG_LSB+:TAG_W];
+  wire [2:0] qab_count = u_out.qab_count_q;
+
+  always @(*) begin
+    if (rst_n) begin
+      l_qab_pointers : assert (u_out.qab_tail_q == 2'(u_out.qab_head_q + qab_count) &&
+                               u_out.u_chk.qab_tail_q == 3'(u_out.u_chk.qab_head_q + qab_count));
+      if (rec_main) begin
+        l_rec_main_tag : assert (u_out.u_chk.sent_tag_q[head] == rec_main_tag);
+      end
+      if (rec_skid) begin
+        l_rec_skid_tag : assert (u_out.u_chk.sent_tag_q[skid_at] == rec_skid_tag);
+      end
+      if (engine_busy) begin
+        l_cur_tag : assert (u_out.u_chk.sent_tag_q[cur_at] == u_out.cur_tag_q);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 4; i++) begin : g_qab_lemma
+    always @(*) begin
+      if (rst_n && i < qab_count) begin
+        l_qab_tag : assert (u_out.u_chk.qab_tag_q[3'(u_out.u_chk.qab_head_q + i)] ==
+                            u_out.qab_tag_q[2'(u_out.qab_head_q + i)]);
+      end
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lemma
     wire waiting = u_out.u_chk.waiting_q[s];
     wire releasing = rel_main && rel_main_slot == s || rel_skid && rel_skid_slot == s;
@@ -361,6 +391,7 @@ module mt_out_formal #(
         end
         if (waiting) begin
           l_entry : assert (u_out.ent_seq_q[s] == u_out.u_chk.seq_q[s] &&
+                            u_out.ent_tag_q[s] == u_out.u_chk.tag_q[s] &&
                             u_out.ent_in_order_q[s] == u_out.u_chk.in_order_q[s] &&
                             u_out.ent_killed_q[s] == u_out.u_chk.killed_q[s]);
           l_model : assert (u_out.u_chk.seq_q[s] == seq_q[s] && done_q[s] &&
@@ -387,7 +418,7 @@ endmodule
 
 bind mt_out mt_out_chk #(
     .NUM_SLOTS (NUM_SLOTS),
-    .CHECK_TAGS(1'b0)
+    .CHECK_TAGS(1'b1)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
