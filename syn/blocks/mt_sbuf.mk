@@ -1,8 +1,13 @@
 # sample buffer
-# The 204 macros take nine tenths of the area, so the die is sized by them.
-# A denser core shortens every branch of the clock tree.
 PNR_LARGE_UNITS += mt_sbuf
-export CORE_UTILIZATION = 50
+
+# The 204 macros take nine tenths of the area. They are fenced off a ring of
+# 30 um along the die edge, where the port registers and their hold cells are
+# placed, and the core is grown to keep them at the same density.
+export CORE_UTILIZATION = 44
+export PLACE_DENSITY = 0.50
+export MT_SBUF_MACRO_RING = 30
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))mt_sbuf_macro_fence.tcl
 
 # clock pin at the centre of the die
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))mt_sbuf_clock_pin.tcl
