@@ -1,20 +1,20 @@
 # Every pin of the register files is a 24 nm M4 stub on one edge, and the
-# macro's own M4 supply straps end 24 nm inside it. On the macros whose stubs
-# had a vertical track through them, the router ended wires in that gap and left
-# hundreds of spacing faults. The macros are moved by less than half a pitch, so
-# that each stub lies midway between two vertical tracks and on an M4 track.
+# macro's own M4 supply straps end 24 nm inside it. Where an M5 track ran within
+# about 10 nm of the middle of the stubs, the router came down onto them with a
+# via whose M4 landing reached into that gap, and left hundreds of spacing faults
+# at that edge. The macros are moved by at most 72 nm, so that each stub lies
+# midway between two M5 tracks, as far from the M3 tracks as that allows, and
+# on an M4 track.
 set block [ord::get_db_block]
-set grid [$block findTrackGrid [[ord::get_db_tech] findLayer M4]]
-lassign [$grid getGridPatternX 0] x_origin x_count x_step
-lassign [$grid getGridPatternY 0] y_origin y_count y_step
+set tech [ord::get_db_tech]
+lassign [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0] m5_origin m5_count m5_step
+lassign [[$block findTrackGrid [$tech findLayer M3]] getGridPatternX 0] m3_origin m3_count m3_step
+lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0] m4_origin m4_count m4_step
 set core [$block getCoreArea]
 
-proc mt_det_engine_offset {value target step} {
-  set offset [expr {($target - $value) % $step}]
-  if {2 * $offset > $step} {
-    set offset [expr {$offset - $step}]
-  }
-  return $offset
+proc mt_det_engine_track_distance {value origin step} {
+  set offset [expr {($value - $origin) % $step}]
+  return [expr {min($offset, $step - $offset)}]
 }
 
 foreach inst [$block getInsts] {
@@ -35,22 +35,40 @@ foreach inst [$block getInsts] {
   }
   set pin_x [expr {([$pin xMin] + [$pin xMax]) / 2}]
   set pin_y [expr {([$pin yMin] + [$pin yMax]) / 2}]
-
-  set dx [mt_det_engine_offset $pin_x [expr {$x_origin + $x_step / 2}] $x_step]
-  set dy [mt_det_engine_offset $pin_y $y_origin $y_step]
-
-  # stay inside the core
   set box [$inst getBBox]
-  if {[$box xMin] + $dx < [$core xMin]} { incr dx $x_step }
-  if {[$box xMax] + $dx > [$core xMax]} { incr dx -$x_step }
-  if {[$box yMin] + $dy < [$core yMin]} { incr dy $y_step }
-  if {[$box yMax] + $dy > [$core yMax]} { incr dy -$y_step }
+
+  # horizontal shift
+  set best_dx ""
+  set best_score ""
+  for {set dx -72} {$dx < 72} {incr dx} {
+    if {[$box xMin] + $dx < [$core xMin] || [$box xMax] + $dx > [$core xMax]} {
+      continue
+    }
+    set m5_distance [mt_det_engine_track_distance [expr {$pin_x + $dx}] $m5_origin $m5_step]
+    set m3_distance [mt_det_engine_track_distance [expr {$pin_x + $dx}] $m3_origin $m3_step]
+    set score [expr {1000000 * $m5_distance + 1000 * $m3_distance - abs($dx)}]
+    if {$best_score eq "" || $score > $best_score} {
+      set best_score $score
+      set best_dx $dx
+    }
+  }
+  if {$best_dx eq ""} {
+    error "macro placement: [$inst getName] has no room to move"
+  }
+
+  # vertical shift
+  set dy [expr {($m4_origin - $pin_y) % $m4_step}]
+  if {2 * $dy > $m4_step} {
+    incr dy -$m4_step
+  }
+  if {[$box yMax] + $dy > [$core yMax]} { incr dy -$m4_step }
+  if {[$box yMin] + $dy < [$core yMin]} { incr dy $m4_step }
 
   # the placer leaves its macros locked
   set status [$inst getPlacementStatus]
   $inst setPlacementStatus PLACED
   lassign [$inst getLocation] x y
-  $inst setLocation [expr {$x + $dx}] [expr {$y + $dy}]
+  $inst setLocation [expr {$x + $best_dx}] [expr {$y + $dy}]
   $inst setPlacementStatus $status
-  puts "macro placement: [$inst getName] [$inst getOrient] moved by $dx $dy"
+  puts "macro placement: [$inst getName] [$inst getOrient] moved by $best_dx $dy"
 }
