@@ -1553,3 +1553,47 @@ class WindowBounds(RecoveryTest):
         await self.quiesce()
         item = await self.write(tlm.RELEASE, 65)
         self.expect(not item.slverr, "RELEASE of the failed recovery job rejected")
+
+
+@pyuvm.test()
+class RecordPopMeet(SectorTest):
+    """REC_POP swept across the record push of a slotless abort, with one older record waiting."""
+
+    # every lag of REC_POP behind the last beat of the packet in this range is tried
+    lags = range(-2, 20)
+
+    async def slotless(self, tag):
+        await self.push(tag, expect=True)
+        await self.abort_queued([tag])
+        await self.write(tlm.TAG_UNRESERVE, tag)
+
+    async def body(self):
+        tag, older = 200, 201
+        await self.slotless(older)
+        seen = set()
+        for round_ in range(96):
+            if seen.issuperset(self.lags):
+                break
+            await self.cycles(PUSH_LEAD)
+            await self.push(tag, expect=True)
+            await self.abort(tag, gap=0)
+            await self.cycles(round_ % 24)
+            pop = await self.write(tlm.REC_POP, 0, gap=0)
+            await self.quiesce()
+            seen.add(pop.cycle - self.left_cycle(tag))
+
+            # the pop took the older record whichever edge the push came on
+            item = await self.read(tlm.REC0)
+            expected = 1 << 31 | tag | tlm.ABORTED << 8
+            self.expect(item.rdata == expected, f"REC0 0x{item.rdata:08X} with REC_POP {round_ % 24} cycles after "
+                                                f"the abort of tag {tag}, expected 0x{expected:08X}")
+            await self.write(tlm.REC_POP, 0)
+            item = await self.read(tlm.REC0)
+            self.expect(not item.rdata >> 31, f"REC0 0x{item.rdata:08X} valid after the record of tag {tag} was "
+                                              f"popped")
+            await self.write(tlm.TAG_UNRESERVE, tag)
+            await self.slotless(older)
+
+        self.logger.info(f"REC_POP minus last beat of the packet: {sorted(seen)}")
+        missing = sorted(set(self.lags) - seen)
+        self.require(not missing, f"REC_POP never {missing} cycles after the last beat of the packet")
