@@ -38,7 +38,9 @@ module mt_reg_tags_chk #(
   // A tag whose reservation has ended is free again while its slotless abort
   // still waits, so a second push of it is accepted.
   logic [1:0] queued_q[TRACKED];
-  logic [1:0] aborted_q[TRACKED];
+  // A tag can be pushed and aborted again once its reservation ends, while
+  // its earlier slotless aborts still wait, so up to 18 copies are counted.
+  logic [4:0] aborted_q[TRACKED];
   logic [1:0] bound_q[TRACKED];
   logic [TRACKED-1:0] reserved_q;
   logic [TRACKED-1:0] held_q;
