@@ -309,11 +309,15 @@ $(BUILD)/pnr/%/layout.done: FORCE
 	@touch $@
 
 # Gate-level simulation of the synthesized full design, outside CI like synth
-# and pnr. gls-reset starts the netlist from unknown values in the four-state
-# simulator and fails if a control output is unknown after reset. gls-test runs
-# the cocotb test of dv/tests/gls on the netlist with the top-level
-# environment. Both read the netlist that make synth writes, the kit's cell
-# models and the macro models of the testbenches.
+# and pnr. All read the netlist that make synth writes, the kit's cell models
+# and the macro models of the testbenches. gls-reset starts the netlist from
+# unknown values in the four-state simulator and fails if a control output is
+# unknown after reset. gls-test runs two sectors and the register checks of
+# dv/tests/gls/tb_gls_test.sv on it, also in four states, with the stimulus,
+# the expected packets and the register values written by the model
+# (vectors.py). gls-cocotb runs the cocotb test of dv/tests/gls on a compiled
+# two-state build of the netlist, whose build outgrew 15 GB on the full design
+# (see tools/README.rst).
 GLS_NETLIST ?= $(BUILD)/syn/mt_top/mt_top.v
 GLS_DIR ?= $(BUILD)/gls
 GLS_SEED ?= 1
@@ -329,12 +333,15 @@ gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
 	{ echo "+incdir+rtl/include"; echo "$(2)"; echo "$(GLS_NETLIST)"; \
 		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; echo "-f $(GLS_MACRO_MODELS)"; } > $(1)
 
-.PHONY: gls-reset gls-test
+.PHONY: gls-reset gls-test gls-cocotb
 
 gls-reset: $(GLS_DIR)/reset.ok
 
-gls-test: $(GLS_DIR)/test.result
+gls-test: $(GLS_DIR)/sectors.result
 	@$(call summarize,gls-test,$<)
+
+gls-cocotb: $(GLS_DIR)/test.result
+	@$(call summarize,gls-cocotb,$<)
 
 $(GLS_NETLIST):
 	@echo "gls: no netlist $@, make synth SYNTH_UNITS=mt_top writes it"
@@ -358,18 +365,39 @@ $(GLS_BINARY): $(GLS_NETLIST) $(GLS_MACRO_FILES) dv/tests/gls/public.vlt
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
 	@$(call gls_files,$(GLS_DIR)/test.f,)
-	@echo "gls-test: build of $(GLS_NETLIST)"
+	@echo "gls-cocotb: build of $(GLS_NETLIST)"
 	@start=$$(date +%s); \
 		$(call GLS_COCOTB_BUILD,$(GLS_DIR)/test.f,mt_top,$(@D),dv/tests/gls/public.vlt,$(shell $(PYTHON) -m cocotb_tools.config --lib-dir),$(shell $(PYTHON) -m cocotb_tools.config --share),$(GLS_DIR)/build.log) \
-		|| { tail -n 20 $(GLS_DIR)/build.log; rm -f $@; echo "gls-test: build failed, see $(GLS_DIR)/build.log"; exit 1; }; \
-		echo "gls-test: build done in $$(( $$(date +%s) - start )) s"
-	@test -x $@ || { echo "gls-test: the build left no binary $@"; exit 1; }
+		|| { tail -n 20 $(GLS_DIR)/build.log; rm -f $@; echo "gls-cocotb: build failed, see $(GLS_DIR)/build.log"; exit 1; }; \
+		echo "gls-cocotb: build done in $$(( $$(date +%s) - start )) s"
+	@test -x $@ || { echo "gls-cocotb: the build left no binary $@"; exit 1; }
+
+# The testbench fails on any unknown bit of a compared output.
+GLS_VECTORS = $(GLS_DIR)/vectors
+
+$(GLS_DIR)/sectors.result: $(GLS_NETLIST) FORCE
+	@rm -f $@
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/tests/gls/vectors.py --out $(GLS_VECTORS) --seed $(GLS_SEED) > $(@D)/vectors.log 2>&1 \
+		|| { cat $(@D)/vectors.log; echo "gls-test: the model wrote no vectors"; echo "0 1" > $@; exit 1; }
+	@cat $(@D)/vectors.log
+	@$(call gls_files,$(@D)/sectors.f,dv/tests/gls/tb_gls_test.sv)
+	@echo "+incdir+$(GLS_VECTORS)" >> $(@D)/sectors.f
+	@echo "gls-test: $(GLS_NETLIST)"
+	@start=$$(date +%s); \
+		if $(call GLS_SIM_RUN,$(@D)/sectors.f,tb_gls_test,$(GLS_SEED),$(@D)/sectors.log) \
+			&& ! grep -Eq '$(SIM_ERROR_PATTERN)' $(@D)/sectors.log \
+			&& grep -q '^gls-test: seed $(GLS_SEED) passed' $(@D)/sectors.log; \
+		then echo "1 0" > $@; else echo "0 1" > $@; fi; \
+		echo "gls-test: four-state run of $$(( $$(date +%s) - start )) s"
+	@grep -E '^gls-test: (seed|packet|idle)' $(@D)/sectors.log || true
+	@grep -E '$(SIM_ERROR_PATTERN)' $(@D)/sectors.log | head -n 5 || true
 
 $(GLS_DIR)/test.result: $(GLS_BINARY) FORCE
 	@rm -f $@
 	@$(PYTHON) dv/tests/gls/run.py --binary $< --test-dir $(GLS_DIR)/run --seed $(GLS_SEED) \
 		--plusargs "$(call GLS_COCOTB_PLUSARGS,$(GLS_SEED))" --result $@ > $(GLS_DIR)/test.log 2>&1 || true
-	@grep -E '^(pass|FAIL|gls-test):' $(GLS_DIR)/test.log || true
+	@grep -E '^(pass|FAIL|gls-cocotb):' $(GLS_DIR)/test.log || true
 	@test -s $@ || echo "0 1" > $@
 
 clean:

@@ -19,12 +19,12 @@ TEST_MODULE = "test_gls"
 def read_results(path):
     """Counts of passed and failed tests; a missing or unreadable file is one failure."""
     if not path.exists():
-        print(f"gls-test: no results file {path}")
+        print(f"gls-cocotb: no results file {path}")
         return 0, 1
     try:
         root = ElementTree.parse(path).getroot()
     except ElementTree.ParseError as error:
-        print(f"gls-test: results file {path} cannot be read: {error}")
+        print(f"gls-cocotb: results file {path} cannot be read: {error}")
         return 0, 1
     passed = failed = 0
     for case in root.iter("testcase"):
@@ -32,14 +32,14 @@ def read_results(path):
             failed += 1
             for node in list(case.iter("failure")) + list(case.iter("error")):
                 message = (node.get("message") or "").splitlines()
-                print(f"gls-test: {case.get('name')} failed: {message[0] if message else node.tag}")
+                print(f"gls-cocotb: {case.get('name')} failed: {message[0] if message else node.tag}")
         elif case.find("skipped") is not None:
             failed += 1
-            print(f"gls-test: {case.get('name')} was skipped")
+            print(f"gls-cocotb: {case.get('name')} was skipped")
         else:
             passed += 1
     if passed + failed == 0:
-        print(f"gls-test: results file {path} holds no test")
+        print(f"gls-cocotb: results file {path} holds no test")
         return 0, 1
     return passed, failed
 
@@ -81,7 +81,7 @@ def main():
     start = time.time()
     log = test_dir / "sim.log"
     if not binary.exists():
-        print(f"gls-test: no simulation binary {binary}")
+        print(f"gls-cocotb: no simulation binary {binary}")
     else:
         command = [str(binary), *args.plusargs.split()]
         with open(log, "w") as handle:
@@ -90,18 +90,18 @@ def main():
                                         timeout=args.timeout).returncode
             except subprocess.TimeoutExpired:
                 status = None
-                print(f"gls-test: simulation stopped after {args.timeout} s")
+                print(f"gls-cocotb: simulation stopped after {args.timeout} s")
         passed, failed = read_results(results)
         if status != 0:
-            print(f"gls-test: simulation exit status {status}")
+            print(f"gls-cocotb: simulation exit status {status}")
             passed, failed = 0, max(failed, 1)
 
     elapsed = time.time() - start
     if metrics.exists():
         for name, values in json.loads(metrics.read_text()).items():
-            print(f"gls-test: {name} {values}")
+            print(f"gls-cocotb: {name} {values}")
     elif passed:
-        print("gls-test: the test wrote no metrics")
+        print("gls-cocotb: the test wrote no metrics")
         passed, failed = 0, 1
     verdict = "pass" if passed and not failed else "FAIL"
     print(f"{verdict}: gls {TEST_MODULE} seed {args.seed} in {elapsed:.0f} s, see {log}")
