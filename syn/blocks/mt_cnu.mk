@@ -5,3 +5,9 @@
 export CORE_UTILIZATION = 60
 
 PNR_LARGE_UNITS += mt_cnu
+
+# The repair after the clock tree is left to the hold hook of the large units,
+# which may use the delay cells. The repair of the flow pads with buffers alone,
+# and its 26,000 buffers filled the rows beside the port inputs before the
+# delay cells were allowed. Setup is repaired again after global routing.
+export SKIP_CTS_REPAIR_TIMING = 1
