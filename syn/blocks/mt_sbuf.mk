@@ -11,3 +11,8 @@ export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))mt_sbuf_macro_fence.tcl
 
 # clock pin at the centre of the die
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))mt_sbuf_clock_pin.tcl
+
+# Repairs keep setup and hold margins, since routed wires took 65 ps of setup
+# and 5 ps of hold at the fast corner from what global routing foretold.
+export SETUP_SLACK_MARGIN = 80
+export HOLD_SLACK_MARGIN = 10
