@@ -1,19 +1,21 @@
 # Tag bookkeeping of the register block at three slots, for one tag chosen
 # freely, with models of the APB writes, the scheduler's slots and the output
-# unit's records in mt_reg_tags_formal.sv. Bounded: every property and lemma
-# is checked to a depth of 7 cycles.
+# unit's records in mt_reg_tags_formal.sv. The prove task is unbounded:
+# k-induction over every property and every lemma of the harness at once.
+# Bitwuzla settles the induction step in about a minute, where Yices did not
+# finish within half an hour.
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 7
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -209,6 +209,15 @@ module mt_reg_tags_formal #(
     end
   end
 
+  // an access acts as its setup phase was told, because no other write acts
+  // in between
+  always @(*) begin
+    if (rst_n) begin
+      l_access : assert (!(write_push && push_reject) && !(write_release && release_reject) &&
+                         !(write_recover && recover_reject));
+    end
+  end
+
   // commands reach slots in the state they expect
   always @(*) begin
     if (rst_n) begin
@@ -226,22 +235,36 @@ module mt_reg_tags_formal #(
 
   // Lemmas that tie the checker's counts for the watched tag to the unit's
   // own state, so that the properties become inductive.
-  logic [4:0] rtl_queued;
   logic [4:0] rtl_aborted;
   logic [2:0] rtl_bound;
   logic [2:0] rtl_held;
+
+  // the watched tag waits in at most one queue entry
+  logic [QUEUE_DEPTH-1:0] watch_queued;
+  logic watch_queued_twice;
   always @(*) begin
-    rtl_queued = '0;
+    watch_queued_twice = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      watch_queued[i] = u_tags.queue_used_q[i] && !u_tags.queue_aborted_q[i] &&
+          u_tags.queue_tag_q[i] == watch_tag;
+    end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int j = i + 1; j < QUEUE_DEPTH; j++) begin
+        if (watch_queued[i] && watch_queued[j]) begin
+          watch_queued_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
     rtl_aborted = '0;
     rtl_bound = '0;
     rtl_held = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (u_tags.queue_used_q[i] && u_tags.queue_tag_q[i] == watch_tag) begin
-        if (u_tags.queue_aborted_q[i]) begin
-          rtl_aborted = rtl_aborted + 1'b1;
-        end else begin
-          rtl_queued = rtl_queued + 1'b1;
-        end
+      if (u_tags.queue_used_q[i] && u_tags.queue_aborted_q[i] &&
+          u_tags.queue_tag_q[i] == watch_tag) begin
+        rtl_aborted = rtl_aborted + 1'b1;
       end
     end
     if (u_tags.u_qab_eb.main_valid_q && u_tags.u_qab_eb.main_data_q == watch_tag) begin
@@ -262,7 +285,7 @@ module mt_reg_tags_formal #(
 
   always @(*) begin
     if (rst_n) begin
-      l_queued : assert (rtl_queued == 5'(u_chk.queued_q[0]));
+      l_queued : assert (u_chk.queued_q[0] == 2'(|watch_queued) && !watch_queued_twice);
       l_aborted : assert (rtl_aborted == 5'(u_chk.aborted_q[0]));
       l_bound : assert (rtl_bound == 3'(u_chk.bound_q[0]));
       l_held : assert (rtl_held == 3'(u_chk.held_q[0]));
@@ -270,13 +293,143 @@ module mt_reg_tags_formal #(
       l_single : assert (3'(u_chk.queued_q[0]) + 3'(u_chk.bound_q[0]) + 3'(u_chk.held_q[0]) <=
                          3'd1);
       l_skid : assert (!u_tags.u_qab_eb.skid_valid_q || u_tags.u_qab_eb.main_valid_q);
+      l_aborted_used : assert ((u_tags.queue_aborted_q & ~u_tags.queue_used_q) == '0);
     end
   end
 
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lemma
+  // command and recovery buffers
+  wire cmd_main = u_tags.u_cmd_eb.main_valid_q;
+  wire cmd_skid = u_tags.u_cmd_eb.skid_valid_q;
+  wire [CMD_W-1:0] cmd_main_data = u_tags.u_cmd_eb.main_data_q;
+  wire [CMD_W-1:0] cmd_skid_data = u_tags.u_cmd_eb.skid_data_q;
+  wire rcmd_main = u_tags.u_rcmd_eb.main_valid_q;
+  wire rcmd_skid = u_tags.u_rcmd_eb.skid_valid_q;
+  wire [RC_W-1:0] rcmd_main_data = u_tags.u_rcmd_eb.main_data_q;
+  wire [RC_W-1:0] rcmd_skid_data = u_tags.u_rcmd_eb.skid_data_q;
+
+  function automatic logic is_answer(input logic [CMD_W-1:0] data, input int slot);
+    return data[CMD_SLOT_LSB+:SLOT_W] == slot &&
+        (data[CMD_KIND_LSB+:2] == CMD_JOB || data[CMD_KIND_LSB+:2] == CMD_UNKNOWN);
+  endfunction
+
+  function automatic logic is_release(input logic [CMD_W-1:0] data, input int slot);
+    return data[CMD_SLOT_LSB+:SLOT_W] == slot && data[CMD_KIND_LSB+:2] == CMD_RELEASE;
+  endfunction
+
+  always @(*) begin
+    if (rst_n) begin
+      l_cmd_skid : assert (!cmd_skid || cmd_main);
+      l_rcmd_skid : assert (!rcmd_skid || rcmd_main);
+      l_cmd_main_slot : assert (!cmd_main || cmd_main_data[CMD_KIND_LSB+:2] == CMD_ABORT ||
+                                cmd_main_data[CMD_SLOT_LSB+:SLOT_W] < NUM_SLOTS);
+      l_cmd_skid_slot : assert (!cmd_skid || cmd_skid_data[CMD_KIND_LSB+:2] == CMD_ABORT ||
+                                cmd_skid_data[CMD_SLOT_LSB+:SLOT_W] < NUM_SLOTS);
+      l_rcmd_slot : assert ((!rcmd_main || rcmd_main_data[RC_SLOT_LSB+:SLOT_W] < NUM_SLOTS) &&
+                            (!rcmd_skid || rcmd_skid_data[RC_SLOT_LSB+:SLOT_W] < NUM_SLOTS));
+    end
+  end
+
+  // no tag is bound to or held by two slots
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_unique
+    for (genvar t = s + 1; t < NUM_SLOTS; t++) begin : g_other
+      wire bound_both = u_tags.bound_q[s] && u_tags.bound_q[t] &&
+          u_tags.bound_tag_q[s] == u_tags.bound_tag_q[t];
+      wire held_both = u_tags.held_q[s] && u_tags.held_q[t] &&
+          u_tags.held_tag_q[s] == u_tags.held_tag_q[t];
+      wire held_bound = u_tags.held_q[s] && u_tags.bound_q[t] &&
+          u_tags.held_tag_q[s] == u_tags.bound_tag_q[t];
+      wire bound_held = u_tags.bound_q[s] && u_tags.held_q[t] &&
+          u_tags.bound_tag_q[s] == u_tags.held_tag_q[t];
+      always @(*) begin
+        if (rst_n) begin
+          l_tag_unique : assert (!bound_both && !held_both && !held_bound && !bound_held);
+        end
+      end
+    end
+  end
+
+  // a tag waiting in the queue is neither bound nor held
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_free
+    wire [TAG_W-1:0] bound_tag = u_tags.bound_tag_q[s];
+    wire [TAG_W-1:0] held_tag = u_tags.held_tag_q[s];
+    logic queued_bound;
+    logic queued_held;
     always @(*) begin
-      if (rst_n && slot_state_q[s] == SLOT_BOUND) begin
-        l_slot_bound : assert (u_tags.bound_q[s] && u_tags.bound_tag_q[s] == slot_tag_q[s]);
+      queued_bound = 1'b0;
+      queued_held = 1'b0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (u_tags.queue_used_q[i] && !u_tags.queue_aborted_q[i]) begin
+          queued_bound = queued_bound || u_tags.bound_q[s] && u_tags.queue_tag_q[i] == bound_tag;
+          queued_held = queued_held || u_tags.held_q[s] && u_tags.queue_tag_q[i] == held_tag;
+        end
+      end
+      if (rst_n) begin
+        l_queue_slot : assert (!queued_bound && !queued_held);
+      end
+    end
+  end
+
+  // The slot model's state, told from the unit's own: an answer waits in the
+  // command buffer while a slot is asked, and a held slot is held, restarts
+  // under a new tag or is being released.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lemma
+    wire answer_main = cmd_main && is_answer(cmd_main_data, s);
+    wire answer_skid = cmd_skid && is_answer(cmd_skid_data, s);
+    wire release_main = cmd_main && is_release(cmd_main_data, s);
+    wire release_skid = cmd_skid && is_release(cmd_skid_data, s);
+    wire recover_main = rcmd_main && rcmd_main_data[RC_SLOT_LSB+:SLOT_W] == s;
+    wire recover_skid = rcmd_skid && rcmd_skid_data[RC_SLOT_LSB+:SLOT_W] == s;
+    wire asked = answer_main || answer_skid;
+    wire releasing = release_main || release_skid;
+    wire recovering = recover_main || recover_skid;
+    wire [CMD_W-1:0] answer = answer_main ? cmd_main_data : cmd_skid_data;
+    wire answer_job = answer[CMD_KIND_LSB+:2] == CMD_JOB;
+    wire [RC_W-1:0] recover = recover_main ? rcmd_main_data : rcmd_skid_data;
+    wire bound = u_tags.bound_q[s];
+    wire held = u_tags.held_q[s];
+    wire pending = u_tags.release_pend_q[s];
+    always @(*) begin
+      if (rst_n) begin
+        l_slot_single : assert (!(answer_main && answer_skid) && !(release_main && release_skid) &&
+                                !(recover_main && recover_skid));
+        case (slot_state_q[s])
+          SLOT_FREE: begin
+            l_slot_free : assert (!asked && !releasing && !recovering && !bound && !held &&
+                                  !pending);
+          end
+          SLOT_ASKED: begin
+            l_slot_asked : assert (asked && !releasing && !recovering && !held && !pending &&
+                                   bound == answer_job && (!answer_job ||
+                                   u_tags.bound_tag_q[s] == answer[CMD_TAG_LSB+:TAG_W]));
+          end
+          SLOT_BOUND: begin
+            l_slot_bound : assert (!asked && !releasing && !recovering && !held && !pending &&
+                                   bound && u_tags.bound_tag_q[s] == slot_tag_q[s]);
+          end
+          default: begin
+            l_slot_held : assert (!asked && 2'(held) + 2'(recovering) + 2'(pending) +
+                                  2'(releasing) == 2'd1 && bound == recovering &&
+                                  (!recovering || u_tags.bound_tag_q[s] ==
+                                  recover[RC_TAG_LSB+:TAG_W]));
+          end
+        endcase
+      end
+    end
+  end
+
+  // life of the watched tag: released from its slot, or gone as a slotless abort
+  logic watch_released_q;
+  logic watch_slotless_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_released_q <= 1'b0;
+      watch_slotless_q <= 1'b0;
+    end else begin
+      if (cmd_xfer && cmd_kind == CMD_RELEASE && cmd_tag == watch_tag) begin
+        watch_released_q <= 1'b1;
+      end
+      if (reg_qab_valid && !reg_qab_stop && reg_qab_data == watch_tag) begin
+        watch_slotless_q <= 1'b1;
       end
     end
   end
@@ -284,6 +437,8 @@ module mt_reg_tags_formal #(
   // reachability
   always @(*) begin
     if (rst_n) begin
+      c_reuse_released : cover (write_push && wr_tag == watch_tag && watch_released_q);
+      c_reuse_slotless : cover (write_push && wr_tag == watch_tag && watch_slotless_q);
       c_job : cover (lkp_job && lkp_tag == watch_tag);
       c_slotless : cover (reg_qab_valid && !reg_qab_stop && reg_qab_data == watch_tag);
       c_recover : cover (rcmd_xfer && rcmd_tag == watch_tag);
