@@ -11,3 +11,7 @@ export RTLMP_FENCE_LX = 25
 export RTLMP_FENCE_LY = 25
 export RTLMP_FENCE_UX = 345
 export RTLMP_FENCE_UY = 345
+
+# register-file pins entered on M4 from outside the macro
+export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))mt_shf_regfile_vias.tcl
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))mt_shf_regfile_vias_clear.tcl
