@@ -2,8 +2,8 @@
 # freely, with models of the APB writes, the scheduler's slots and the output
 # unit's records in mt_reg_tags_formal.sv. The prove task is unbounded:
 # k-induction over every property and every lemma of the harness at once.
-# Bitwuzla settles the induction step in about a minute, where Yices did not
-# finish within half an hour.
+# The induction runs on Bitwuzla, because Yices did not settle it within half
+# an hour.
 [tasks]
 prove
 cover
