@@ -5,6 +5,7 @@ import zlib
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 
 from mtmodel import code_tables
@@ -95,7 +96,11 @@ class EncBench:
         self.expected = []
 
     def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
+        # Reset and clock go low at once, so no check samples the random start
+        # state at a clock edge with reset released.
+        self.dut.rst_n.value = Immediate(0)
+        self.dut.clk.value = Immediate(0)
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         self.dut.s_axis_enc_tvalid.value = 0
         self.dut.s_axis_enc_tdata.value = 0
         self.dut.s_axis_enc_tkeep.value = 0
