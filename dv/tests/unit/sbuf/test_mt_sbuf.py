@@ -4,7 +4,8 @@ from collections import deque
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 # channel layouts of the interface and micro-architecture documents
 NUM_SLOTS = 6
@@ -622,8 +623,20 @@ class Tb:
         self.verified = []
         self.stable = {}
         self.expected_good = {}
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         self.idle_inputs()
+        cocotb.start_soon(self.power_up())
+
+    async def power_up(self):
+        """rst_n falls before the first rising clock edge. At time zero it holds
+        its random initial value and a falling edge is the only event that
+        applies the asynchronous reset, so without one the first edge would
+        check the random power-up state."""
+        dut = self.dut
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
+        await Timer(CLOCK_NS // 2, unit="ns")
+        put(dut.rst_n, 0)
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
 
     def idle_inputs(self):
         dut = self.dut
@@ -637,7 +650,6 @@ class Tb:
                      "dec_lrd_req_data", "dec_lwr_data", "dec_hwr_data", "out_hrd_req_data",
                      "cfg_pset_normal"):
             put(getattr(dut, name), 0)
-        put(dut.rst_n, 0)
 
     def reset(self, cycles):
         """Assert reset from the next falling edge for this many cycles."""
