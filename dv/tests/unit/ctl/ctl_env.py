@@ -9,7 +9,8 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from mtmodel.params import RESET_REGS, ParamSet
 
@@ -288,8 +289,13 @@ class CtlEnv:
     # clock, reset and the cycle loop
 
     async def start(self, reset_cycles=5):
-        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         dut = self.dut
+        # rst_n falls before the first rising clock edge. At time zero it holds
+        # its random initial value and only a falling edge applies the
+        # asynchronous reset, so without one the first edge would check the
+        # random power-up state of the reset synchronizer and the units.
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
         for name in ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "enc_error",
                      "m_axis_tready"]:
             getattr(dut, name).value = 0
@@ -297,7 +303,9 @@ class CtlEnv:
             source.reset()
         for sink in self.sinks:
             sink.reset()
+        await Timer(5, unit="ns")
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
         cocotb.start_soon(self._loop())
         for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
