@@ -13,7 +13,7 @@ PNR_LIST_mt_synd := rtl/mt_dec.f
 PNR_LIST_mt_lseq := rtl/mt_dec.f
 PNR_LIST_mt_det_engine := rtl/mt_det.f
 
-# The sample buffer is laid out at three of its six sector slots, which halves
-# its macros. At six slots its routed layout missed setup at the slow corner by
-# 65 ps and hold at the fast one by 5 ps.
+# The sample buffer is laid out at three of its six sector slots, with 114 of
+# its 204 macros. At six slots its routed layout missed setup at the slow corner
+# by 65 ps and hold at the fast one by 5 ps.
 PNR_PARAMS_mt_sbuf := NUM_SLOTS=3
