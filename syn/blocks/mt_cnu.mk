@@ -11,3 +11,10 @@ PNR_LARGE_UNITS += mt_cnu
 # and its 26,000 buffers filled the rows beside the port inputs before the
 # delay cells were allowed. Setup is repaired again after global routing.
 export SKIP_CTS_REPAIR_TIMING = 1
+
+# register-file pins off the vertical tracks
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))mt_cnu_macros.tcl
+
+# The inputs met hold after global routing with nothing in hand, and the
+# sign-off times the extracted wires, so the repair keeps a little slack.
+export HOLD_SLACK_MARGIN = 10
