@@ -3,6 +3,11 @@ PNR_LARGE_UNITS += mt_shf
 
 export MACRO_PLACE_HALO = 6 6
 
+# Hold repair before routing keeps 20 ps in hand. With none, two port inputs
+# to the posterior RAMs missed hold at the fast corner by up to 11 ps once
+# routed.
+export HOLD_SLACK_MARGIN = 20
+
 # The macros are fenced 25 um inside the die edge, which is about 370 um at
 # the default utilization. Every RAM has its pins on its left side, and a
 # column of them placed against the left edge left a 6 um strip for some
