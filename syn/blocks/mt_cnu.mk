@@ -16,5 +16,9 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))mt_cnu_macros.tcl
 
 # The inputs met hold after global routing with nothing in hand, and the
-# sign-off times the extracted wires, so the repair keeps a little slack.
+# sign-off times the extracted wires, so the repair keeps a little slack. The
+# short paths from s3_post into s4_q_q share their last cells with the long
+# ones through the offset subtraction, and padding these cost setup, so setup
+# keeps some slack in hand too.
 export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 20
