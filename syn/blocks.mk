@@ -6,14 +6,9 @@ PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_sbuf \
 
 # The decoder (some 270,000 cells) and the detector (some 1.5 million) are laid
 # out unit by unit, from the file list of their parent. Every other block is
-# laid out whole, and at its shipped parameters unless PNR_PARAMS says so.
+# laid out whole at its shipped parameters.
 PNR_LIST_mt_cnu := rtl/mt_dec.f
 PNR_LIST_mt_shf := rtl/mt_dec.f
 PNR_LIST_mt_synd := rtl/mt_dec.f
 PNR_LIST_mt_lseq := rtl/mt_dec.f
 PNR_LIST_mt_det_engine := rtl/mt_det.f
-
-# The sample buffer is laid out at three of its six sector slots, with 114 of
-# its 204 macros. At six slots its routed layout missed setup at the slow corner
-# by 65 ps and hold at the fast one by 5 ps.
-PNR_PARAMS_mt_sbuf := NUM_SLOTS=3
