@@ -7,3 +7,8 @@
 ifneq ($(filter $(PNR_UNIT),$(PNR_LARGE_UNITS)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 30
 endif
+
+# timing repair of mt_cnu after detailed routing
+ifeq ($(PNR_UNIT),mt_cnu)
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))../tools/mt_cnu_routed_repair.tcl
+endif
