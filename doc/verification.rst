@@ -103,8 +103,8 @@ abort that meets the binding of its tag (either row, with SECTORS counted
 or not), and an abort that meets a completion or a packet (a status-only
 ABORTED beat, a packet cut at its next beat, or the whole packet). A push
 within 16 cycles of the start beat of its own sector is a fault of the
-stimulus, and the model stops the test. The specification does not say
-whether SECTORS counts a recovery job, so the model accepts either.
+stimulus, and the model stops the test. SECTORS is checked to count bound
+sectors only, never a recovery job.
 
 Tests
 -----
@@ -314,6 +314,72 @@ the findings and S for the second reading.
      - the first sector decoded with the old OFFSET and the next with the
        new one, where the model gives different results with the two
      - R9
+   * - RegisterDecode
+     - a queued job, a reserved tag with its record and staged sets unlike the
+       active ones, then writes and reads at every writable address plus 1, 2
+       and 3 and with bit 9, 10 or 11 set, writes to all active registers,
+       reads of RECOVER, RELEASE and REC_POP, writes with PSTRB 0 to 0xC and
+       16 queued jobs
+     - PSLVERR and zero read data with no effect on queue, reservation,
+       records, counters, IRQ_STATUS, IRQ_ENABLE or any register, full-word
+       writes, STATUS with 16 queued and unlisted bits zero, no PREADY wait
+     -
+   * - IrqCauses
+     - an unknown abort, a rejected push, a slotless abort, an unknown-tag
+       sector, a short payload and 16 more slotless aborts, then IRQ_ENABLE
+       one bit at a time, W1C of zero, of unlisted bits and of each bit, the
+       records popped, COUNT_CLEAR and one more packet
+     - each cause sets its own bit only, irq follows every single enable,
+       the oldest 16 records kept in order, counters zero after COUNT_CLEAR
+       and counting again
+     -
+   * - RecordDropIrq
+     - 16 slotless packets fill the record FIFO, IRQ_STATUS cleared, one
+       more packet
+     - IRQ_STATUS RECORD and RECORD_OVERFLOW, irq high with RECORD enabled,
+       RECORD_DROPS 1
+     -
+   * - RecordPopMeet
+     - one older record waiting, REC_POP swept from 2 cycles before to 19
+       after the last beat of a slotless ABORTED packet
+     - the older record popped and the new one kept at every offset
+     -
+   * - ErasureFlags
+     - a 12 dB sector hit in lanes 0 and 1 of every beat over its first and
+       last 1,600 samples, flagged on s_axis_tuser, caps of 2, 8 and 4
+     - the packet against the model, where the model differs with no flags,
+       with mirrored lanes and with lanes shifted by one
+     -
+   * - WindowBounds
+     - a held 12 dB sector with an unflagged asperity, recovered at caps of
+       one with EW0 at samples 20,000 to 20,999 and EW1 at 21,001 to 21,223
+     - the recovery's unsatisfied count against the model, where moving any
+       of the four bounds by one sample changes the result
+     -
+   * - ZeroCaps
+     - one 8.5 dB sector under three tags with PASS_CAP, ITER_CAP or BUDGET
+       zero
+     - each decoded as with a cap of one, where the model differs with the
+       field at its largest value
+     -
+   * - ResetAccessEdge
+     - six resets, each with a push, a parameter write, an ID read or an
+       IRQ_ENABLE write whose setup phase ends one or two edges before the
+       block leaves reset
+     - PSLVERR one edge after the block leaves reset, no queued job, reset
+       values kept, the tags free and a later sector GOOD
+     -
+   * - RecoverRules
+     - a held noise sector and a queued in-order job, RECOVER onto its own
+       tag, RELEASE and RECOVER of the queued tag, then RECOVER, a push of
+       the new tag and of the freed held tag
+     - the rejections with no effect, new tag in use while its job runs,
+       held tag free, SECTORS 1 and then 3 beside the recovery job
+     -
+   * - EncoderOverlap
+     - three payloads back to back with m_axis_enc always ready
+     - each payload starts before the previous codeword has left
+     -
 
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -396,7 +462,8 @@ the tests of a run.
    * - reset
      - idle, output packet, slots full, in mid-sector, codeword leaving
    * - after reset
-     - APB access, sample beat and encoder beat in the first cycle
+     - APB access, sample beat and encoder beat in the first cycle, access
+       set up before the block leaves reset
 
 The model cannot see the end of decoding, so it counts an abort as one of a
 completed sector only for a FORMAT_ERROR sector or for a sector that the test
@@ -412,11 +479,12 @@ The control units are proved at three slots by SymbiYosys (``make formal``,
 which runs every task of every script in ``formal/``). Each harness drives the
 unit's inputs freely within the channel rules and a model of the neighbouring
 units, and every property of the unit is also a concurrent assertion of its
-bound checker, so the unit and top-level tests check it at six slots. An
-unbounded proof holds in every reachable state. A bounded check holds for
-every run from reset up to the stated depth only. The output unit's bounded
-checks reach status-only packets and no packet with data, because a data
-packet takes 264 beats.
+bound checker, so the unit and top-level tests check it at six slots. Every
+property is proved unbounded, so it holds in every reachable state, packets
+with data and every stage of a tag's life included. The elastic buffer and
+the slot table are proved by PDR. The output unit and the tag bookkeeping are
+proved by k-induction over 4 and 2 cycles, in which the properties and the
+lemmas of the harness are proved together.
 
 The output unit's harness adds a scheduler model in which every sector is
 bound before it completes and takes the next sequence number, a recovery job
@@ -425,9 +493,12 @@ oldest bound sector's, registered, and no bind stretches the sectors in
 flight over more than eight numbers. The register block's harness follows
 one tag chosen freely, with APB writes that act one cycle after their setup
 phase and only if that phase was not rejected, and a model of the slots of
-the scheduler and of the records of the output unit. Lemmas of the harnesses
-(``l_*``) tie the checker's counts to the unit's state and are checked by the
-bounded tasks only.
+the scheduler and of the records of the output unit. Lemmas of the harnesses (``l_*``) tie the checker's counts and queues to the
+unit's table, buffers and engine, the slot model to the register block's
+slot state and command buffers, and the tags that the queue, the slots and
+the reservations hold to one another. They are assertions of the same proof,
+so they are proved along with the properties. In the output unit's proof the
+checker follows tags.
 
 .. list-table::
    :header-rows: 1
@@ -464,78 +535,79 @@ bounded tasks only.
        completion comes only to a slot whose last packet was released
      - ``a_start_once``, ``a_start_qab_once``, ``a_cpl_free``
      - unbounded
-     - abc pdr
+     - smtbmc yices, k-induction
    * - mt_out
      - every packet leaves with one release, after its last beat, and no
        more than four packets wait for their records
      - ``a_rel_once``, ``a_rec_after_packet``, ``a_sent_backlog``
      - unbounded
-     - abc pdr
+     - smtbmc yices, k-induction
    * - mt_out
      - every started packet leaves with exactly one record, in start order,
        with the slot of its entry
      - ``a_rec_once``
-     - 20 cycles
-     - abc bmc3
+     - unbounded
+     - smtbmc yices, k-induction
    * - mt_out
      - records carry the tag of their completion or slotless abort
      - ``a_rec_tag``
-     - simulation only
-     - the simulator
+     - unbounded
+     - smtbmc yices, k-induction
    * - mt_out
      - an entry killed before its packet starts never leaves as GOOD: every
        beat and the record say ABORTED
      - ``a_killed_beat``
      - unbounded
-     - abc pdr
+     - smtbmc yices, k-induction
    * - mt_out
      - as above, for the record
      - ``a_killed_rec``
-     - 20 cycles
-     - abc bmc3
+     - unbounded
+     - smtbmc yices, k-induction
    * - mt_out
      - an in-order entry starts after every older in-order entry, and after
        every older live sector of the scheduler model
      - ``a_in_order_sequence``, ``a_in_order_oldest_live`` (harness only)
-     - 20 cycles
-     - abc bmc3
+     - unbounded
+     - smtbmc yices, k-induction
    * - mt_out
      - every start takes the oldest entry that was eligible at its pick
      - ``a_oldest_first``
-     - 20 cycles
-     - abc bmc3
+     - unbounded
+     - smtbmc yices, k-induction
    * - mt_out
      - while the engine is idle with an eligible entry or a queued slotless
        abort, a packet starts within 2 cycles
      - ``a_start_bound``
      - unbounded
-     - abc pdr
+     - smtbmc yices, k-induction
    * - mt_reg_tags
      - no tag is accepted by a push or as the new tag of a RECOVER while it
        is queued, in a slot, held or reserved, and RELEASE and RECOVER name
        a held tag
      - ``a_push_free``, ``a_recover_free``, ``a_recover_held``
-     - 7 cycles
-     - abc bmc3
+     - unbounded
+     - smtbmc bitwuzla, k-induction
    * - mt_reg_tags
      - every accepted tag leaves the queue exactly once, as a job answer or a
        slotless abort, a lookup of a queued tag is never answered unknown,
        and every binding is recorded once
      - ``a_job_once``, ``a_unknown_not_queued``, ``a_qab_once``,
        ``a_rec_once``
-     - 7 cycles
-     - abc bmc3
+     - unbounded
+     - smtbmc bitwuzla, k-induction
    * - mt_reg_tags
      - job answers, releases and recovery commands reach slots in the state
        they expect
      - ``a_answer_asked``, ``a_release_held``, ``a_rcmd_held`` (harness
        only)
-     - 7 cycles
-     - abc bmc3
+     - unbounded
+     - smtbmc bitwuzla, k-induction
 
 Each script also has a cover task that reaches a held slot, a recovery, a
-slotless abort, a cut packet, a start of a killed entry and two in-order
-entries waiting together. Each checker was seen to fire in the
+slotless abort, a cut packet, a start of a killed entry, two in-order
+entries waiting together, and a tag pushed again after it was released from
+its slot or after its slotless abort left. Each checker was seen to fire in the
 control-cluster unit test on a fault planted in a scratch copy:
 ``a_killed_beat`` when the output unit kept the status of a killed entry,
 ``a_unknown_not_queued`` when a queue entry never matched a lookup, and
@@ -562,17 +634,20 @@ Results
 -------
 
 Both sets were run with seed 1, random initial state, every bound checker
-and the macro simulation models, on the tree at d3a5bdd.
+and the macro simulation models. The RTL is that of the release (c2a838b).
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
+     - tree
    * - CI set, ``make build/top/ci.result``
-     - 24 passed, every cover bin of the plan hit
+     - 34 passed, every cover bin of the plan hit
+     - 5de9c11
    * - long set, ``make build/top/long.result TOP_SET=long``
-     - 25 passed
+     - 35 passed, every cover bin of the plan hit
+     - 89a3200
 
 Build time
 ~~~~~~~~~~
