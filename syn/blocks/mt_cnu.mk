@@ -13,7 +13,7 @@ PNR_LARGE_UNITS += mt_cnu
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # register-file pins off the vertical tracks
-export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))mt_cnu_macros.tcl
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))regfile_pin_tracks.tcl
 
 # The inputs met hold after global routing with nothing in hand, and the
 # sign-off times the extracted wires, so the repair keeps a little slack. The

@@ -3,4 +3,4 @@
 PNR_LARGE_UNITS += mt_det_engine
 
 # register-file pins off the vertical tracks
-export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))mt_det_engine_macros.tcl
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))regfile_pin_tracks.tcl

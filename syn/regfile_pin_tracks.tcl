@@ -12,7 +12,7 @@ lassign [[$block findTrackGrid [$tech findLayer M3]] getGridPatternX 0] m3_origi
 lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0] m4_origin m4_count m4_step
 set core [$block getCoreArea]
 
-proc mt_det_engine_track_distance {value origin step} {
+proc track_distance {value origin step} {
   set offset [expr {($value - $origin) % $step}]
   return [expr {min($offset, $step - $offset)}]
 }
@@ -44,8 +44,8 @@ foreach inst [$block getInsts] {
     if {[$box xMin] + $dx < [$core xMin] || [$box xMax] + $dx > [$core xMax]} {
       continue
     }
-    set m5_distance [mt_det_engine_track_distance [expr {$pin_x + $dx}] $m5_origin $m5_step]
-    set m3_distance [mt_det_engine_track_distance [expr {$pin_x + $dx}] $m3_origin $m3_step]
+    set m5_distance [track_distance [expr {$pin_x + $dx}] $m5_origin $m5_step]
+    set m3_distance [track_distance [expr {$pin_x + $dx}] $m3_origin $m3_step]
     set score [expr {1000000 * $m5_distance + 1000 * $m3_distance - abs($dx)}]
     if {$best_score eq "" || $score > $best_score} {
       set best_score $score
