@@ -3,10 +3,10 @@ PNR_LARGE_UNITS += mt_shf
 
 export MACRO_PLACE_HALO = 6 6
 
-# Hold repair before routing keeps 40 ps in hand. Routed, the fast corner
-# lost up to 27 ps of the hold slack that the repair had seen, at the
-# posterior RAM inputs and the sign registers.
-export HOLD_SLACK_MARGIN = 40
+# Hold repair before routing keeps 20 ps in hand. With none, two port inputs
+# to the posterior RAMs missed hold at the fast corner by up to 11 ps once
+# routed.
+export HOLD_SLACK_MARGIN = 20
 
 # The macros are fenced 25 um inside the die edge, which is about 370 um at
 # the default utilization. Every RAM has its pins on its left side, and a
