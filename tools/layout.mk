@@ -12,3 +12,9 @@ endif
 ifeq ($(PNR_UNIT),mt_cnu)
 export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))../tools/mt_cnu_routed_repair.tcl
 endif
+
+# timing repair of mt_shf after detailed routing, after its via blockage is
+# removed
+ifeq ($(PNR_UNIT),mt_shf)
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))../tools/mt_shf_routed_repair.tcl
+endif
