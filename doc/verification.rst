@@ -784,7 +784,7 @@ the encoder are excluded, because they run at elaboration only. So are the
 default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
-The figures below come from ``.ci/run`` on the tree at d3a5bdd, with
+The figures below come from ``.ci/run`` on the tree at 201d591, with
 every test passing.
 
 .. list-table::
@@ -795,7 +795,7 @@ every test passing.
      - branches
    * - common
      - 100.0% (54/54)
-     - 100.0% (32/32)
+     - 96.9% (31/32)
    * - dec
      - 99.3% (559/563)
      - 99.0% (199/201)
@@ -822,8 +822,13 @@ every test passing.
      - 96.0% (166/173)
    * - total
      - 98.6% (2316/2348)
-     - 98.1% (1000/1019)
+     - 98.0% (999/1019)
 
-Every one of the 57 bins of the plan's 15 cover points was hit. Two cover
+The branch of ``mt_ram_sp``'s flop array that reads the last word for an
+address past a depth that is not a power of two was hit only by the flop
+builds of the sample buffer and encoder testbenches, which no longer run in
+CI.
+
+Every one of the 58 bins of the plan's 15 cover points was hit. Two cover
 statements of the checkers were not reached: a full pending queue in the
 recovery unit and back-to-back start beats in the sample buffer.
