@@ -16,7 +16,8 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path[:0] = [str(HERE), str(ROOT / "dv" / "model")]
 TOP = "mt_top"
-TEST_MODULE = "test_top"
+# test modules, each a group of pyuvm tests
+TEST_MODULES = ("test_top", "test_readers", "test_rules")
 
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder"}
@@ -27,9 +28,18 @@ SLOW_FIRST = ["ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "Recover
               "FirstPassConvergence", "AbortDecoding", "MixedStatuses", "Framing"]
 
 
-def test_names():
-    text = (HERE / f"{TEST_MODULE}.py").read_text()
-    return re.findall(r"@pyuvm\.test\(\)\nclass (\w+)\(", text)
+def test_modules():
+    """Maps every test name to its module; a name must be unique across the modules."""
+    modules = {}
+    for module in TEST_MODULES:
+        path = HERE / f"{module}.py"
+        if not path.exists():
+            continue
+        for name in re.findall(r"@pyuvm\.test\(\)\nclass (\w+)\(", path.read_text()):
+            if name in modules:
+                raise SystemExit(f"top-test: {name} is in both {modules[name]} and {module}")
+            modules[name] = module
+    return modules
 
 
 def verilator_build(args, build_dir):
@@ -79,7 +89,7 @@ def slowest_first(build_dir, names):
     return known + [name for name in names if name not in known]
 
 
-def run_one(args, build_dir, name):
+def run_one(args, build_dir, name, module):
     test_dir = build_dir / "run" / name
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
@@ -94,7 +104,7 @@ def run_one(args, build_dir, name):
     runner = get_runner("verilator")
     start = time.time()
     try:
-        runner.test(test_module=TEST_MODULE, hdl_toplevel=TOP, hdl_toplevel_lang="verilog", build_dir=build_dir / "obj", test_dir=test_dir,
+        runner.test(test_module=module, hdl_toplevel=TOP, hdl_toplevel_lang="verilog", build_dir=build_dir / "obj", test_dir=test_dir,
                     testcase=name, seed=args.seed, results_xml=str(results),
                     plusargs=[f"+verilator+rand+reset+{args.init}", f"+verilator+seed+{args.seed}",
                               "+verilator+error+limit+1000"],
@@ -185,7 +195,8 @@ def main():
 
     build_dir = (ROOT / args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    names = [n for n in test_names() if (args.tests and n in args.tests.split(","))
+    modules = test_modules()
+    names = [n for n in modules if (args.tests and n in args.tests.split(","))
              or (not args.tests and (args.set == "long" or n not in LONG_ONLY))]
 
     binary = build_dir / "obj" / TOP
@@ -194,7 +205,7 @@ def main():
     results = []
     if binary is not None and binary.exists():
         with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(names)))) as pool:
-            results = list(pool.map(lambda name: run_one(args, build_dir, name), slowest_first(build_dir, names)))
+            results = list(pool.map(lambda name: run_one(args, build_dir, name, modules[name]), slowest_first(build_dir, names)))
     else:
         results = [(name, 0, 1) for name in names]
     merge_metrics(build_dir, names)
