@@ -20,6 +20,7 @@ localparam SECTOR_BEATS = 4608;
 localparam OUT_BEATS = 264;
 localparam QUEUE_DEPTH = 16;
 localparam RECORD_DEPTH = 16;
+localparam READERS = 2;
 
 // number formats
 localparam SAMPLE_W = 6;
@@ -41,8 +42,16 @@ localparam PASS_W = 3;
 localparam ITER_W = 6;
 localparam UNSAT_W = 12;
 
-// memory words
-localparam SMP_WORD_W = GROUP_LANES * SAMPLE_ERASED_W;
+// reader mode
+localparam MODE_W = 2;
+localparam [MODE_W-1:0] MODE_READER0 = 2'd0;
+localparam [MODE_W-1:0] MODE_READER1 = 2'd1;
+localparam [MODE_W-1:0] MODE_JOINT = 2'd2;
+
+// memory words: a sample word holds reader 0's lanes below reader 1's,
+// each lane {erasure flag, sample}
+localparam SMP_READER_W = GROUP_LANES * SAMPLE_ERASED_W;
+localparam SMP_WORD_W = READERS * SMP_READER_W;
 localparam LLR_WORD_W = GROUP_LANES * LLR_W;
 localparam HD_WORD_W = LANES;
 localparam SMP_BANKS_W = NUM_BANKS * SMP_WORD_W;
@@ -57,30 +66,39 @@ localparam [STATUS_W-1:0] ST_MISCORRECTED = 3'd2;
 localparam [STATUS_W-1:0] ST_ABORTED = 3'd3;
 localparam [STATUS_W-1:0] ST_FORMAT_ERROR = 3'd4;
 
-// parameter set bus
+// parameter set bus: the detector's fields below the decoder's, reader 1's
+// fields above the shared detector fields
+localparam TARGET_W = TAPS * TAP_W;
+localparam NP_W = NP_SETS * 2 * COEF_W;
 localparam PS_TAPS_LSB = 0;
 localparam PS_NP_LSB = 30;
 localparam PS_DSHIFT_LSB = 110;
 localparam PS_ASHIFT_LSB = 113;
 localparam PS_OSHIFT_LSB = 116;
 localparam PS_OSCALE_LSB = 120;
-localparam PS_OFFSET_LSB = 124;
-localparam PS_PASS_CAP_LSB = 127;
-localparam PS_ITER_CAP_LSB = 130;
-localparam PS_BUDGET_LSB = 136;
+localparam PS_MODE_LSB = 124;
+localparam PS_TAPS1_LSB = 126;
+localparam PS_NP1_LSB = 156;
+localparam PS_DSHIFT1_LSB = 236;
+localparam PS_OFFSET_LSB = 239;
+localparam PS_PASS_CAP_LSB = 242;
+localparam PS_ITER_CAP_LSB = 245;
+localparam PS_BUDGET_LSB = 251;
 localparam SHIFT_W = 3;
 localparam OSHIFT_W = 4;
 localparam OSCALE_W = 4;
 localparam OFFSET_W = 3;
-localparam DET_PARAM_W = 124;
-localparam PSET_W = 142;
+localparam DET_PARAM_W = 239;
+localparam PSET_W = 257;
 
-// erasure windows, two per recovery job, window w at w * EW_ONE_W
+// erasure windows, two per recovery job, window w at w * EW_ONE_W; the
+// reader mask has one bit a reader, set where the window erases it
 localparam POS_W = 16;
 localparam EW_EN_LSB = 0;
 localparam EW_FIRST_LSB = 1;
 localparam EW_LAST_LSB = 17;
-localparam EW_ONE_W = 1 + 2 * POS_W;
+localparam EW_READERS_LSB = 33;
+localparam EW_ONE_W = 1 + 2 * POS_W + READERS;
 localparam EWIN_W = 2 * EW_ONE_W;
 
 // slot grant, sched to sbuf
