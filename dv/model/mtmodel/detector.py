@@ -34,12 +34,14 @@ def _as_int(array, name, low, high, length=N):
     return out
 
 
-def branch_metrics(samples, erased, apriori, p):
+def reader_metric(samples, erased, taps, coefs, dshift):
+    """D of one reader for every bit and branch."""
     r = _as_int(samples, "samples", -32, 31)
     e = np.asarray(erased, dtype=bool)
-    la = _as_int(apriori, "apriori", -32, 31)
-    h = np.asarray(p.taps, dtype=np.int64)
-    coef = np.asarray(p.np, dtype=np.int64)
+    if e.shape != r.shape:
+        raise ValueError("one erasure flag per sample")
+    h = np.asarray(taps, dtype=np.int64)
+    coef = np.asarray(coefs, dtype=np.int64)
 
     ideal0 = _symbols @ h
     ideal1 = _symbols[:, 1:5] @ h[0:4]
@@ -57,8 +59,24 @@ def branch_metrics(samples, erased, apriori, p):
     p2 = coef[_pred_set, 1]
     w = e0 - ((p1[None, :] * e1 + p2[None, :] * e2 + 8) >> 4)
     wc = np.clip(w, -W_MAX, W_MAX)
-    d = (wc * wc) >> p.dshift
+    d = (wc * wc) >> dshift
     d[e] = 0
+    return d
+
+
+def branch_metrics(samples, erased, apriori, p, samples1=None, erased1=None):
+    la = _as_int(apriori, "apriori", -32, 31)
+    streams = [(samples, erased), (samples1, erased1)]
+    if samples1 is not None and erased1 is None:
+        streams[1] = (samples1, np.zeros(N, dtype=bool))
+
+    d = np.zeros((N, BRANCHES), dtype=np.int64)
+    for reader in p.readers_used:
+        reader_samples, reader_erased = streams[reader]
+        if reader_samples is None:
+            raise ValueError(f"reader {reader} has no samples in reader mode {p.mode}")
+        taps, coefs, dshift = p.reader(reader)
+        d += reader_metric(reader_samples, reader_erased, taps, coefs, dshift)
 
     a = la * (1 << p.ashift)
     gamma = d + np.outer(a, _bit)
@@ -120,8 +138,8 @@ def soft_output(alpha, gamma, beta_next, a, oshift, oscale):
     return lam, le, lc
 
 
-def detect_debug(samples, erased, apriori, p):
-    gamma, a = branch_metrics(samples, erased, apriori, p)
+def detect_debug(samples, erased, apriori, p, samples1=None, erased1=None):
+    gamma, a = branch_metrics(samples, erased, apriori, p, samples1, erased1)
     alpha = forward(gamma)
     beta_next = backward(gamma)
     lam, le, lc = soft_output(alpha, gamma, beta_next, a, p.oshift, p.oscale)
@@ -136,5 +154,5 @@ def detect_debug(samples, erased, apriori, p):
     }
 
 
-def detect(samples, erased, apriori, p):
-    return detect_debug(samples, erased, apriori, p)["lc"]
+def detect(samples, erased, apriori, p, samples1=None, erased1=None):
+    return detect_debug(samples, erased, apriori, p, samples1, erased1)["lc"]

@@ -39,9 +39,17 @@ class SectorResult:
         return STATUS_NAMES[self.status]
 
 
-def apply_erasure_windows(erased, windows):
+ALL_READERS = 0b11
+
+
+def apply_erasure_windows(erased, windows, reader=0):
+    """Flags of one reader with the windows that erase it; a window is (first, last) or (first, last, mask)."""
     erased = np.array(erased, dtype=bool)
-    for first, last in windows:
+    for window in windows:
+        first, last = window[0], window[1]
+        mask = window[2] if len(window) > 2 else ALL_READERS
+        if not mask >> reader & 1:
+            continue
         first = max(int(first), 0)
         last = min(int(last), N - 1)
         if first <= last:
@@ -49,9 +57,14 @@ def apply_erasure_windows(erased, windows):
     return erased
 
 
-def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=True):
+def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=True, samples1=None,
+               erased1=None):
     code = code or default_code()
-    erased = apply_erasure_windows(erased, erasure_windows)
+    erased = apply_erasure_windows(erased, erasure_windows, 0)
+    if samples1 is not None:
+        if erased1 is None:
+            erased1 = np.zeros(N, dtype=bool)
+        erased1 = apply_erasure_windows(erased1, erasure_windows, 1)
     apriori = np.zeros(N, dtype=np.int64)
     used = 0
     channel_llrs = []
@@ -59,7 +72,7 @@ def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=Tru
     invocations = []
 
     for pass_number in range(1, p.pass_limit + 1):
-        lc = detect(samples, erased, apriori, p)
+        lc = detect(samples, erased, apriori, p, samples1, erased1)
         remaining = p.iter_limit - used
         budget = min(p.budget_limit, remaining)
         final = pass_number == p.pass_limit or p.budget_limit >= remaining

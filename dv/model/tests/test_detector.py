@@ -1,6 +1,7 @@
 import numpy as np
 import pytest
 
+from mtmodel import detector
 from mtmodel.detector import detect, detect_debug
 from mtmodel.params import ParamSet
 
@@ -166,3 +167,136 @@ def test_range_checks():
         detect(np.full(N, 40), np.zeros(N, bool), np.zeros(N, int), p)
     with pytest.raises(ValueError):
         detect(np.zeros(100, int), np.zeros(100, bool), np.zeros(100, int), p)
+
+
+class SlowJointDetector(SlowDetector):
+    # branch metric summed over the readers of the mode, each from its own stream and fields
+    def __init__(self, streams, apriori, p):
+        super().__init__(streams[0][0], streams[0][1], apriori, p)
+        self.readers = []
+        for reader in p.readers_used:
+            samples, erased = streams[reader]
+            taps, coefs, dshift = p.reader(reader)
+            self.readers.append(([int(v) for v in samples], [bool(v) for v in erased], taps, coefs, dshift))
+
+    def gamma(self, k, b):
+        key = (k, b)
+        if key in self.cache:
+            return self.cache[key]
+        x = [1 - 2 * ((b >> i) & 1) for i in range(5)]
+        total = self.la[k] * 2 ** self.p.ashift if b % 2 == 1 else 0
+        for r, erased, h, coefs, dshift in self.readers:
+            if erased[k]:
+                continue
+            e0 = r[k] - sum(h[i] * x[i] for i in range(5))
+            e1 = 0
+            if k >= 1 and not erased[k - 1]:
+                e1 = r[k - 1] - sum(h[i] * x[i + 1] for i in range(4))
+            e2 = 0
+            if k >= 2 and not erased[k - 2]:
+                e2 = r[k - 2] - sum(h[i] * x[i + 2] for i in range(3))
+            p1, p2 = coefs[b % 8]
+            w = max(-63, min(63, e0 - (p1 * e1 + p2 * e2 + 8) // 16))
+            total += (w * w) // (2 ** dshift)
+        self.cache[key] = total
+        return total
+
+
+def _second_reader(seed, taps, bits_seed):
+    # reader 1 sees the bits of reader 0's case through its own target and noise
+    rng = np.random.default_rng(bits_seed)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    noise = np.random.default_rng(seed)
+    samples = np.clip(_noiseless(bits, taps) + np.round(noise.normal(0, 5, N)).astype(np.int64), -32, 31)
+    erased = np.zeros(N, bool)
+    erased[1050:1200] = True
+    erased[3 * WINDOW - 20:3 * WINDOW + 20] = True
+    erased[noise.integers(0, N, 300)] = True
+    return samples, erased
+
+
+def _joint_params(mode, base=0):
+    p = PARAMS[base]
+    return ParamSet(taps=p.taps, np=p.np, dshift=p.dshift, ashift=p.ashift, oshift=p.oshift, oscale=p.oscale,
+                    offset=p.offset, mode=mode, taps1=[8, 14, 4, -2, 0],
+                    np1=[[-3, 1], [4, -1], [0, 5], [15, -16], [-1, -1], [3, 0], [-7, -2], [1, 1]], dshift1=2)
+
+
+JOINT_CASES = [(2, 0), (2, 2), (1, 0)]
+
+
+@pytest.mark.parametrize("case", range(len(JOINT_CASES)))
+def test_two_readers_against_slow_reference(case):
+    mode, base = JOINT_CASES[case]
+    p = _joint_params(mode, base)
+    samples, erased, apriori = _random_case(200 + case, p)
+    samples1, erased1 = _second_reader(300 + case, p.taps1, 200 + case)
+    debug = detect_debug(samples, erased, apriori, p, samples1, erased1)
+    slow = SlowJointDetector([(samples, erased), (samples1, erased1)], apriori, p)
+    alphas = slow.alphas(3)
+    assert np.array_equal(debug["alpha"][3 * WINDOW:4 * WINDOW],
+                          np.array([alphas[k] for k in range(3 * WINDOW, 4 * WINDOW)]))
+    for engine in (0, 15) if case == 0 else (15,):
+        expected = slow.lc(engine)
+        keys = sorted(expected)
+        got = debug["lc"][keys]
+        want = np.array([expected[k] for k in keys])
+        assert np.array_equal(got, want), f"engine {engine}: first mismatch at bit {keys[int(np.argmax(got != want))]}"
+
+
+def test_joint_metric_is_the_sum():
+    p = _joint_params(2)
+    samples, erased, apriori = _random_case(210, p)
+    samples1, erased1 = _second_reader(310, p.taps1, 210)
+    zero = np.zeros(N, np.int64)
+    joint, a = detector.branch_metrics(samples, erased, apriori, p, samples1, erased1)
+    only0, _ = detector.branch_metrics(samples, erased, zero, _joint_params(0))
+    only1, _ = detector.branch_metrics(samples, erased, zero, _joint_params(1), samples1, erased1)
+    assert np.array_equal(joint, only0 + only1 + np.outer(a, np.arange(32) & 1))
+
+    # a bit erased in both readers keeps only its a-priori term
+    both = erased & erased1
+    assert both.sum() > 50
+    assert np.array_equal(joint[both], np.outer(a[both], np.arange(32) & 1))
+
+
+def test_reader0_mode_ignores_reader1():
+    rng = np.random.default_rng(220)
+    for case, p in enumerate(PARAMS):
+        samples, erased, apriori = _random_case(100 + case, p)
+        noise = rng.integers(-32, 32, N)
+        flags = rng.integers(0, 2, N).astype(bool)
+        alone = detect(samples, erased, apriori, p)
+        for mode in (0, 3):
+            q = ParamSet(**{**p.__dict__, "mode": mode, "taps1": [31, -32, 5, 0, 2], "dshift1": 0})
+            assert np.array_equal(detect(samples, erased, apriori, q, noise, flags), alone)
+        assert np.array_equal(detect(samples, erased, apriori, q), alone)
+
+
+def test_reader1_mode_swaps_the_readers():
+    p = _joint_params(1)
+    samples, erased, apriori = _random_case(230, p)
+    samples1, erased1 = _second_reader(330, p.taps1, 230)
+    swapped = ParamSet(**{**p.__dict__, "mode": 0, "taps": p.taps1, "np": p.np1, "dshift": p.dshift1,
+                          "taps1": p.taps, "np1": p.np, "dshift1": p.dshift})
+    assert np.array_equal(detect(samples, erased, apriori, p, samples1, erased1),
+                          detect(samples1, erased1, apriori, swapped, samples, erased))
+
+
+def test_joint_with_reader1_erased_is_reader0():
+    p = _joint_params(2)
+    samples, erased, apriori = _random_case(240, p)
+    samples1, _ = _second_reader(340, p.taps1, 240)
+    joint = detect(samples, erased, apriori, p, samples1, np.ones(N, bool))
+    assert np.array_equal(joint, detect(samples, erased, apriori, _joint_params(0)))
+
+
+def test_joint_needs_reader1():
+    p = _joint_params(2)
+    samples, erased, apriori = _random_case(250, p)
+    with pytest.raises(ValueError):
+        detect(samples, erased, apriori, p)
+    with pytest.raises(ValueError):
+        detect(samples, erased, apriori, _joint_params(1))
+    with pytest.raises(ValueError):
+        detect(samples, erased, apriori, p, np.full(N, 32), erased)

@@ -5,7 +5,7 @@ import numpy as np
 from mtmodel.channel import ChannelModel, ThermalAsperity, pick_registers
 from mtmodel.detector import detect
 from mtmodel.params import ParamSet
-from mtmodel.sector import FAILED, GOOD, MISCORRECTED, run_sector
+from mtmodel.sector import FAILED, GOOD, MISCORRECTED, apply_erasure_windows, run_sector
 
 N = 36864
 
@@ -99,3 +99,37 @@ def test_erasure_window_recovery(code):
     recovered = run_sector(samples, erased, p, erasure_windows=((10000, 11999),))
     assert recovered.status == GOOD
     assert recovered.dataword == dataword
+
+
+def test_erasure_windows_per_reader():
+    flags = np.zeros(N, bool)
+    flags[5] = True
+    windows = ((10, 19), (30, 39, 1), (50, 59, 2), (70, 79, 3))
+    reader0 = apply_erasure_windows(flags, windows, 0)
+    reader1 = apply_erasure_windows(flags, windows, 1)
+    assert list(np.flatnonzero(reader0)) == [5] + list(range(10, 20)) + list(range(30, 40)) + list(range(70, 80))
+    assert list(np.flatnonzero(reader1)) == [5] + list(range(10, 20)) + list(range(50, 60)) + list(range(70, 80))
+    assert list(np.flatnonzero(apply_erasure_windows(flags, windows[:1]))) == [5] + list(range(10, 20))
+
+
+def test_joint_recovery_erases_one_reader(code):
+    rng = np.random.default_rng(30)
+    channel = ChannelModel(snr_db=14.0, jitter=0.03, seed=31)
+    other = ChannelModel(snr_db=14.0, jitter=0.03, seed=32)
+    p = pick_registers(channel)
+    p = ParamSet(**{**p.__dict__, "mode": 2, "taps1": p.taps, "np1": p.np, "dshift1": p.dshift + 1})
+    codeword, dataword = code.encode_payload(rng.bytes(4220))
+    burst = ThermalAsperity(first=10000, length=3000, amplitude=28.0, flagged=False)
+    samples, erased = channel.make_samples(codeword, burst)
+    samples1, erased1 = other.make_samples(codeword)
+    plain = run_sector(samples, erased, p, samples1=samples1, erased1=erased1)
+    assert plain.status == FAILED
+    recovered = run_sector(samples, erased, p, erasure_windows=((10000, 12999, 1),), samples1=samples1,
+                           erased1=erased1)
+    assert recovered.status == GOOD and recovered.passes == 1
+    assert recovered.dataword == dataword
+
+    # reader 1 alone never saw the burst
+    alone = ParamSet(**{**p.__dict__, "mode": 1})
+    one = run_sector(samples, erased, alone, samples1=samples1, erased1=erased1)
+    assert one.status == GOOD and one.dataword == dataword
