@@ -6,15 +6,16 @@ module tb_gls_test;
   `include "mt_params.vh"
   `include "gls_vectors.svh"
 
-  localparam int IN_DATA_W = 8 * SAMPLE_W;
-  localparam int IN_USER_W = 9;
+  localparam int BEAT_SAMPLES = 8;
+  localparam int IN_DATA_W = READERS * BEAT_SAMPLES * SAMPLE_W;
+  localparam int IN_USER_W = 1 + READERS * BEAT_SAMPLES;
   localparam int OUT_DATA_W = 128;
   localparam int OUT_KEEP_W = OUT_DATA_W / 8;
   localparam int ENC_DATA_W = 64;
   localparam int ENC_KEEP_W = ENC_DATA_W / 8;
   localparam int PACKET_W = OUT_TUSER_W + OUT_DATA_W;
   localparam int PROGRAM_W = 128;
-  localparam int BEAT_W = 72;
+  localparam int BEAT_W = 128;
   localparam int TAG_LINE_W = 72;
 
   localparam realtime HALF_PERIOD = 1.0415ns;
@@ -88,8 +89,7 @@ module tb_gls_test;
   int                     beats_checked;
   int                     packets_done;
   int                     reads_done;
-  bit                     stream_start;
-  bit                     stream_done;
+  int                     stream_limit;
   bit                     in_reset;
   int                     delivered         [                 VEC_SECTORS];
 
@@ -268,13 +268,15 @@ module tb_gls_test;
           repeat (data) to_drive();
         end
 
+        // the stream runs up to the beat that the line names, and stops there until the next one
         OP_STREAM: begin
-          stream_start = 1'b1;
+          if (int'(data) > VEC_INPUT_BEATS) $fatal(1, "gls-test: stream to beat %0d of %0d", data, VEC_INPUT_BEATS);
+          stream_limit = int'(data);
         end
 
         OP_QUIESCE: begin
           waited = 0;
-          while (!(stream_done && packets_done == VEC_SECTORS && m_axis_tvalid === 1'b0)) begin
+          while (!(beats_sent == stream_limit && packets_done == int'(mask) && m_axis_tvalid === 1'b0)) begin
             to_drive();
             waited += 1;
             if (cycle - last_progress > int'(data))
@@ -304,7 +306,7 @@ module tb_gls_test;
     $fatal(1, "gls-test: the program has no end");
   endtask
 
-  // sample stream at the full rate
+  // sample stream at the full rate, up to the limit of the program
 
   initial begin
     logic [BEAT_W-1:0] beat;
@@ -316,7 +318,6 @@ module tb_gls_test;
     s_axis_tuser = '0;
     s_axis_tid = '0;
     s_axis_tlast = 1'b0;
-    wait (stream_start);
     index = 0;
     accepted = 1'b0;
     forever begin
@@ -326,17 +327,16 @@ module tb_gls_test;
         beats_sent = index;
         last_progress = cycle;
       end
-      if (index < VEC_INPUT_BEATS) begin
+      if (index < stream_limit) begin
         beat = input_mem[index];
-        s_axis_tdata = beat[47:0];
-        s_axis_tuser = beat[56:48];
-        s_axis_tid = beat[67:60];
-        s_axis_tlast = beat[68];
+        s_axis_tdata = beat[IN_DATA_W-1:0];
+        s_axis_tuser = beat[96+:IN_USER_W];
+        s_axis_tid = beat[116+:TAG_W];
+        s_axis_tlast = beat[124];
         s_axis_tvalid = 1'b1;
       end else begin
         s_axis_tvalid = 1'b0;
         s_axis_tlast  = 1'b0;
-        stream_done   = 1'b1;
       end
       to_sample();
       if ($isunknown(s_axis_tready)) fail("s_axis_tready unknown");
@@ -460,8 +460,7 @@ module tb_gls_test;
     beats_checked = 0;
     packets_done = 0;
     reads_done = 0;
-    stream_start = 1'b0;
-    stream_done = 1'b0;
+    stream_limit = 0;
     in_reset = 1'b1;
 
     // idle inputs, reset from the start
