@@ -52,8 +52,8 @@ Detector
 Trellis
 ~~~~~~~
 
-Bits a_k are mapped to symbols x_k = 1 - 2 a_k. The target has five signed
-6-bit taps h_0 to h_4, so the noiseless sample is
+Bits a_k are mapped to symbols x_k = 1 - 2 a_k. A target has five signed
+6-bit taps h_0 to h_4, so the noiseless sample of a reader is
 y_k = h_0 x_k + h_1 x_{k-1} + h_2 x_{k-2} + h_3 x_{k-3} + h_4 x_{k-4}.
 
 The state at time k holds a_{k-1} to a_{k-4}, as the number
@@ -64,8 +64,14 @@ states and 32 branches.
 Branch metric
 ~~~~~~~~~~~~~
 
-Let r_k be the received 6-bit sample and E_k its erasure flag. For each
-branch, three noise terms are formed from the bits of the branch alone:
+The head has two readers over the same track, and the block receives one
+sample of each reader per bit. Each reader r (0 or 1) has its own target,
+its own eight predictor sets and its own DSHIFT_r. The steps below, up to
+D_r, are formed for each reader from that reader's samples, erasure flags,
+target and predictors alone.
+
+Let r_k be the reader's received 6-bit sample and E_k its erasure flag. For
+each branch, three noise terms are formed from the bits of the branch alone:
 
 - e_0 = r_k - (h_0 x_k + h_1 x_{k-1} + h_2 x_{k-2} + h_3 x_{k-3} + h_4 x_{k-4})
 - e_1 = r_{k-1} - (h_0 x_{k-1} + h_1 x_{k-2} + h_2 x_{k-3} + h_3 x_{k-4})
@@ -78,16 +84,47 @@ is 0 when k - 2 < 0 or E_{k-2} is set.
 The noise predictor set is j = b mod 8 (bits a_k, a_{k-1}, a_{k-2}). Each set
 has two signed 5-bit coefficients p1_j and p2_j in units of 1/16. Then:
 
-- w = e_0 - ((p1_j e_1 + p2_j e_2 + 8) >>> 4)
-- w_c = sat(w, 63)
-- D = (w_c * w_c) >>> DSHIFT, or D = 0 when E_k is set
+- w_r = e_0 - ((p1_j e_1 + p2_j e_2 + 8) >>> 4)
+- w_c,r = sat(w_r, 63)
+- D_r = (w_c,r * w_c,r) >>> DSHIFT_r, or D_r = 0 when E_k is set
+
+The reader mode of the parameter set selects the readers that enter the
+branch metric:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - name
+     - D
+   * - 0
+     - reader 0 alone
+     - D_0
+   * - 1
+     - reader 1 alone
+     - D_1
+   * - 2
+     - joint
+     - D_0 + D_1
+   * - 3
+     - unused
+     - D_0, as mode 0
+
+The samples and flags of a reader that the mode does not select have no
+effect. Mode 0 is the single-reader detector of release 1.0, bit for bit.
 
 The a-priori LLR La_k (6 bits, positive for bit 0) enters as
 A = La_k * 2^ASHIFT on branches with a_k = 1. The branch metric is
 gamma_k(b) = D + (a_k ? A : 0), which is negative where La_k is. La_k may be
-any 6-bit value from -32 to 31. DSHIFT (0 to 7), ASHIFT (0 to 7), OSHIFT
-(0 to 15) and the unsigned OSCALE (0 to 15) are fields of the parameter set.
-On pass 1 every La_k is 0.
+any 6-bit value from -32 to 31. DSHIFT_0 (the DSHIFT field), DSHIFT_1
+(0 to 7 each), ASHIFT (0 to 7), OSHIFT (0 to 15) and the unsigned OSCALE
+(0 to 15) are fields of the parameter set. ASHIFT, OSHIFT and OSCALE are
+shared by both readers. On pass 1 every La_k is 0.
+
+A bit whose sample is erased in every selected reader has D = 0 on all 32
+branches, so it carries only its a-priori term. In joint mode this is the
+case of a bit erased in both readers. Its neighbours' samples still inform
+it through the target taps.
 
 Recursions
 ~~~~~~~~~~
@@ -98,8 +135,8 @@ State metrics are minima of path sums:
 - beta_k(s) = min over branches b = (a, s) of beta_{k+1}(b mod 16) + gamma_k(b)
 
 The values are exact integers. An implementation can keep them modulo
-2^18 and compare differences, because the spread of any metric vector is
-below 2^17 for all register values.
+2^18 and compare differences, because every difference it takes is below
+2^17 in magnitude for all register values and inputs (see Metric range).
 
 For each bit, M_a = min over branches b with a_k = a of
 alpha_k(b div 2) + gamma_k(b) + beta_{k+1}(b mod 16), and
@@ -110,6 +147,35 @@ channel LLR written for the decoder is
 - Lc_k = sat(Le_k * OSCALE, 31) for OSHIFT = 0
 
 OSCALE = 1 gives Lc_k = sat((Le_k + 2^(OSHIFT-1)) >>> OSHIFT, 31) exactly.
+
+Metric range
+~~~~~~~~~~~~
+
+At one bit, the branch metrics of the 32 branches differ by at most the
+largest D plus the largest magnitude of A. D is at most 63^2 = 3,969 per
+selected reader, so 7,938 in joint mode with both DSHIFT_r at 0. A lies in
+-4,096 to 3,968 (La_k = -32 or 31 with ASHIFT = 7). The branch spread is
+therefore at most 7,938 + 4,096 = 12,034, and it is reached (taps
+(31, 1, 0, 0, 0) in both readers, both samples -32 and La_k = -32).
+
+Four steps of the trellis lead from any state to any state along exactly one
+path. Every alpha vector at least four steps after its start therefore lies
+between the smallest alpha four steps earlier plus the four smallest branch
+metrics and that value plus the four largest, and a vector fewer than four
+steps after its all-zero start spreads less. The spread of an alpha vector is
+thus at most 4 x 12,034 = 48,136, and the same holds for beta. A soft-output
+sum alpha_k(b div 2) + gamma_k(b) + beta_{k+1}(b mod 16) differs from any
+other sum at the same bit by at most 48,136 + 12,034 + 48,136 = 108,306,
+which also bounds Lambda_k. Both figures are below 2^17 = 131,072, so a
+modulo of 2^18 stays. The add-compare-select step compares two candidates
+that differ by at most 48,136 + 12,034 = 60,170.
+
+The single-reader modes have a branch spread of 3,969 + 4,096 = 8,065, a
+metric spread of 32,260 and an output difference of 72,585, as in release
+1.0. The bounds were computed by hand as above. A model test runs the
+joint detector with extreme register values and inputs and checks every
+vector against them. Over twelve such sectors the widest alpha spread seen
+was 41,394 and the widest sum difference 58,228.
 
 Windows
 ~~~~~~~

@@ -300,3 +300,35 @@ def test_joint_needs_reader1():
         detect(samples, erased, apriori, _joint_params(1))
     with pytest.raises(ValueError):
         detect(samples, erased, apriori, p, np.full(N, 32), erased)
+
+
+# bounds of the metric range in the algorithm specification
+GAMMA_SPREAD = 2 * 63 * 63 + 32 * 2 ** 7
+METRIC_SPREAD = 4 * GAMMA_SPREAD
+OUTPUT_SPREAD = 2 * METRIC_SPREAD + GAMMA_SPREAD
+
+
+def test_metric_range_with_extreme_inputs():
+    assert (GAMMA_SPREAD, METRIC_SPREAD, OUTPUT_SPREAD) == (12_034, 48_136, 108_306)
+    assert OUTPUT_SPREAD < 2 ** 17
+    rng = np.random.default_rng(260)
+    for trial in range(3):
+        p = ParamSet(taps=[int(v) for v in rng.choice([-32, 31, 16], 5)], dshift=0, ashift=7, oshift=0, mode=2,
+                     taps1=[int(v) for v in rng.choice([-32, 31, 16], 5)],
+                     np1=[[int(a), int(b)] for a, b in rng.integers(-16, 16, (8, 2))], dshift1=0)
+        samples = rng.choice([-32, 31], N)
+        samples1 = rng.choice([-32, 31], N) if trial else rng.integers(-32, 32, N)
+        apriori = rng.choice([-32, 0, 31], N)
+        debug = detect_debug(samples, rng.random(N) < 0.01, apriori, p, samples1, np.zeros(N, bool))
+        alpha, beta, gamma = debug["alpha"], debug["beta_next"], debug["gamma"]
+        total = alpha[:, np.arange(32) >> 1] + gamma + beta[:, np.arange(32) & 15]
+        assert np.ptp(gamma, axis=1).max() <= GAMMA_SPREAD
+        assert np.ptp(alpha, axis=1).max() <= METRIC_SPREAD
+        assert np.ptp(beta, axis=1).max() <= METRIC_SPREAD
+        assert np.ptp(total, axis=1).max() <= OUTPUT_SPREAD
+
+    # the branch spread is reached: D = 0 with a_k = a_k-1 = 1, both readers clipped with a_k = a_k-1 = 0
+    p = ParamSet(taps=[31, 1, 0, 0, 0], dshift=0, ashift=7, mode=2, taps1=[31, 1, 0, 0, 0], dshift1=0)
+    low = np.full(N, -32)
+    gamma, _ = detector.branch_metrics(low, np.zeros(N, bool), low, p, low, np.zeros(N, bool))
+    assert np.all(np.ptp(gamma, axis=1) == GAMMA_SPREAD)
