@@ -30,11 +30,24 @@ class FloatDetectorParams:
         return cls(np.asarray(fit.taps, dtype=float), np.asarray(fit.coefficients, dtype=float), variances)
 
 
-def float_branch_metrics(samples, erased, apriori, fp: FloatDetectorParams):
+def float_branch_metrics(samples, erased, apriori, fp: FloatDetectorParams, samples1=None, erased1=None,
+                         fp1: Optional[FloatDetectorParams] = None):
+    """Metrics of reader 0, or of both readers summed when reader 1 and its parameters are given."""
+    la = np.atleast_2d(np.asarray(apriori, dtype=float))
+    d = _reader_metrics(samples, erased, fp)
+    if fp1 is not None:
+        if samples1 is None:
+            raise ValueError("the joint detector needs reader 1's samples")
+        if erased1 is None:
+            erased1 = np.zeros(np.shape(samples1), dtype=bool)
+        d = d + _reader_metrics(samples1, erased1, fp1)
+    return d + la[..., None] * _bit
+
+
+def _reader_metrics(samples, erased, fp):
     # leading axis is the sector within a batch
     r = np.atleast_2d(np.asarray(samples, dtype=float))
     e = np.atleast_2d(np.asarray(erased, dtype=bool))
-    la = np.atleast_2d(np.asarray(apriori, dtype=float))
     h = fp.taps
     ideal0 = _symbols @ h
     ideal1 = _symbols[:, 1:5] @ h[0:4]
@@ -53,24 +66,29 @@ def float_branch_metrics(samples, erased, apriori, fp: FloatDetectorParams):
     var = fp.variances[_pred_set]
     w = e0 - coef[:, 0] * e1 - coef[:, 1] * e2
     d = w * w / (2.0 * var) + 0.5 * np.log(var)
-    d = np.where(e[..., None], 0.0, d)
-    return d + la[..., None] * _bit
+    return np.where(e[..., None], 0.0, d)
 
 
-def float_detect(samples, erased, apriori, fp: FloatDetectorParams, log_map=True, batch=16):
+def float_detect(samples, erased, apriori, fp: FloatDetectorParams, log_map=True, batch=16, samples1=None,
+                 erased1=None, fp1: Optional[FloatDetectorParams] = None):
     samples = np.atleast_2d(samples)
     erased = np.atleast_2d(erased)
     apriori = np.atleast_2d(apriori)
+    if fp1 is not None:
+        samples1 = np.atleast_2d(samples1)
+        erased1 = np.zeros(samples1.shape, dtype=bool) if erased1 is None else np.atleast_2d(erased1)
     out = np.empty(samples.shape, dtype=float)
     for first in range(0, samples.shape[0], batch):
         part = slice(first, first + batch)
-        out[part] = _float_detect_batch(samples[part], erased[part], apriori[part], fp, log_map)
+        reader1 = (samples1[part], erased1[part], fp1) if fp1 is not None else (None, None, None)
+        out[part] = _float_detect_batch(samples[part], erased[part], apriori[part], fp, log_map, *reader1)
     return out
 
 
-def _float_detect_batch(samples, erased, apriori, fp, log_map):
+def _float_detect_batch(samples, erased, apriori, fp, log_map, samples1=None, erased1=None, fp1=None):
     # log-probability domain, time-major
-    score = -np.ascontiguousarray(float_branch_metrics(samples, erased, apriori, fp).transpose(1, 0, 2))
+    metrics = float_branch_metrics(samples, erased, apriori, fp, samples1, erased1, fp1)
+    score = -np.ascontiguousarray(metrics.transpose(1, 0, 2))
     length, batch, _ = score.shape
     merge = np.logaddexp if log_map else np.maximum
     previous = _branch >> 1
@@ -157,10 +175,13 @@ class FloatSectorResult:
 
 
 def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap=40, budget=10,
-                  log_map=True, code=None):
+                  log_map=True, code=None, samples1=None, erased1=None, fp1: Optional[FloatDetectorParams] = None):
     code = code or default_code()
     samples = np.atleast_2d(samples)
     erased = np.atleast_2d(erased)
+    if fp1 is not None:
+        samples1 = np.atleast_2d(samples1)
+        erased1 = np.zeros(samples1.shape, dtype=bool) if erased1 is None else np.atleast_2d(erased1)
     count = samples.shape[0]
     apriori = np.zeros((count, N))
     used = np.zeros(count, dtype=int)
@@ -170,7 +191,10 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
     for pass_number in range(1, pass_cap + 1):
         if not active:
             break
-        lc_all = float_detect(samples[active], erased[active], apriori[active], fp, log_map)
+        reader1 = {}
+        if fp1 is not None:
+            reader1 = dict(samples1=samples1[active], erased1=erased1[active], fp1=fp1)
+        lc_all = float_detect(samples[active], erased[active], apriori[active], fp, log_map, **reader1)
         still = []
         for row, sector in enumerate(active):
             remaining = iter_cap - used[sector]

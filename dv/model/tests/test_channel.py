@@ -1,6 +1,7 @@
 import numpy as np
 
-from mtmodel.channel import ChannelModel, ThermalAsperity, fit_predictors, pick_registers
+from mtmodel.channel import (ChannelModel, ThermalAsperity, TwoReaderChannel, fit_predictors, fit_two_reader_predictors,
+                             pick_registers, pick_two_reader_registers)
 
 N = 36864
 
@@ -50,3 +51,72 @@ def test_register_pick():
     assert fit.residual_variance < fit.variances.max() * 1.2
     assert 0 <= p.dshift <= 7 and 0 <= p.oshift <= 15 and p.oscale == 10
     assert p.ashift == min(max(p.oshift - 4, 0), 7)
+
+
+def _jitter_only(channel, bits):
+    # analog minus noiseless with the electronic noise switched off by a very high snr
+    return [a - c for a, c in zip(channel.analog(bits), channel.noiseless(bits))]
+
+
+def test_two_readers_noise_levels():
+    rng = np.random.default_rng(60)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    channel = TwoReaderChannel(target1=(1.0, 1.0, 0.3, 0.0, 0.0), snr_db=12.0, snr1_db=15.0, seed=61)
+    samples0, erased0, samples1, erased1 = channel.make_samples(bits)
+    assert not erased0.any() and not erased1.any()
+    clean0, clean1 = channel.noiseless(bits)
+    assert abs(np.abs(clean0).max() - 24) < 1e-9 and abs(np.abs(clean1).max() - 24) < 1e-9
+    assert not np.allclose(clean0, clean1)
+    for samples, clean, reader in ((samples0, clean0, channel.readers[0]), (samples1, clean1, channel.readers[1])):
+        assert abs(np.var(samples - clean) / (reader.sigma ** 2 + 1 / 12) - 1) < 0.05
+    assert channel.readers[0].sigma > 1.3 * channel.readers[1].sigma
+
+    # electronic noise is independent between the readers
+    noise0, noise1 = samples0 - clean0, samples1 - clean1
+    assert abs(np.corrcoef(noise0, noise1)[0, 1]) < 0.03
+
+
+def test_two_readers_jitter_correlation():
+    rng = np.random.default_rng(62)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    for correlation in (0.0, 0.5, 1.0):
+        channel = TwoReaderChannel(snr_db=80.0, jitter=0.1, correlation=correlation, seed=63)
+        noise0, noise1 = _jitter_only(channel, bits)
+        assert abs(np.var(noise0) / np.var(noise1) - 1) < 0.05
+        assert abs(np.corrcoef(noise0, noise1)[0, 1] - correlation) < 0.03
+
+
+def test_two_readers_interference():
+    rng = np.random.default_rng(64)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    channel = TwoReaderChannel(snr_db=80.0, interference=(0.0, 0.3), seed=65)
+    noise0, noise1 = _jitter_only(channel, bits)
+    assert np.var(noise0) < 1e-3
+    power = np.mean(channel.noiseless(bits)[1] ** 2)
+    assert abs(np.var(noise1) / (0.09 * power) - 1) < 0.05
+    assert abs(np.corrcoef(noise1, channel.noiseless(bits)[1])[0, 1]) < 0.03
+
+
+def test_two_readers_asperity_on_one_reader():
+    rng = np.random.default_rng(66)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    channel = TwoReaderChannel(snr_db=20.0, seed=67)
+    burst = ThermalAsperity(first=5000, length=1000)
+    samples0, erased0, samples1, erased1 = channel.make_samples(bits, burst, reader=1)
+    assert not erased0.any() and erased1.sum() == 1000 and erased1[5000:6000].all()
+    assert samples1[5000:6000].mean() > 20 and abs(samples0[5000:6000].mean()) < 5
+
+
+def test_two_reader_register_pick():
+    channel = TwoReaderChannel(target1=(1.0, 1.0, 0.3, 0.0, 0.0), snr_db=12.0, snr1_db=9.0, jitter=0.05, seed=68)
+    fits = fit_two_reader_predictors(channel)
+    joint = pick_two_reader_registers(channel, fits=fits)
+    assert joint.mode == 2 and joint.readers_used == (0, 1)
+    assert joint.taps == [10, 12, 2, 0, 0] and joint.taps1 == [10, 10, 3, 0, 0]
+    assert fits[1].residual_variance > 1.5 * fits[0].residual_variance
+    assert joint.dshift1 == joint.dshift + 1
+    alone = pick_two_reader_registers(channel, mode=1, fits=fits)
+    assert alone.mode == 1 and alone.dshift1 <= 1 and alone.oshift <= joint.oshift + 1
+    same = TwoReaderChannel(snr_db=12.0, seed=69)
+    equal = pick_two_reader_registers(same)
+    assert equal.dshift1 == equal.dshift and equal.taps1 == equal.taps

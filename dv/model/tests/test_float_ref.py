@@ -4,9 +4,9 @@ from concurrent.futures import ProcessPoolExecutor
 import numpy as np
 import pytest
 
-from mtmodel.channel import ChannelModel, fit_predictors, pick_registers
+from mtmodel.channel import ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors, pick_registers
 from mtmodel.code import default_code
-from mtmodel.float_ref import FloatDetectorParams, float_decode, float_detect, float_sectors
+from mtmodel.float_ref import FloatDetectorParams, float_branch_metrics, float_decode, float_detect, float_sectors
 from mtmodel.sector import GOOD, run_sector
 
 N = 36864
@@ -105,3 +105,41 @@ def test_accuracy_against_float_reference():
     print(f"snr {snr:.3f} dB: float reference fails {float_rate:.3f}, fixed-point model fails {fixed_rate:.3f}")
     assert 0.05 <= float_rate <= 0.15, "calibration missed the 10% point of the float reference"
     assert fixed_rate <= 0.15
+
+
+def test_float_joint_detector():
+    rng = np.random.default_rng(56)
+    bits = rng.integers(0, 2, 4096, dtype=np.uint8)
+    channel = TwoReaderChannel(target1=(1.0, 1.0, 0.3, 0.0, 0.0), snr_db=18.0, jitter=JITTER, seed=57)
+    fits = fit_two_reader_predictors(channel, training_sectors=1)
+    fp0, fp1 = (FloatDetectorParams.from_fit(fit) for fit in fits)
+    samples0, erased0, samples1, erased1 = channel.make_samples(bits)
+    apriori = np.zeros(len(bits))
+    joint = float_detect(samples0, erased0, apriori, fp0, samples1=samples1, erased1=erased1, fp1=fp1)[0]
+    assert np.array_equal((joint < 0).astype(np.uint8), bits)
+
+    # the joint metric is the sum of the readers' own metrics
+    both = float_branch_metrics(samples0, erased0, apriori, fp0, samples1, erased1, fp1)
+    alone0 = float_branch_metrics(samples0, erased0, apriori, fp0)
+    alone1 = float_branch_metrics(samples1, erased1, apriori, fp1)
+    assert np.allclose(both, alone0 + alone1)
+
+    # reader 1 erased throughout leaves reader 0's detector
+    gone = float_detect(samples0, erased0, apriori, fp0, samples1=samples1, erased1=np.ones(len(bits), bool),
+                        fp1=fp1)[0]
+    assert np.allclose(gone, float_detect(samples0, erased0, apriori, fp0)[0])
+
+
+def test_float_joint_detector_errs_less():
+    rng = np.random.default_rng(58)
+    bits = rng.integers(0, 2, 8192, dtype=np.uint8)
+    channel = TwoReaderChannel(snr_db=4.0, seed=59)
+    fp0, fp1 = (FloatDetectorParams.from_fit(fit) for fit in fit_two_reader_predictors(channel, training_sectors=1))
+    samples0, erased0, samples1, erased1 = channel.make_samples(bits)
+    apriori = np.zeros(len(bits))
+    alone = float_detect(samples0, erased0, apriori, fp0)[0]
+    joint = float_detect(samples0, erased0, apriori, fp0, samples1=samples1, erased1=erased1, fp1=fp1)[0]
+    errors_alone = np.sum((alone < 0) != bits)
+    errors_joint = np.sum((joint < 0) != bits)
+    assert errors_alone > 100
+    assert errors_joint < 0.5 * errors_alone
