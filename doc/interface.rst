@@ -2,12 +2,12 @@ Interface specification
 =======================
 
 Muscatine-LDPC is one synchronous block on ``clk`` with one active-low
-asynchronous reset ``rst_n``. Samples of a sector enter on ``s_axis``, are
-decoded in one of six sector slots, and leave on ``m_axis`` as a packet with
-the sector's tag and status. Firmware queues a read job for every sector,
-programs the parameters, and reads completion records over APB. The write
-path encoder has its own pair of streams. The arithmetic is defined in the
-algorithm specification.
+asynchronous reset ``rst_n``. Samples of a sector from the head's two readers
+enter on ``s_axis``, are decoded in one of six sector slots, and leave on
+``m_axis`` as a packet with the sector's tag and status. Firmware queues a
+read job for every sector, programs the parameters, and reads completion
+records over APB. The write path encoder has its own pair of streams. The
+arithmetic is defined in the algorithm specification.
 
 Ports
 -----
@@ -69,12 +69,14 @@ Ports
      - sample stream handshake
    * - ``s_axis_tdata``
      - in
-     - 48
-     - eight signed 6-bit samples, sample i in bits 6i+5 to 6i
+     - 96
+     - eight signed 6-bit samples of each reader, reader 0 sample i in bits
+       6i+5 to 6i, reader 1 sample i in bits 48+6i+5 to 48+6i
    * - ``s_axis_tuser``
      - in
-     - 9
-     - bits 7 to 0 erasure flag of sample i, bit 8 start of sector
+     - 17
+     - bits 7 to 0 reader 0 erasure flag of sample i, bit 8 start of sector,
+       bits 16 to 9 reader 1 erasure flag of sample i at bit 9+i
    * - ``s_axis_tid``
      - in
      - 8
@@ -164,7 +166,13 @@ Sample input
 A sector is 4,608 beats (36,864 samples). Its first beat has the start bit
 (``s_axis_tuser[8]``) set and carries the sector's tag on ``s_axis_tid``. Its
 last beat, beat 4,608, has ``s_axis_tlast`` set. Sample 8b + i of the sector
-is sample i of beat b, and its erasure flag is ``s_axis_tuser[i]``.
+is sample i of beat b in each reader. Reader 0's erasure flag of it is
+``s_axis_tuser[i]`` and reader 1's is ``s_axis_tuser[9+i]``. The start bit,
+the tag, TLAST and every framing rule apply to the beat as a whole.
+
+The block stores both readers of every sector whatever its reader mode. A
+front end with one reader drives reader 1's lanes and flags with any value
+and runs reader-0 mode, in which they have no effect.
 
 ``s_axis_tready`` is high while a slot is granted to the input and the
 sample buffer can take the beat. While no slot is free it goes low, after at
@@ -218,11 +226,11 @@ cycles after the last beat of its packet, and a push in that window may be
 accepted or rejected.
 
 Each bound sector receives a sequence number in the order its start beat was
-accepted. Its parameter shadow is the active normal parameter set as it
-stands before the clock edge that accepts the start beat. An APPLY write
-changes the active set on the clock edge that ends its access phase, so a
-start beat accepted on that edge still gets the old set, and one accepted on
-any later edge gets the new set.
+accepted. Its parameter shadow is the active normal parameter set, with its
+reader 1 block, as it stands before the clock edge that accepts the start
+beat. An APPLY write changes the active set on the clock edge that ends its
+access phase, so a start beat accepted on that edge still gets the old set,
+and one accepted on any later edge gets the new set.
 
 Processing
 ~~~~~~~~~~
@@ -352,10 +360,30 @@ A held sector can be decoded again from its slot. A RECOVER write names the
 held tag and a new tag. It is rejected with PSLVERR, and has no effect, when
 the held tag is not held or the new tag is in use. Otherwise the held tag is
 freed, the slot starts again at pass 1 under the new tag with the active
-recovery parameter set as it stands before the write's last edge, and the
-two erasure windows of EW0, EW1 and EW_CTRL as they stand then. Samples
-inside an enabled window (first to last sample, inclusive) are treated as
-erased in every pass of that job, in addition to their own flags. A recovery
+recovery parameter set as it stands before the write's last edge, including
+its reader mode and reader 1's parameters, and the two erasure windows of
+EW0, EW1, EW_CTRL and EW_READERS as they stand then. Samples inside an
+enabled window (first to last sample, inclusive) are treated as erased in
+every pass of that job, in addition to their own flags, in each reader that
+the window's EW_READERS field selects:
+
+.. list-table::
+   :header-rows: 1
+
+   * - EW_READERS field
+     - readers erased
+   * - 0
+     - both
+   * - 1
+     - reader 0
+   * - 2
+     - reader 1
+   * - 3
+     - both
+
+The reset value selects both readers for both windows, so firmware that
+never writes EW_READERS erases both readers, and in reader-0 mode the job is
+that of release 1.0. A recovery
 job is delivered in completion order, and it is held again if it fails. A
 RELEASE write frees a held slot and its tag, and a RELEASE of a tag that is
 not held is rejected with PSLVERR.
@@ -410,6 +438,10 @@ zero). Fields not listed read as zero.
      - IRQ_ENABLE
      - RW
      - one enable per IRQ_STATUS bit, reset 0
+   * - 0x010
+     - CAPS
+     - RO
+     - 3:0 number of readers supported, reads 2
    * - 0x040 to 0x05C
      - staging normal set
      - RW
@@ -430,7 +462,7 @@ zero). Fields not listed read as zero.
      - APPLY
      - WO
      - 0 copy staging normal to active normal, 1 copy staging recovery to
-       active recovery, both in one cycle
+       active recovery, each set with its reader 1 block, all in one cycle
    * - 0x100
      - JOB_PUSH
      - WO
@@ -476,6 +508,10 @@ zero). Fields not listed read as zero.
      - REC_POP
      - WO
      - any write removes the oldest record
+   * - 0x12C
+     - EW_READERS
+     - RW
+     - 1:0 readers of EW0, 3:2 readers of EW1 (see Recovery), reset 0
    * - 0x140 to 0x164
      - counters
      - RO
@@ -485,6 +521,27 @@ zero). Fields not listed read as zero.
      - COUNT_CLEAR
      - WO
      - any write clears every counter
+   * - 0x200 to 0x21C
+     - staging normal set, reader 1 block
+     - RW
+     - the eight reader 1 registers below
+   * - 0x220 to 0x23C
+     - staging recovery set, reader 1 block
+     - RW
+     - the eight reader 1 registers below
+   * - 0x240 to 0x25C
+     - active normal set, reader 1 block
+     - RO
+     - as staged
+   * - 0x260 to 0x27C
+     - active recovery set, reader 1 block
+     - RO
+     - as staged
+
+Every address of release 1.0 keeps its meaning, and ID keeps its value. The
+addresses 0x010, 0x12C and 0x200 to 0x27C were unmapped in release 1.0 and
+now hold CAPS, EW_READERS and the reader 1 blocks. Every other address that
+was unmapped stays unmapped.
 
 Parameter registers
 ~~~~~~~~~~~~~~~~~~~
@@ -523,6 +580,60 @@ Each set is eight registers at offsets 0x00 to 0x1C from its base.
 PASS_CAP is 1 to 7, ITER_CAP 1 to 63 and BUDGET 1 to 63. A value of zero in
 one of them is treated as one. The reset values give a target of
 (10, 12, 2, 0, 0), offset 1, six passes, 40 iterations and a budget of 10.
+
+Reader 1 block
+~~~~~~~~~~~~~~
+
+Each parameter set has a reader 1 block of eight registers at offsets 0x00
+to 0x1C from the block's base. It holds reader 1's own target, predictor
+sets and DSHIFT, and the set's reader mode. ASHIFT, OSHIFT, OSCALE and the
+decoder fields of the set are shared by both readers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - fields
+     - reset
+   * - 0x00
+     - R1_TARGET0
+     - reader 1's h_0 to h_3, fields as in TARGET0
+     - 0x00020C0A
+   * - 0x04
+     - R1_TARGET1
+     - 5:0 reader 1's h_4, signed
+     - 0
+   * - 0x08 to 0x14
+     - R1_NP0 to R1_NP3
+     - reader 1's predictor sets, fields as in NP0 to NP3
+     - 0
+   * - 0x18
+     - R1_DET_SCALE
+     - 2:0 reader 1's DSHIFT
+     - 0x00000002
+   * - 0x1C
+     - READER_MODE
+     - 1:0 reader mode
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - READER_MODE
+     - detector input
+   * - 0
+     - reader 0 alone, as release 1.0
+   * - 1
+     - reader 1 alone
+   * - 2
+     - both readers, joint detection
+   * - 3
+     - not used, reads back as 3 and acts as 0
+
+The algorithm specification defines the branch metric of each mode. The
+reset values give reader 1 the reset target of reader 0 and a DSHIFT of 2,
+in reader-0 mode.
 
 Completion records
 ~~~~~~~~~~~~~~~~~~
@@ -571,3 +682,13 @@ Meeting requests
    * - RECOVER or RELEASE and ABORT of the same held tag
      - APB serializes them, the first to complete wins and the second is
        rejected or finds the tag not in use
+   * - APPLY that changes the reader mode or reader 1's parameters between
+       passes of a sector in flight
+     - every pass of the sector, including the later ones, uses the mode
+       and reader 1's parameters of the shadow taken at its start beat
+   * - RECOVER and an APPLY of the recovery set or a write of EW_READERS
+     - APB serializes them, so they never end on the same edge. The job
+       takes the reader mode, reader 1's parameters and the window readers
+       as they stand before RECOVER's last edge. A write that ended in an
+       earlier access, even the one just before, is in the job, and a
+       later write is not

@@ -8,6 +8,7 @@
 #define MT_STATUS 0x004u
 #define MT_IRQ_STATUS 0x008u
 #define MT_IRQ_ENABLE 0x00Cu
+#define MT_CAPS 0x010u
 #define MT_STAGE_NORMAL 0x040u
 #define MT_STAGE_RECOVERY 0x060u
 #define MT_ACTIVE_NORMAL 0x080u
@@ -24,8 +25,13 @@
 #define MT_REC0 0x120u
 #define MT_REC1 0x124u
 #define MT_REC_POP 0x128u
+#define MT_EW_READERS 0x12Cu
 #define MT_COUNTERS 0x140u
 #define MT_COUNT_CLEAR 0x17Cu
+#define MT_R1_STAGE_NORMAL 0x200u
+#define MT_R1_STAGE_RECOVERY 0x220u
+#define MT_R1_ACTIVE_NORMAL 0x240u
+#define MT_R1_ACTIVE_RECOVERY 0x260u
 
 #define MT_ID_VALUE 0x4D540100u
 
@@ -41,9 +47,25 @@
 #define MT_DET_SCALE_RESET 0x01040302u
 #define MT_DEC_CTRL_RESET 0x0A280601u
 
+/* reader 1 block, offsets within a block; target and predictor fields as in a set */
+#define MT_R1_TARGET0 0x00u
+#define MT_R1_TARGET1 0x04u
+#define MT_R1_NP(n) (0x08u + 4u * (n))
+#define MT_R1_DET_SCALE 0x18u
+#define MT_R1_READER_MODE 0x1Cu
+#define MT_R1_REGS 8u
+
+#define MT_R1_TARGET0_RESET 0x00020C0Au
+#define MT_R1_DET_SCALE_RESET 0x00000002u
+#define MT_READER_MODE_RESET 0x00000000u
+
 /* field access: value of a field, and a field placed in a register */
 #define MT_GET(reg, field) (((reg) >> field##_SHIFT) & field##_MASK)
 #define MT_SET(field, value) (((uint32_t)(value) & field##_MASK) << field##_SHIFT)
+
+/* CAPS */
+#define MT_CAPS_READERS_SHIFT 0
+#define MT_CAPS_READERS_MASK 0xFu
 
 /* STATUS */
 #define MT_STATUS_QUEUED_SHIFT 0
@@ -63,7 +85,7 @@
 #define MT_IRQ_RECORD_OVERFLOW (1u << 4)
 #define MT_IRQ_ENC_ERROR (1u << 5)
 
-/* APPLY */
+/* APPLY, each set with its reader 1 block */
 #define MT_APPLY_NORMAL (1u << 0)
 #define MT_APPLY_RECOVERY (1u << 1)
 
@@ -85,6 +107,17 @@
 #define MT_DET_SCALE_OSHIFT_MASK 0xFu
 #define MT_DET_SCALE_OSCALE_SHIFT 24
 #define MT_DET_SCALE_OSCALE_MASK 0xFu
+
+/* R1_DET_SCALE */
+#define MT_R1_DET_SCALE_DSHIFT_SHIFT 0
+#define MT_R1_DET_SCALE_DSHIFT_MASK 0x7u
+
+/* READER_MODE, where 3 acts as reader 0 alone */
+#define MT_READER_MODE_SHIFT 0
+#define MT_READER_MODE_MASK 0x3u
+#define MT_MODE_READER0 0u
+#define MT_MODE_READER1 1u
+#define MT_MODE_JOINT 2u
 
 /* DEC_CTRL */
 #define MT_DEC_CTRL_OFFSET_SHIFT 0
@@ -115,6 +148,13 @@
 #define MT_EW_LAST_MASK 0xFFFFu
 #define MT_EW_CTRL_EW0 (1u << 0)
 #define MT_EW_CTRL_EW1 (1u << 1)
+
+/* EW_READERS, one field a window */
+#define MT_EW_READERS_SHIFT(window) (2 * (window))
+#define MT_EW_READERS_MASK 0x3u
+#define MT_EW_BOTH 0u
+#define MT_EW_READER0 1u
+#define MT_EW_READER1 2u
 
 /* REC0 and REC1 */
 #define MT_REC0_VALID (1u << 31)
