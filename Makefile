@@ -315,16 +315,12 @@ $(BUILD)/pnr/%/layout.done: FORCE
 # unknown after reset. gls-test runs two sectors and the register checks of
 # dv/tests/gls/tb_gls_test.sv on it, also in four states, with the stimulus,
 # the expected packets and the register values written by the model
-# (vectors.py). gls-cocotb runs the cocotb test of dv/tests/gls on a compiled
-# two-state build of the netlist, whose build outgrew 15 GB on the full design
-# (see tools/README.rst).
+# (vectors.py).
 GLS_NETLIST ?= $(BUILD)/syn/mt_top/mt_top.v
 GLS_DIR ?= $(BUILD)/gls
 GLS_SEED ?= 1
 GLS_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_MACRO_MODELS := dv/tests/unit/common/macro_models.f
-GLS_MACRO_FILES := $(wildcard dv/tests/unit/common/fake*.sv dv/tests/unit/common/mt_model_*.sv)
-GLS_BINARY := $(GLS_DIR)/obj/mt_top
 
 # $(call gls_files,file list,testbench)
 gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
@@ -333,15 +329,12 @@ gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
 	{ echo "+incdir+rtl/include"; echo "$(2)"; echo "$(GLS_NETLIST)"; \
 		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; echo "-f $(GLS_MACRO_MODELS)"; } > $(1)
 
-.PHONY: gls-reset gls-test gls-cocotb
+.PHONY: gls-reset gls-test
 
 gls-reset: $(GLS_DIR)/reset.ok
 
 gls-test: $(GLS_DIR)/sectors.result
 	@$(call summarize,gls-test,$<)
-
-gls-cocotb: $(GLS_DIR)/test.result
-	@$(call summarize,gls-cocotb,$<)
 
 $(GLS_NETLIST):
 	@echo "gls: no netlist $@, make synth SYNTH_UNITS=mt_top writes it"
@@ -360,17 +353,6 @@ $(GLS_DIR)/reset.ok: $(GLS_NETLIST) FORCE
 	@grep -q '^gls-reset: every control output known' $(@D)/reset.log \
 		|| { echo "gls-reset: no verdict in $(@D)/reset.log"; exit 1; }
 	@touch $@
-
-$(GLS_BINARY): $(GLS_NETLIST) $(GLS_MACRO_FILES) dv/tests/gls/public.vlt
-	@rm -rf $(@D)
-	@mkdir -p $(@D)
-	@$(call gls_files,$(GLS_DIR)/test.f,)
-	@echo "gls-cocotb: build of $(GLS_NETLIST)"
-	@start=$$(date +%s); \
-		$(call GLS_COCOTB_BUILD,$(GLS_DIR)/test.f,mt_top,$(@D),dv/tests/gls/public.vlt,$(shell $(PYTHON) -m cocotb_tools.config --lib-dir),$(shell $(PYTHON) -m cocotb_tools.config --share),$(GLS_DIR)/build.log) \
-		|| { tail -n 20 $(GLS_DIR)/build.log; rm -f $@; echo "gls-cocotb: build failed, see $(GLS_DIR)/build.log"; exit 1; }; \
-		echo "gls-cocotb: build done in $$(( $$(date +%s) - start )) s"
-	@test -x $@ || { echo "gls-cocotb: the build left no binary $@"; exit 1; }
 
 # The testbench fails on any unknown bit of a compared output.
 GLS_VECTORS = $(GLS_DIR)/vectors
@@ -392,13 +374,6 @@ $(GLS_DIR)/sectors.result: $(GLS_NETLIST) FORCE
 		echo "gls-test: four-state run of $$(( $$(date +%s) - start )) s"
 	@grep -E '^gls-test: (seed|packet|idle)' $(@D)/sectors.log || true
 	@grep -E '$(SIM_ERROR_PATTERN)' $(@D)/sectors.log | head -n 5 || true
-
-$(GLS_DIR)/test.result: $(GLS_BINARY) FORCE
-	@rm -f $@
-	@$(PYTHON) dv/tests/gls/run.py --binary $< --test-dir $(GLS_DIR)/run --seed $(GLS_SEED) \
-		--plusargs "$(call GLS_COCOTB_PLUSARGS,$(GLS_SEED))" --result $@ > $(GLS_DIR)/test.log 2>&1 || true
-	@grep -E '^(pass|FAIL|gls-cocotb):' $(GLS_DIR)/test.log || true
-	@test -s $@ || echo "0 1" > $@
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/formal $(BUILD)/cov $(BUILD)/mutants
