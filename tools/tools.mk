@@ -96,20 +96,3 @@ TOOL_VERSIONS = $(GATESYN) --version; $(POPPY) --version; $(EQCHECK) --version; 
 # the paths and timing checks of the cell models off:
 # $(call GLS_SIM_RUN,file list,top,seed,log)
 GLS_SIM_RUN = $(POPPY) sim --timescale $(SIM_TIMESCALE) -nospecify -f $(1) --top $(2) --seed $(3) > $(4) 2>&1
-
-# A netlist under cocotb is compiled through poppy's Verilator interface, in two
-# states, because the four-state run with the VPI plug-in took 60 ms a cycle on
-# a 39,000-cell netlist, some 300 times longer:
-# $(call GLS_COCOTB_BUILD,file list,top,folder,public config,cocotb lib dir,cocotb share dir,log)
-# poppy writes the image of the design itself and holds it whole in memory,
-# about 7 MB a thousand cells, so one build job and its optimizations off (-O0)
-# keep the peak lowest. --output-split and the C++ optimization level change
-# nothing there, as only the harness is compiled by the C++ compiler.
-GLS_BUILD_JOBS ?= 1
-GLS_BUILD_OPT ?= -O0
-GLS_COCOTB_BUILD = $(POPPY) verilate -cc --exe --build $(GLS_BUILD_OPT) -Mdir $(3) --top-module $(2) --prefix Vtop -o $(2) \
-	--vpi $(4) -LDFLAGS "-Wl,-rpath,$(5) -L$(5) -lcocotbvpi_verilator" --timescale $(SIM_TIMESCALE) \
-	--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-	--build-jobs $(GLS_BUILD_JOBS) -j $(GLS_BUILD_JOBS) -f $(1) $(6)/lib/verilator/verilator.cpp > $(7) 2>&1
-# its run-time arguments: every register and memory word from a random value
-GLS_COCOTB_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+$(1)
