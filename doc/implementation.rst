@@ -1,0 +1,259 @@
+Implementation
+==============
+
+This document gives the synthesis, layout and gate-level results of the block
+and the settings behind them. The measured results that the requirements set
+targets for are in the README's table of measured results.
+
+Synthesis
+---------
+
+Synthesis at the slow corner (``make synth``, one unit at a time) gives the
+following. Slack is by the synthesis layout estimate, and synthesis sizes
+cells down until it is nearly zero. The headroom is the time that synthesis
+reports to spare for a build for speed, and the design rule for layout is at
+least 208 ps, a tenth of the period. No unit has a path from an input other
+than its reset to an output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - registers
+     - macros
+     - worst slack (ps)
+     - headroom (ps)
+     - commit
+   * - mt_enc
+     - 38,881
+     - 4,975
+     - 10
+     - +19.7
+     - 891
+     - d49ec8a
+   * - mt_sbuf
+     - 89,475
+     - 23,535
+     - 204
+     - +46.9
+     - 960
+     - d49ec8a
+   * - mt_dec
+     - 273,784
+     - 52,437
+     - 133
+     - +4.2
+     - 947
+     - d49ec8a
+   * - mt_det
+     - 1,604,099
+     - 335,143
+     - 80
+     - +6.3
+     - 895
+     - d49ec8a
+   * - mt_reg
+     - 11,330
+     - 2,632
+     - 0
+     - +58.3
+     - 569
+     - c2a838b
+   * - mt_sched
+     - 9,358
+     - 2,261
+     - 0
+     - +11.9
+     - 868
+     - d49ec8a
+   * - mt_out
+     - 6,543
+     - 1,714
+     - 0
+     - +525.7
+     - 1,051
+     - d49ec8a
+   * - mt_rec
+     - 24,096
+     - 7,264
+     - 0
+     - +79.9
+     - 980
+     - d49ec8a
+   * - mt_top
+     - 1,988,044
+     - 422,281
+     - 427
+     - +4.1
+     - 1,016
+     - d945112
+
+Every unit has more than twice the headroom that the rule asks, so no unit
+was pipelined for it. The detector's alpha store was changed to avoid read
+and write collisions, and its recursion and the fan-out of its configuration
+were shortened on the way, which raised its headroom from 832 to 894 ps and
+its area by 9%. The unit figures come from one ``make synth`` run of every
+unit on the RTL of d49ec8a, which differs from the current RTL only in
+mt_reg's record interrupt (c2a838b), and mt_reg and the full design were
+synthesized again on the current RTL. The full design took 10.3 minutes with
+a peak of 12.7 GB.
+
+Layout
+------
+
+``make pnr`` takes each block of ``syn/blocks.mk`` through synthesis with its
+own parameters, the stock OpenROAD flow with the router named in ``tools/``
+and the sign-off checks of ``syn/signoff.tcl``, then proves the routed
+netlist equal to the RTL of the same parameters. Every block uses the one
+flow configuration ``syn/config.mk`` and the constraints
+``syn/constraints.sdc``. The decoder (about 270,000 cells) and the detector
+(about 1.6 million) are laid out unit by unit. mt_det_engine is one of the
+detector's 16 identical engines. The rest of the detector, its fetch and
+write units, sequencer and elastic buffers (about 100,000 cells), and the
+decoder's queue and top are not laid out. Every block is laid out at
+its shipped parameters, so no block was reduced. A block passes with every
+net routed, no violation in the router's DRC report, no negative setup or
+hold slack at the slow (WC) and fast (BC) corners, and the equivalence proof.
+Every block passes.
+``scripts/pnr_report.py`` checks every block's reports and prints the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - result
+     - commit
+   * - mt_enc
+     - 38,881
+     - 10
+     - +290.2 / +1,020.0
+     - +57.7 / +15.7
+     - passes
+     - b8b57e6
+   * - mt_rec
+     - 24,096
+     - 0
+     - +846.7 / +1,150.7
+     - +58.6 / +17.6
+     - passes
+     - 967b4c2
+   * - mt_reg
+     - 11,330
+     - 0
+     - +199.7 / +748.7
+     - +62.2 / +19.7
+     - passes
+     - a5aad4d
+   * - mt_sched
+     - 9,358
+     - 0
+     - +360.8 / +921.2
+     - +64.1 / +18.4
+     - passes
+     - beb8aea
+   * - mt_out
+     - 6,543
+     - 0
+     - +887.3 / +1,170.3
+     - +50.9 / +15.0
+     - passes
+     - dd58272
+   * - mt_sbuf
+     - 89,475
+     - 204
+     - +9.3 / +808.5
+     - +56.1 / +10.0
+     - passes
+     - 9a01fa4
+   * - mt_lseq
+     - 104,728
+     - 0
+     - +142.2 / +529.9
+     - +46.2 / +13.2
+     - passes
+     - beb8aea
+   * - mt_cnu
+     - 139,979
+     - 36
+     - +1.8 / +475.5
+     - +78.4 / +15.7
+     - passes
+     - d2b5327
+   * - mt_shf
+     - 36,475
+     - 97
+     - +15.7 / +747.1
+     - +53.3 / +5.5
+     - passes
+     - 201d591
+   * - mt_synd
+     - 7,023
+     - 0
+     - +553.7 / +1,000.7
+     - +32.3 / +11.4
+     - passes
+     - dd58272
+   * - mt_det_engine
+     - 93,941
+     - 5
+     - +480.8 / +1,115.9
+     - +37.0 / +2.6
+     - passes
+     - d2b5327
+
+Port inputs reach their first register before the clock does, by the
+insertion delay of the tree, so hold repair pads the inputs after the clock
+tree (``syn/cts_hold.tcl``). The large units (``PNR_LARGE_UNITS``: mt_lseq,
+mt_sbuf, mt_cnu, mt_shf and mt_det_engine) build their clock tree to a 30 ps
+skew limit, and their hold repair may use the kit's delay cells. The
+settings of one block are kept in ``syn/blocks/<block>.mk``:
+
+- mt_sbuf places its 204 macros at full size inside a 30 um ring along the
+  die edge, where its port registers and their hold cells sit, and takes its
+  clock on M7 at the centre of the die. That pin cut the latest clock latency
+  from 787 to about 500 ps. The parent must bring the clock down to M7 at the
+  middle of the block.
+- mt_cnu runs on a 60% die, which shortens its tree, and lets the hold hook
+  place delay cells first. mt_cnu and mt_shf repair their timing once more
+  on the extracted wires after detailed routing, where the sign-off had
+  found paths 10 to 27 ps worse than global routing had estimated.
+- The register files of mt_cnu, mt_shf and mt_det_engine have 24 nm pin
+  stubs beside the macro's own supply straps. mt_cnu and mt_det_engine move
+  each register file by at most 72 nm so that its pins lie between the M5
+  tracks (``syn/regfile_pin_tracks.tcl``), and mt_shf blocks V4 over the pin
+  columns during detailed routing.
+- mt_shf keeps its macros 25 um inside the die edge, so that the routes from
+  its 8,000 pins have room.
+
+The slow-corner setup slack of mt_sbuf (+9.3 ps), mt_cnu (+1.8 ps) and
+mt_shf (+15.7 ps) is thin, so a change of their netlists can turn it
+negative. The RTL of each block is unchanged from the commit named to the
+current tree. A run took 1.7 to 30 minutes and at most 4 GB.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the full design is simulated in four states from
+unknown values, with the platform's cell models and the macro simulation
+models, without cell delays. The figures below come from the netlist of the
+current RTL (d945112, 1,988,044 cells).
+
+``make gls-reset`` checks that ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tlast``, ``m_axis_tuser``, ``pready``, ``pslverr``, ``irq``,
+``s_axis_enc_tready``, ``m_axis_enc_tvalid`` and ``m_axis_enc_tlast`` are
+known two cycles after reset and for 64 idle cycles after that. It passed in
+20 s with a peak of 2.5 GB.
+
+``make gls-test`` runs ``dv/tests/gls/tb_gls_test.sv`` on the netlist. The
+testbench reads ID, loads and applies a parameter set and reads it back,
+pushes two jobs and sends two sectors at the full rate. It checks both
+264-beat packets beat by beat, then the status, interrupt, counter and
+record registers, against values that the model writes before the run. Any
+unknown bit on a compared output fails the test. It passed with seed 1 in
+3.0 minutes (13,511 cycles) with a peak of 3.8 GB, and with seeds 1 and 2 on
+the netlist of d49ec8a. The same testbench passes on the RTL in 17 s.
