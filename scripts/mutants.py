@@ -239,7 +239,23 @@ def read_resolved():
 
 # drawing
 
-def candidates(patterns):
+def changed_lines(since):
+    """Line numbers of every line added or changed in rtl/ since a commit, by file."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed = {}
+    file = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and file:
+            start, _, length = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", text).groups()
+            count = 1 if length is None else int(length)
+            changed.setdefault(file, set()).update(range(int(start), int(start) + count))
+    return changed
+
+
+def candidates(patterns, changed=None):
     rows = []
     paths = sorted({p for pattern in patterns for p in ROOT.glob(pattern)})
     for path in paths:
@@ -247,6 +263,8 @@ def candidates(patterns):
         for number, text in enumerate(path.read_text().splitlines(), 1):
             body = text.split("//")[0]
             if not body.strip() or SKIP.match(text):
+                continue
+            if changed is not None and number not in changed.get(rel, ()):
                 continue
             if any(re.search(op[1], body) for op in OPERATORS):
                 rows.append(f"{rel}:{number}")
@@ -283,14 +301,16 @@ def draw(args):
     for r in rows:
         count[r["kind"]] += 1
     units = args.units.split(",")
+    changed = changed_lines(args.since) if args.since else None
     added = []
     for kind in ("control", "datapath"):
-        want = args.per_kind - count[kind]
+        # a draw on changed lines adds its own count, half of it in control logic
+        want = (args.add + (kind == "control")) // 2 if args.since else args.per_kind - count[kind]
         pool = []
         for unit in units:
             unit_kind, patterns, _ = UNITS[unit]
             if unit_kind == kind:
-                pool += [(unit, c) for c in candidates(patterns)]
+                pool += [(unit, c) for c in candidates(patterns, changed)]
         order = shuffled([c for _, c in pool], args.work)
         unit_of = {c: u for u, c in pool}
         for place in order:
@@ -524,6 +544,8 @@ def main():
     d = sub.add_parser("draw", help="add rows for units not drawn yet")
     d.add_argument("--units", required=True)
     d.add_argument("--per-kind", type=int, default=15)
+    d.add_argument("--since", default="", help="draw only on lines of rtl/ changed since this commit")
+    d.add_argument("--add", type=int, default=6, help="rows to add with --since, half in control logic")
     r = sub.add_parser("run", help="apply each row to a copy and run its one test")
     r.add_argument("--keep", action="store_true", help="keep the copies of killed rows too")
     s = sub.add_parser("survey", help="apply each row to a copy and run every test of its unit alone")
