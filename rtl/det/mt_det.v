@@ -34,6 +34,11 @@ module mt_det (
   localparam BRANCHES = 32;
   localparam STATES = 16;
   localparam IDEAL_W = 10;
+  localparam SETS2 = 8;
+  localparam READER_IDEAL0_W = BRANCHES * IDEAL_W;
+  localparam READER_IDEAL1_W = STATES * IDEAL_W;
+  localparam READER_IDEAL2_W = SETS2 * IDEAL_W;
+  localparam READER_COEF_W = NP_SETS * COEF_W;
   localparam SUB_BITS = 64;
   localparam SLOT_LLR_W = SUB_BITS * LLR_W;
   localparam SLOT_INDEX_W = 2;
@@ -99,9 +104,9 @@ module mt_det (
   reg [PERIOD_W-1:0] started_q;
   reg [DRAIN_W-1:0] drain_q;
 
-  reg [BRANCHES*IDEAL_W-1:0] ideal0_q;
-  reg [STATES*IDEAL_W-1:0] ideal1_q;
-  reg [8*IDEAL_W-1:0] ideal2_q;
+  reg [READERS*READER_IDEAL0_W-1:0] ideal0_q;
+  reg [READERS*READER_IDEAL1_W-1:0] ideal1_q;
+  reg [READERS*READER_IDEAL2_W-1:0] ideal2_q;
 
   wire go_accept;
   wire kill_go;
@@ -115,9 +120,12 @@ module mt_det (
   wire pass_issued;
   wire writes_landed;
 
-  wire [NP_SETS*COEF_W-1:0] coef_1;
-  wire [NP_SETS*COEF_W-1:0] coef_2;
-  wire [SHIFT_W-1:0] dshift;
+  wire [READERS*TARGET_W-1:0] targets;
+  wire [READERS*NP_W-1:0] predictors;
+  wire [READERS*READER_COEF_W-1:0] coef_1;
+  wire [READERS*READER_COEF_W-1:0] coef_2;
+  wire [READERS*SHIFT_W-1:0] dshift;
+  wire [MODE_W-1:0] mode;
   wire [SHIFT_W-1:0] ashift;
   wire [OSHIFT_W-1:0] oshift;
 
@@ -291,36 +299,51 @@ module mt_det (
     end
   end
 
+  // target sums and predictors of each reader
+  assign targets = {param_q[PS_TAPS1_LSB+:TARGET_W], param_q[PS_TAPS_LSB+:TARGET_W]};
+  assign predictors = {param_q[PS_NP1_LSB+:NP_W], param_q[PS_NP_LSB+:NP_W]};
+  assign dshift = {param_q[PS_DSHIFT1_LSB+:SHIFT_W], param_q[PS_DSHIFT_LSB+:SHIFT_W]};
+  assign mode = param_q[PS_MODE_LSB+:MODE_W];
+
+  genvar r;
   genvar b;
   generate
-    for (b = 0; b < BRANCHES; b = b + 1) begin : g_ideal0
-      localparam [TAPS-1:0] BITS = b;
-      always @(posedge clk) begin
-        ideal0_q[b*IDEAL_W+:IDEAL_W] <= ideal_sum(BITS, param_q[PS_TAPS_LSB+:TAPS*TAP_W], 5);
-      end
-    end
+    for (r = 0; r < READERS; r = r + 1) begin : g_reader
+      wire [TARGET_W-1:0] reader_taps;
+      wire [NP_W-1:0] reader_predictors;
 
-    for (b = 0; b < STATES; b = b + 1) begin : g_ideal1
-      localparam [TAPS-1:0] BITS = b;
-      always @(posedge clk) begin
-        ideal1_q[b*IDEAL_W+:IDEAL_W] <= ideal_sum(BITS, param_q[PS_TAPS_LSB+:TAPS*TAP_W], 4);
-      end
-    end
+      assign reader_taps = targets[r*TARGET_W+:TARGET_W];
+      assign reader_predictors = predictors[r*NP_W+:NP_W];
 
-    for (b = 0; b < 8; b = b + 1) begin : g_ideal2
-      localparam [TAPS-1:0] BITS = b;
-      always @(posedge clk) begin
-        ideal2_q[b*IDEAL_W+:IDEAL_W] <= ideal_sum(BITS, param_q[PS_TAPS_LSB+:TAPS*TAP_W], 3);
+      for (b = 0; b < BRANCHES; b = b + 1) begin : g_ideal0
+        localparam [TAPS-1:0] BITS = b;
+        always @(posedge clk) begin
+          ideal0_q[r*READER_IDEAL0_W+b*IDEAL_W+:IDEAL_W] <= ideal_sum(BITS, reader_taps, 5);
+        end
       end
-    end
 
-    for (b = 0; b < NP_SETS; b = b + 1) begin : g_coef
-      assign coef_1[b*COEF_W+:COEF_W] = param_q[PS_NP_LSB+2*COEF_W*b+:COEF_W];
-      assign coef_2[b*COEF_W+:COEF_W] = param_q[PS_NP_LSB+2*COEF_W*b+COEF_W+:COEF_W];
+      for (b = 0; b < STATES; b = b + 1) begin : g_ideal1
+        localparam [TAPS-1:0] BITS = b;
+        always @(posedge clk) begin
+          ideal1_q[r*READER_IDEAL1_W+b*IDEAL_W+:IDEAL_W] <= ideal_sum(BITS, reader_taps, 4);
+        end
+      end
+
+      for (b = 0; b < SETS2; b = b + 1) begin : g_ideal2
+        localparam [TAPS-1:0] BITS = b;
+        always @(posedge clk) begin
+          ideal2_q[r*READER_IDEAL2_W+b*IDEAL_W+:IDEAL_W] <= ideal_sum(BITS, reader_taps, 3);
+        end
+      end
+
+      for (b = 0; b < NP_SETS; b = b + 1) begin : g_coef
+        assign coef_1[r*READER_COEF_W+b*COEF_W+:COEF_W] = reader_predictors[2*COEF_W*b+:COEF_W];
+        assign coef_2[r*READER_COEF_W+b*COEF_W+:COEF_W] =
+            reader_predictors[2*COEF_W*b+COEF_W+:COEF_W];
+      end
     end
   endgenerate
 
-  assign dshift = param_q[PS_DSHIFT_LSB+:SHIFT_W];
   assign ashift = param_q[PS_ASHIFT_LSB+:SHIFT_W];
   assign oshift = param_q[PS_OSHIFT_LSB+:OSHIFT_W];
 
@@ -415,6 +438,7 @@ module mt_det (
           .ashift(ashift),
           .oshift(oshift),
           .oscale(param_q[PS_OSCALE_LSB+:OSCALE_W]),
+          .mode(mode),
           .llr_words(llr_words[e*SLOT_LLR_W+:SLOT_LLR_W]),
           .subwindow_done(subwindow_done[e])
       );

@@ -15,7 +15,7 @@ module mt_det_acs (
 
   localparam BRANCHES = 32;
   localparam STATES = 16;
-  localparam GAMMA_W = 14;
+  localparam GAMMA_W = 15;
   localparam DIFFERENCE_W = GAMMA_W + 1;
   localparam VECTOR_W = STATES * METRIC_W;
 

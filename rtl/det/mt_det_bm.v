@@ -12,6 +12,7 @@ module mt_det_bm (
     coef_1,
     coef_2,
     dshift,
+    reader_enable,
     ashift,
     gamma,
     gamma_difference
@@ -25,231 +26,113 @@ module mt_det_bm (
   localparam STATES = 16;
   localparam SETS2 = 8;
   localparam IDEAL_W = 10;
-  localparam NOISE_W = 10;
-  localparam PROD_W = 15;
-  localparam SUM_W = PROD_W + 1;
-  localparam QUOT_W = SUM_W - 4;
-  localparam WEIGHT_W = 12;
-  localparam CLAMP_W = 7;
   localparam SQUARE_W = 12;
+  localparam DISTANCE_W = SQUARE_W + 1;
   localparam AMETRIC_W = 14;
-  localparam GAMMA_W = 14;
+  localparam AMETRIC_STAGES = 6;
+  localparam GAMMA_W = 15;
   localparam DIFFERENCE_W = GAMMA_W + 1;
-  localparam signed [WEIGHT_W-1:0] W_MAX = 63;
-  localparam signed [SUM_W-1:0] ROUND_HALF = 8;
+  localparam READER_IDEAL0_W = BRANCHES * IDEAL_W;
+  localparam READER_IDEAL1_W = STATES * IDEAL_W;
+  localparam READER_IDEAL2_W = SETS2 * IDEAL_W;
+  localparam READER_COEF_W = NP_SETS * COEF_W;
+  localparam READER_SQUARE_W = BRANCHES * SQUARE_W;
 
   input wire clk;
-  input wire [SAMPLE_ERASED_W-1:0] sample;
-  input wire [SAMPLE_ERASED_W-1:0] sample_1;
-  input wire [SAMPLE_ERASED_W-1:0] sample_2;
+  input wire [READERS*SAMPLE_ERASED_W-1:0] sample;
+  input wire [READERS*SAMPLE_ERASED_W-1:0] sample_1;
+  input wire [READERS*SAMPLE_ERASED_W-1:0] sample_2;
   input wire [LLR_W-1:0] apriori;
-  input wire [BRANCHES*IDEAL_W-1:0] ideal_0;
-  input wire [STATES*IDEAL_W-1:0] ideal_1;
-  input wire [SETS2*IDEAL_W-1:0] ideal_2;
-  input wire [NP_SETS*COEF_W-1:0] coef_1;
-  input wire [NP_SETS*COEF_W-1:0] coef_2;
-  input wire [SHIFT_W-1:0] dshift;
+  input wire [READERS*READER_IDEAL0_W-1:0] ideal_0;
+  input wire [READERS*READER_IDEAL1_W-1:0] ideal_1;
+  input wire [READERS*READER_IDEAL2_W-1:0] ideal_2;
+  input wire [READERS*READER_COEF_W-1:0] coef_1;
+  input wire [READERS*READER_COEF_W-1:0] coef_2;
+  input wire [READERS*SHIFT_W-1:0] dshift;
+  input wire [READERS-1:0] reader_enable;
   input wire [SHIFT_W-1:0] ashift;
   output wire [BRANCHES*GAMMA_W-1:0] gamma;
   output wire [STATES*DIFFERENCE_W-1:0] gamma_difference;
 
-  wire signed [NOISE_W-1:0] received_0;
-  wire signed [NOISE_W-1:0] received_1;
-  wire signed [NOISE_W-1:0] received_2;
-  wire erased_0;
-  wire erased_1;
-  wire erased_2;
+  wire [READERS*READER_SQUARE_W-1:0] square;
+  wire [READERS-1:0] erased;
 
-  reg signed [NOISE_W-1:0] noise0_s1[0:BRANCHES-1];
-  reg signed [NOISE_W-1:0] noise1_s1[0:STATES-1];
-  reg signed [NOISE_W-1:0] noise2_s1[0:SETS2-1];
-  reg erased_s1;
-  reg signed [AMETRIC_W-1:0] ametric_s1;
+  reg signed [AMETRIC_W-1:0] ametric_q[0:AMETRIC_STAGES-1];
+  reg [DISTANCE_W-1:0] distance_s6[0:BRANCHES-1];
+  reg signed [GAMMA_W-1:0] gamma_s7[0:BRANCHES-1];
+  reg signed [DIFFERENCE_W-1:0] difference_s7[0:STATES-1];
+  wire signed [AMETRIC_W-1:0] ametric_s6;
 
-  reg signed [PROD_W-1:0] prod1_s2[0:BRANCHES-1];
-  reg signed [PROD_W-1:0] prod2_s2[0:BRANCHES-1];
-  reg signed [NOISE_W-1:0] noise0_s2[0:BRANCHES-1];
-  reg erased_s2;
-  reg signed [AMETRIC_W-1:0] ametric_s2;
-
-  reg signed [QUOT_W-1:0] quot_s3[0:BRANCHES-1];
-  reg signed [NOISE_W-1:0] noise0_s3[0:BRANCHES-1];
-  reg erased_s3;
-  reg signed [AMETRIC_W-1:0] ametric_s3;
-
-  reg signed [CLAMP_W-1:0] clamp_s4[0:BRANCHES-1];
-  reg erased_s4;
-  reg signed [AMETRIC_W-1:0] ametric_s4;
-
-  reg [SQUARE_W-1:0] square_s5[0:BRANCHES-1];
-  reg erased_s5;
-  reg signed [AMETRIC_W-1:0] ametric_s5;
-
-  reg signed [GAMMA_W-1:0] gamma_s6[0:BRANCHES-1];
-  reg signed [DIFFERENCE_W-1:0] difference_s6[0:STATES-1];
-  wire [SQUARE_W-1:0] distance[0:BRANCHES-1];
-
-  assign received_0 = {{(NOISE_W - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample[SAMPLE_W-1:0]};
-  assign received_1 = {{(NOISE_W - SAMPLE_W) {sample_1[SAMPLE_W-1]}}, sample_1[SAMPLE_W-1:0]};
-  assign received_2 = {{(NOISE_W - SAMPLE_W) {sample_2[SAMPLE_W-1]}}, sample_2[SAMPLE_W-1:0]};
-  assign erased_0   = sample[SAMPLE_W];
-  assign erased_1   = sample_1[SAMPLE_W];
-  assign erased_2   = sample_2[SAMPLE_W];
-
+  integer index;
   genvar b;
+  genvar r;
 
-  // noise terms and a-priori metric
+  // whitened noise squares, one unit a reader
   generate
-    for (b = 0; b < BRANCHES; b = b + 1) begin : g_noise0
-      always @(posedge clk) begin
-        noise0_s1[b] <= received_0 - $signed(ideal_0[b*IDEAL_W+:IDEAL_W]);
-      end
+    for (r = 0; r < READERS; r = r + 1) begin : g_reader
+      mt_det_distance u_distance (
+          .clk(clk),
+          .sample(sample[r*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+          .sample_1(sample_1[r*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+          .sample_2(sample_2[r*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
+          .ideal_0(ideal_0[r*READER_IDEAL0_W+:READER_IDEAL0_W]),
+          .ideal_1(ideal_1[r*READER_IDEAL1_W+:READER_IDEAL1_W]),
+          .ideal_2(ideal_2[r*READER_IDEAL2_W+:READER_IDEAL2_W]),
+          .coef_1(coef_1[r*READER_COEF_W+:READER_COEF_W]),
+          .coef_2(coef_2[r*READER_COEF_W+:READER_COEF_W]),
+          .square(square[r*READER_SQUARE_W+:READER_SQUARE_W]),
+          .erased(erased[r])
+      );
     end
+  endgenerate
 
-    for (b = 0; b < STATES; b = b + 1) begin : g_noise1
-      always @(posedge clk) begin
-        if (erased_1) begin
-          noise1_s1[b] <= {NOISE_W{1'b0}};
-        end else begin
-          noise1_s1[b] <= received_1 - $signed(ideal_1[b*IDEAL_W+:IDEAL_W]);
-        end
-      end
+  // a-priori metric, alongside the distances
+  always @(posedge clk) begin
+    ametric_q[0] <= $signed({{(AMETRIC_W - LLR_W) {apriori[LLR_W-1]}}, apriori}) <<< ashift;
+    for (index = 1; index < AMETRIC_STAGES; index = index + 1) begin
+      ametric_q[index] <= ametric_q[index-1];
     end
+  end
 
-    for (b = 0; b < SETS2; b = b + 1) begin : g_noise2
+  assign ametric_s6 = ametric_q[AMETRIC_STAGES-1];
+
+  // A reader left out by the mode or erased at this bit adds nothing, so the
+  // reader-0 mode gives the single-reader distance whatever reader 1 carries.
+  generate
+    for (b = 0; b < BRANCHES; b = b + 1) begin : g_distance
+      wire [SQUARE_W-1:0] part_0;
+      wire [SQUARE_W-1:0] part_1;
+
+      assign part_0 = (reader_enable[0] && !erased[0]) ?
+          square[b*SQUARE_W+:SQUARE_W] >> dshift[0+:SHIFT_W] : {SQUARE_W{1'b0}};
+      assign part_1 = (reader_enable[1] && !erased[1]) ?
+          square[READER_SQUARE_W+b*SQUARE_W+:SQUARE_W] >> dshift[SHIFT_W+:SHIFT_W] :
+          {SQUARE_W{1'b0}};
+
       always @(posedge clk) begin
-        if (erased_2) begin
-          noise2_s1[b] <= {NOISE_W{1'b0}};
-        end else begin
-          noise2_s1[b] <= received_2 - $signed(ideal_2[b*IDEAL_W+:IDEAL_W]);
-        end
+        distance_s6[b] <= {1'b0, part_0} + {1'b0, part_1};
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    erased_s1  <= erased_0;
-    ametric_s1 <= $signed({{(AMETRIC_W - LLR_W) {apriori[LLR_W-1]}}, apriori}) <<< ashift;
-  end
-
-  // predictor products
-  generate
-    for (b = 0; b < BRANCHES; b = b + 1) begin : g_product
-      wire signed [PROD_W-1:0] coef1_wide;
-      wire signed [PROD_W-1:0] coef2_wide;
-      wire signed [PROD_W-1:0] noise1_wide;
-      wire signed [PROD_W-1:0] noise2_wide;
-
-      assign coef1_wide = {
-        {(PROD_W - COEF_W) {coef_1[(b%NP_SETS)*COEF_W+COEF_W-1]}},
-        coef_1[(b%NP_SETS)*COEF_W+:COEF_W]
-      };
-      assign coef2_wide = {
-        {(PROD_W - COEF_W) {coef_2[(b%NP_SETS)*COEF_W+COEF_W-1]}},
-        coef_2[(b%NP_SETS)*COEF_W+:COEF_W]
-      };
-      assign noise1_wide = {{(PROD_W - NOISE_W) {noise1_s1[b/2][NOISE_W-1]}}, noise1_s1[b/2]};
-      assign noise2_wide = {{(PROD_W - NOISE_W) {noise2_s1[b/4][NOISE_W-1]}}, noise2_s1[b/4]};
-
-      always @(posedge clk) begin
-        prod1_s2[b]  <= coef1_wide * noise1_wide;
-        prod2_s2[b]  <= coef2_wide * noise2_wide;
-        noise0_s2[b] <= noise0_s1[b];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    erased_s2  <= erased_s1;
-    ametric_s2 <= ametric_s1;
-  end
-
-  // prediction, rounded to whole sample units
-  generate
-    for (b = 0; b < BRANCHES; b = b + 1) begin : g_predict
-      // the low bits are dropped by the shift
-      // verilator lint_off UNUSEDSIGNAL
-      wire signed [SUM_W-1:0] sum;
-      // verilator lint_on UNUSEDSIGNAL
-
-      assign sum = {prod1_s2[b][PROD_W-1], prod1_s2[b]} + {prod2_s2[b][PROD_W-1], prod2_s2[b]} +
-          ROUND_HALF;
-
-      always @(posedge clk) begin
-        quot_s3[b]   <= sum[SUM_W-1:4];
-        noise0_s3[b] <= noise0_s2[b];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    erased_s3  <= erased_s2;
-    ametric_s3 <= ametric_s2;
-  end
-
-  // whitened noise and clamp
-  generate
-    for (b = 0; b < BRANCHES; b = b + 1) begin : g_clamp
-      wire signed [WEIGHT_W-1:0] weight;
-
-      assign weight = {{(WEIGHT_W - NOISE_W) {noise0_s3[b][NOISE_W-1]}}, noise0_s3[b]} -
-          {{(WEIGHT_W - QUOT_W) {quot_s3[b][QUOT_W-1]}}, quot_s3[b]};
-
-      always @(posedge clk) begin
-        if (weight > W_MAX) begin
-          clamp_s4[b] <= W_MAX[CLAMP_W-1:0];
-        end else if (weight < -W_MAX) begin
-          clamp_s4[b] <= -W_MAX[CLAMP_W-1:0];
-        end else begin
-          clamp_s4[b] <= weight[CLAMP_W-1:0];
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    erased_s4  <= erased_s3;
-    ametric_s4 <= ametric_s3;
-  end
-
-  // square
-  generate
-    for (b = 0; b < BRANCHES; b = b + 1) begin : g_square
-      wire [CLAMP_W-2:0] magnitude;
-      wire [2*(CLAMP_W-1)-1:0] product;
-
-      assign magnitude = clamp_s4[b][CLAMP_W-1] ? -clamp_s4[b][CLAMP_W-2:0] :
-          clamp_s4[b][CLAMP_W-2:0];
-      assign product = magnitude * magnitude;
-
-      always @(posedge clk) begin
-        square_s5[b] <= product[SQUARE_W-1:0];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    erased_s5  <= erased_s4;
-    ametric_s5 <= ametric_s4;
-  end
-
-  // distance and a-priori term
+  // branch metric and a-priori term
   generate
     for (b = 0; b < BRANCHES; b = b + 1) begin : g_gamma
       wire signed [GAMMA_W-1:0] distance_wide;
+      wire signed [GAMMA_W-1:0] ametric_wide;
 
-      assign distance[b] = erased_s5 ? {SQUARE_W{1'b0}} : square_s5[b] >> dshift;
-      assign distance_wide = {{(GAMMA_W - SQUARE_W) {1'b0}}, distance[b]};
+      assign distance_wide = {{(GAMMA_W - DISTANCE_W) {1'b0}}, distance_s6[b]};
+      assign ametric_wide  = {{(GAMMA_W - AMETRIC_W) {ametric_s6[AMETRIC_W-1]}}, ametric_s6};
 
       always @(posedge clk) begin
         if (b % 2 == 1) begin
-          gamma_s6[b] <= distance_wide + ametric_s5;
+          gamma_s7[b] <= distance_wide + ametric_wide;
         end else begin
-          gamma_s6[b] <= distance_wide;
+          gamma_s7[b] <= distance_wide;
         end
       end
 
-      assign gamma[b*GAMMA_W+:GAMMA_W] = gamma_s6[b];
+      assign gamma[b*GAMMA_W+:GAMMA_W] = gamma_s7[b];
     end
   endgenerate
 
@@ -264,19 +147,19 @@ module mt_det_bm (
       wire signed [DIFFERENCE_W-1:0] distance_1;
       wire signed [DIFFERENCE_W-1:0] ametric_wide;
 
-      assign distance_0 = {{(DIFFERENCE_W - SQUARE_W) {1'b0}}, distance[BRANCH_0]};
-      assign distance_1 = {{(DIFFERENCE_W - SQUARE_W) {1'b0}}, distance[BRANCH_1]};
-      assign ametric_wide = {{(DIFFERENCE_W - AMETRIC_W) {ametric_s5[AMETRIC_W-1]}}, ametric_s5};
+      assign distance_0   = {{(DIFFERENCE_W - DISTANCE_W) {1'b0}}, distance_s6[BRANCH_0]};
+      assign distance_1   = {{(DIFFERENCE_W - DISTANCE_W) {1'b0}}, distance_s6[BRANCH_1]};
+      assign ametric_wide = {{(DIFFERENCE_W - AMETRIC_W) {ametric_s6[AMETRIC_W-1]}}, ametric_s6};
 
       always @(posedge clk) begin
         if (FORWARD) begin
-          difference_s6[b] <= distance_0 - distance_1;
+          difference_s7[b] <= distance_0 - distance_1;
         end else begin
-          difference_s6[b] <= distance_0 - distance_1 - ametric_wide;
+          difference_s7[b] <= distance_0 - distance_1 - ametric_wide;
         end
       end
 
-      assign gamma_difference[b*DIFFERENCE_W+:DIFFERENCE_W] = difference_s6[b];
+      assign gamma_difference[b*DIFFERENCE_W+:DIFFERENCE_W] = difference_s7[b];
     end
   endgenerate
 

@@ -39,6 +39,7 @@ module mt_det_engine (
     ashift,
     oshift,
     oscale,
+    mode,
     llr_words,
     subwindow_done
 );
@@ -53,7 +54,7 @@ module mt_det_engine (
   localparam POSITION_W = 6;
   localparam HISTORY = 2;
   localparam IDEAL_W = 10;
-  localparam GAMMA_W = 14;
+  localparam GAMMA_W = 15;
   localparam DIFFERENCE_W = GAMMA_W + 1;
   localparam AMETRIC_W = 14;
   localparam VECTOR_W = STATES * METRIC_W;
@@ -62,7 +63,13 @@ module mt_det_engine (
   localparam HISTORY_W = HISTORY * SAMPLE_ERASED_W;
   localparam EXTENDED_W = SLOT_SAMPLES_W + HISTORY_W;
   localparam TAPS_W = (HISTORY + 1) * SAMPLE_ERASED_W;
-  localparam BM_LATENCY = 6;
+  localparam SETS2 = 8;
+  localparam READER_IDEAL0_W = BRANCHES * IDEAL_W;
+  localparam READER_IDEAL1_W = STATES * IDEAL_W;
+  localparam READER_IDEAL2_W = SETS2 * IDEAL_W;
+  localparam READER_COEF_W = NP_SETS * COEF_W;
+  localparam READER_TAPS_W = READERS * TAPS_W;
+  localparam BM_LATENCY = 7;
   localparam ISSUE_LATENCY = BM_LATENCY + 1;
   localparam ALPHA_ADDRESS_W = POSITION_W + 1;
   localparam CONTROL_W = 5 + ALPHA_ADDRESS_W;
@@ -97,15 +104,16 @@ module mt_det_engine (
   input wire backward_edge;
   input wire edge_capture;
   input wire alpha_bank;
-  input wire [BRANCHES*IDEAL_W-1:0] ideal_0;
-  input wire [STATES*IDEAL_W-1:0] ideal_1;
-  input wire [8*IDEAL_W-1:0] ideal_2;
-  input wire [NP_SETS*COEF_W-1:0] coef_1;
-  input wire [NP_SETS*COEF_W-1:0] coef_2;
-  input wire [SHIFT_W-1:0] dshift;
+  input wire [READERS*READER_IDEAL0_W-1:0] ideal_0;
+  input wire [READERS*READER_IDEAL1_W-1:0] ideal_1;
+  input wire [READERS*READER_IDEAL2_W-1:0] ideal_2;
+  input wire [READERS*READER_COEF_W-1:0] coef_1;
+  input wire [READERS*READER_COEF_W-1:0] coef_2;
+  input wire [READERS*SHIFT_W-1:0] dshift;
   input wire [SHIFT_W-1:0] ashift;
   input wire [OSHIFT_W-1:0] oshift;
   input wire [OSCALE_W-1:0] oscale;
+  input wire [MODE_W-1:0] mode;
   output wire [SLOT_LLR_W-1:0] llr_words;
   output wire subwindow_done;
 
@@ -124,23 +132,22 @@ module mt_det_engine (
   (* keep *) reg backward_edge_q;
   (* keep *) reg edge_capture_q;
   (* keep *) reg alpha_bank_q;
-  (* keep *) reg [BRANCHES*IDEAL_W-1:0] ideal_0_q;
-  (* keep *) reg [STATES*IDEAL_W-1:0] ideal_1_q;
-  (* keep *) reg [8*IDEAL_W-1:0] ideal_2_q;
-  (* keep *) reg [NP_SETS*COEF_W-1:0] coef_1_q;
-  (* keep *) reg [NP_SETS*COEF_W-1:0] coef_2_q;
-  (* keep *) reg [SHIFT_W-1:0] dshift_q;
+  (* keep *) reg [READERS*READER_IDEAL0_W-1:0] ideal_0_q;
+  (* keep *) reg [READERS*READER_IDEAL1_W-1:0] ideal_1_q;
+  (* keep *) reg [READERS*READER_IDEAL2_W-1:0] ideal_2_q;
+  (* keep *) reg [READERS*READER_COEF_W-1:0] coef_1_q;
+  (* keep *) reg [READERS*READER_COEF_W-1:0] coef_2_q;
+  (* keep *) reg [READERS*SHIFT_W-1:0] dshift_q;
   (* keep *) reg [SHIFT_W-1:0] ashift_q;
   (* keep *) reg [OSHIFT_W-1:0] oshift_q;
   (* keep *) reg [OSCALE_W-1:0] oscale_q;
+  (* keep *) reg [READERS-1:0] reader_enable_q;
 
-  reg [SLOT_SAMPLES_W-1:0] sample_q[0:SLOTS-1];
-  reg [HISTORY_W-1:0] history_q[0:SLOTS-1];
   reg [SLOT_LLR_W-1:0] llr_q[0:SLOTS-1];
 
-  reg [TAPS_W-1:0] forward_taps_q;
-  reg [TAPS_W-1:0] warmup_taps_q;
-  reg [TAPS_W-1:0] backward_taps_q;
+  wire [READER_TAPS_W-1:0] forward_taps;
+  wire [READER_TAPS_W-1:0] warmup_taps;
+  wire [READER_TAPS_W-1:0] backward_taps;
   reg [LLR_W-1:0] forward_apriori_q;
   reg [LLR_W-1:0] warmup_apriori_q;
   reg [LLR_W-1:0] backward_apriori_q;
@@ -158,10 +165,6 @@ module mt_det_engine (
 
   reg [SLOT_LLR_W-1:0] collect_q;
   reg done_q;
-
-  wire [EXTENDED_W-1:0] forward_extended;
-  wire [EXTENDED_W-1:0] warmup_extended;
-  wire [EXTENDED_W-1:0] backward_extended;
 
   wire [CONTROL_W-1:0] issue_tag;
   wire [CONTROL_W-1:0] acs_tag;
@@ -196,6 +199,19 @@ module mt_det_engine (
   wire llr_last;
   wire [POSITION_W-1:0] llr_position;
   wire [LLR_W-1:0] llr_value;
+
+  // the sample of every reader at one age, 0 for bit k, from a read stream
+  function [READERS*SAMPLE_ERASED_W-1:0] tap_of;
+    input [READER_TAPS_W-1:0] taps;
+    input integer age;
+    integer reader;
+    begin
+      for (reader = 0; reader < READERS; reader = reader + 1) begin
+        tap_of[reader*SAMPLE_ERASED_W+:SAMPLE_ERASED_W] =
+            taps[reader*TAPS_W+(HISTORY-age)*SAMPLE_ERASED_W+:SAMPLE_ERASED_W];
+      end
+    end
+  endfunction
 
   // Local copies of the broadcast controls and parameters keep the fanout of
   // the sequencer and parameter registers off the buffer read paths. They are
@@ -242,34 +258,74 @@ module mt_det_engine (
     oscale_q <= oscale;
   end
 
-  // sub-window buffers
-  always @(posedge clk) begin
-    if (fill_sample_valid) begin
-      if (fill_sample_history) begin
-        history_q[fill_sample_slot] <= fill_sample_word[SMP_WORD_W-HISTORY_W+:HISTORY_W];
-      end else begin
-        sample_q[fill_sample_slot][fill_sample_half*SMP_WORD_W+:SMP_WORD_W] <= fill_sample_word;
+  // readers that the mode adds to the branch metric, mode 3 as reader 0 alone
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_enable_q <= {{(READERS - 1) {1'b0}}, 1'b1};
+    end else begin
+      reader_enable_q[0] <= mode != MODE_READER1;
+      reader_enable_q[1] <= (mode == MODE_READER1) || (mode == MODE_JOINT);
+    end
+  end
+
+  // sub-window buffers, the samples of each reader with the two before them
+  genvar r;
+  generate
+    for (r = 0; r < READERS; r = r + 1) begin : g_reader
+      reg [SLOT_SAMPLES_W-1:0] sample_q[0:SLOTS-1];
+      reg [HISTORY_W-1:0] history_q[0:SLOTS-1];
+      reg [TAPS_W-1:0] forward_taps_q;
+      reg [TAPS_W-1:0] warmup_taps_q;
+      reg [TAPS_W-1:0] backward_taps_q;
+
+      wire [SMP_READER_W-1:0] fill_word;
+      wire [EXTENDED_W-1:0] forward_extended;
+      wire [EXTENDED_W-1:0] warmup_extended;
+      wire [EXTENDED_W-1:0] backward_extended;
+
+      assign fill_word = fill_sample_word[r*SMP_READER_W+:SMP_READER_W];
+
+      always @(posedge clk) begin
+        if (fill_sample_valid) begin
+          if (fill_sample_history) begin
+            history_q[fill_sample_slot] <= fill_word[SMP_READER_W-HISTORY_W+:HISTORY_W];
+          end else begin
+            sample_q[fill_sample_slot][fill_sample_half*SMP_READER_W+:SMP_READER_W] <= fill_word;
+          end
+        end
+        if (history_copy_q) begin
+          history_q[history_slot_q] <=
+              sample_q[history_slot_q-1'b1][SLOT_SAMPLES_W-HISTORY_W+:HISTORY_W];
+        end
       end
+
+      // three read streams
+      assign forward_extended  = {sample_q[forward_slot_q], history_q[forward_slot_q]};
+      assign warmup_extended   = {sample_q[warmup_slot_q], history_q[warmup_slot_q]};
+      assign backward_extended = {sample_q[backward_slot_q], history_q[backward_slot_q]};
+
+      always @(posedge clk) begin
+        forward_taps_q  <= forward_extended[forward_position_q*SAMPLE_ERASED_W+:TAPS_W];
+        warmup_taps_q   <= warmup_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
+        backward_taps_q <= backward_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
+      end
+
+      assign forward_taps[r*TAPS_W+:TAPS_W]  = forward_taps_q;
+      assign warmup_taps[r*TAPS_W+:TAPS_W]   = warmup_taps_q;
+      assign backward_taps[r*TAPS_W+:TAPS_W] = backward_taps_q;
     end
-    if (history_copy_q) begin
-      history_q[history_slot_q] <= sample_q[history_slot_q-1'b1][SLOT_SAMPLES_W-HISTORY_W+:HISTORY_W];
-    end
+  endgenerate
+
+  // a-priori buffers
+  always @(posedge clk) begin
     if (fill_llr_valid) begin
       llr_q[fill_llr_slot][fill_llr_half*LLR_WORD_W+:LLR_WORD_W] <= fill_llr_word;
     end
   end
 
-  // three read streams, each bit with the two samples before it
-  assign forward_extended  = {sample_q[forward_slot_q], history_q[forward_slot_q]};
-  assign warmup_extended   = {sample_q[warmup_slot_q], history_q[warmup_slot_q]};
-  assign backward_extended = {sample_q[backward_slot_q], history_q[backward_slot_q]};
-
   always @(posedge clk) begin
-    forward_taps_q <= forward_extended[forward_position_q*SAMPLE_ERASED_W+:TAPS_W];
-    warmup_taps_q <= warmup_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
-    backward_taps_q <= backward_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
-    forward_apriori_q <= llr_q[forward_slot_q][forward_position_q*LLR_W+:LLR_W];
-    warmup_apriori_q <= llr_q[warmup_slot_q][reverse_position_q*LLR_W+:LLR_W];
+    forward_apriori_q  <= llr_q[forward_slot_q][forward_position_q*LLR_W+:LLR_W];
+    warmup_apriori_q   <= llr_q[warmup_slot_q][reverse_position_q*LLR_W+:LLR_W];
     backward_apriori_q <= llr_q[backward_slot_q][reverse_position_q*LLR_W+:LLR_W];
   end
 
@@ -308,9 +364,9 @@ module mt_det_engine (
       .FORWARD(1)
   ) u_forward_bm (
       .clk(clk),
-      .sample(forward_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
-      .sample_1(forward_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
-      .sample_2(forward_taps_q[0+:SAMPLE_ERASED_W]),
+      .sample(tap_of(forward_taps, 0)),
+      .sample_1(tap_of(forward_taps, 1)),
+      .sample_2(tap_of(forward_taps, 2)),
       .apriori(forward_apriori_q),
       .ideal_0(ideal_0_q),
       .ideal_1(ideal_1_q),
@@ -318,6 +374,7 @@ module mt_det_engine (
       .coef_1(coef_1_q),
       .coef_2(coef_2_q),
       .dshift(dshift_q),
+      .reader_enable(reader_enable_q),
       .ashift(ashift_q),
       .gamma(forward_gamma),
       .gamma_difference(forward_difference)
@@ -327,9 +384,9 @@ module mt_det_engine (
       .FORWARD(0)
   ) u_warmup_bm (
       .clk(clk),
-      .sample(warmup_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
-      .sample_1(warmup_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
-      .sample_2(warmup_taps_q[0+:SAMPLE_ERASED_W]),
+      .sample(tap_of(warmup_taps, 0)),
+      .sample_1(tap_of(warmup_taps, 1)),
+      .sample_2(tap_of(warmup_taps, 2)),
       .apriori(warmup_apriori_q),
       .ideal_0(ideal_0_q),
       .ideal_1(ideal_1_q),
@@ -337,6 +394,7 @@ module mt_det_engine (
       .coef_1(coef_1_q),
       .coef_2(coef_2_q),
       .dshift(dshift_q),
+      .reader_enable(reader_enable_q),
       .ashift(ashift_q),
       .gamma(warmup_gamma),
       .gamma_difference(warmup_difference)
@@ -346,9 +404,9 @@ module mt_det_engine (
       .FORWARD(0)
   ) u_backward_bm (
       .clk(clk),
-      .sample(backward_taps_q[2*SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
-      .sample_1(backward_taps_q[SAMPLE_ERASED_W+:SAMPLE_ERASED_W]),
-      .sample_2(backward_taps_q[0+:SAMPLE_ERASED_W]),
+      .sample(tap_of(backward_taps, 0)),
+      .sample_1(tap_of(backward_taps, 1)),
+      .sample_2(tap_of(backward_taps, 2)),
       .apriori(backward_apriori_q),
       .ideal_0(ideal_0_q),
       .ideal_1(ideal_1_q),
@@ -356,6 +414,7 @@ module mt_det_engine (
       .coef_1(coef_1_q),
       .coef_2(coef_2_q),
       .dshift(dshift_q),
+      .reader_enable(reader_enable_q),
       .ashift(ashift_q),
       .gamma(backward_gamma),
       .gamma_difference(backward_difference)
@@ -414,8 +473,7 @@ module mt_det_engine (
 
       assign alpha_in[s*METRIC_W+:METRIC_W] = forward_init_copy_q[s] ? {METRIC_W{1'b0}} :
           alpha_state_s;
-      assign warmup_in[s*METRIC_W+:METRIC_W] = first_copy_q[s] ? {METRIC_W{1'b0}} :
-          warmup_state_s;
+      assign warmup_in[s*METRIC_W+:METRIC_W] = first_copy_q[s] ? {METRIC_W{1'b0}} : warmup_state_s;
       assign beta_in[s*METRIC_W+:METRIC_W] = !first_copy_q[s] ? beta_state_s :
           edge_copy_q[s] ? edge_s : warmup_state_s;
     end

@@ -45,7 +45,8 @@ module mt_det_fetch (
   localparam SUBWINDOWS = 36;
   localparam [ACCESS_W-1:0] ALL_ACCESSES = START_ACCESSES + 4 * SUBWINDOWS;
   localparam [SIGNED_BLOCK_W-1:0] WINDOW_BLOCKS = 9;
-  localparam [SMP_WORD_W-1:0] BLANK_SAMPLES = {GROUP_LANES{1'b1, {SAMPLE_W{1'b0}}}};
+  localparam [SMP_READER_W-1:0] BLANK_READER = {GROUP_LANES{1'b1, {SAMPLE_W{1'b0}}}};
+  localparam [SMP_WORD_W-1:0] BLANK_SAMPLES = {READERS{BLANK_READER}};
 
   input wire clk;
   input wire rst_n;

@@ -23,7 +23,7 @@ module mt_det_llr (
   localparam BRANCHES = 32;
   localparam STATES = 16;
   localparam HALF = BRANCHES / 2;
-  localparam GAMMA_W = 14;
+  localparam GAMMA_W = 15;
   localparam AMETRIC_W = 14;
   localparam POSITION_W = 6;
   localparam VECTOR_W = STATES * METRIC_W;
