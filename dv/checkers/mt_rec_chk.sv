@@ -247,6 +247,62 @@ module mt_rec_chk (
     end
   end
 
+  // The recovery job carries the command's windows and set unchanged, and
+  // every window of a command names at least one reader.
+  logic [RC_W-1:0] rcmd_queue[$];
+  logic [SMP_BANKS_W-1:0] response_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcmd_queue.delete();
+    end else begin
+      if (rec_rjob_valid && !rec_rjob_stop) begin
+        a_rjob_after_command :
+        assert (rcmd_queue.size() != 0)
+        else $error("%m: recovery job without a command");
+        if (rcmd_queue.size() != 0) begin
+          a_rjob_fields :
+          assert (rec_rjob_data[RJ_SLOT_LSB+:SLOT_W] == rcmd_queue[0][RC_SLOT_LSB+:SLOT_W] &&
+              rec_rjob_data[RJ_TAG_LSB+:TAG_W] == rcmd_queue[0][RC_TAG_LSB+:TAG_W] &&
+              rec_rjob_data[RJ_EWIN_LSB+:EWIN_W] == rcmd_queue[0][RC_EWIN_LSB+:EWIN_W] &&
+              rec_rjob_data[RJ_PSET_LSB+:PSET_W] == rcmd_queue[0][RC_PSET_LSB+:PSET_W])
+          else $error("%m: recovery job differs from its command");
+          void'(rcmd_queue.pop_front());
+        end
+      end
+      if (reg_rcmd_valid && !reg_rcmd_stop) begin
+        for (int window = 0; window < 2; window++) begin
+          a_window_readers :
+          assert (reg_rcmd_data[RC_EWIN_LSB+window*EW_ONE_W+EW_READERS_LSB+:READERS] != '0)
+          else $error("%m: window %0d of a recovery command erases no reader", window);
+        end
+        rcmd_queue.push_back(reg_rcmd_data);
+      end
+    end
+  end
+
+  // Gating passes every sample of both readers and only ever sets flags.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_queue.delete();
+    end else begin
+      if (rec_srd_rsp_valid && !rec_srd_rsp_stop && response_queue.size() != 0) begin
+        for (int lane = 0; lane < NUM_BANKS * READERS * GROUP_LANES; lane++) begin
+          a_gated_sample :
+          assert (rec_srd_rsp_data[lane*SAMPLE_ERASED_W+:SAMPLE_W] ==
+              response_queue[0][lane*SAMPLE_ERASED_W+:SAMPLE_W] &&
+              (rec_srd_rsp_data[lane*SAMPLE_ERASED_W+SAMPLE_W] ||
+               !response_queue[0][lane*SAMPLE_ERASED_W+SAMPLE_W]))
+          else $error("%m: lane %0d of a sample response changed or lost its flag", lane);
+        end
+        void'(response_queue.pop_front());
+      end
+      if (response_taken) begin
+        response_queue.push_back(sbf_srd_rsp_data);
+      end
+    end
+  end
+
   // Quiet in reset, from the third edge in reset on. Verilator may skip the
   // first edge of a reset that was already low when the clock started.
   always @(posedge clk) begin

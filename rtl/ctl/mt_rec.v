@@ -38,7 +38,9 @@ module mt_rec (
   localparam PENDING_W = PENDING_EPOCH_LSB + 1;
   localparam DIFF_W = POS_W + 1;
   localparam LANE_INDEX_W = 5;
-  localparam RANGE_W = 1 + 2 * LANE_INDEX_W;
+  localparam RANGE_ACTIVE_BIT = 2 * LANE_INDEX_W;
+  localparam RANGE_READERS_LSB = RANGE_ACTIVE_BIT + 1;
+  localparam RANGE_W = RANGE_READERS_LSB + READERS;
   localparam RANGES_W = NUM_BANKS * WINDOWS * RANGE_W;
   localparam FLAG_BIT = SAMPLE_ERASED_W - 1;
   localparam [LANE_INDEX_W-1:0] LAST_LANE = {LANE_INDEX_W{1'b1}};
@@ -207,6 +209,7 @@ module mt_rec (
       for (window = 0; window < WINDOWS; window = window + 1) begin : g_window
         localparam RANGE_LSB = (bank * WINDOWS + window) * RANGE_W;
         wire enable;
+        wire [READERS-1:0] readers;
         wire [POS_W-1:0] first;
         wire [POS_W-1:0] last;
         wire [DIFF_W-1:0] first_offset;
@@ -218,6 +221,7 @@ module mt_rec (
         wire [LANE_INDEX_W-1:0] last_lane;
 
         assign enable = head_window[window*EW_ONE_W+EW_EN_LSB];
+        assign readers = head_window[window*EW_ONE_W+EW_READERS_LSB+:READERS];
         assign first = head_window[window*EW_ONE_W+EW_FIRST_LSB+:POS_W];
         assign last = head_window[window*EW_ONE_W+EW_LAST_LSB+:POS_W];
         assign first_offset = {1'b0, first} - {1'b0, base};
@@ -234,7 +238,10 @@ module mt_rec (
         assign last_lane = ends_after ? LAST_LANE : last_offset[LANE_INDEX_W-1:0];
 
         assign range[RANGE_LSB+:RANGE_W] = {
-          head[BANK_BLOCKS_W+bank] && enable && !starts_after && !ends_before, last_lane, first_lane
+          readers,
+          head[BANK_BLOCKS_W+bank] && enable && !starts_after && !ends_before,
+          last_lane,
+          first_lane
         };
       end
     end
@@ -260,11 +267,13 @@ module mt_rec (
     end
   end
 
-  // second stage: lane masks and flags
+  // second stage: lane masks and flags, a window erasing only the readers
+  // of its mask
+  genvar reader;
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_gate
-      wire [GROUP_LANES-1:0] mask;
       wire [WINDOWS*GROUP_LANES-1:0] window_mask;
+      wire [WINDOWS*READERS-1:0] window_readers;
 
       for (window = 0; window < WINDOWS; window = window + 1) begin : g_window
         localparam RANGE_LSB = (bank * WINDOWS + window) * RANGE_W;
@@ -276,19 +285,28 @@ module mt_rec (
 
         assign first_lane = stage_range_q[RANGE_LSB+:LANE_INDEX_W];
         assign last_lane = stage_range_q[RANGE_LSB+LANE_INDEX_W+:LANE_INDEX_W];
-        assign active = stage_range_q[RANGE_LSB+2*LANE_INDEX_W];
+        assign active = stage_range_q[RANGE_LSB+RANGE_ACTIVE_BIT];
+        assign window_readers[window*READERS+:READERS] =
+            stage_range_q[RANGE_LSB+RANGE_READERS_LSB+:READERS];
         assign from_first = {GROUP_LANES{1'b1}} << first_lane;
         assign to_last = {GROUP_LANES{1'b1}} >> (LAST_LANE - last_lane);
         assign window_mask[window*GROUP_LANES+:GROUP_LANES] = active ? from_first & to_last :
             {GROUP_LANES{1'b0}};
       end
 
-      assign mask = window_mask[0+:GROUP_LANES] | window_mask[GROUP_LANES+:GROUP_LANES];
+      for (reader = 0; reader < READERS; reader = reader + 1) begin : g_reader
+        wire [GROUP_LANES-1:0] mask;
 
-      for (lane = 0; lane < GROUP_LANES; lane = lane + 1) begin : g_lane
-        localparam SAMPLE_LSB = bank * SMP_WORD_W + lane * SAMPLE_ERASED_W;
-        assign gated_data[SAMPLE_LSB+:SAMPLE_W] = stage_data_q[SAMPLE_LSB+:SAMPLE_W];
-        assign gated_data[SAMPLE_LSB+FLAG_BIT]  = stage_data_q[SAMPLE_LSB+FLAG_BIT] || mask[lane];
+        assign mask = (window_readers[reader] ? window_mask[0+:GROUP_LANES] :
+            {GROUP_LANES{1'b0}}) | (window_readers[READERS+reader] ?
+            window_mask[GROUP_LANES+:GROUP_LANES] : {GROUP_LANES{1'b0}});
+
+        for (lane = 0; lane < GROUP_LANES; lane = lane + 1) begin : g_lane
+          localparam SAMPLE_LSB = bank * SMP_WORD_W + reader * SMP_READER_W +
+              lane * SAMPLE_ERASED_W;
+          assign gated_data[SAMPLE_LSB+:SAMPLE_W] = stage_data_q[SAMPLE_LSB+:SAMPLE_W];
+          assign gated_data[SAMPLE_LSB+FLAG_BIT]  = stage_data_q[SAMPLE_LSB+FLAG_BIT] || mask[lane];
+        end
       end
     end
   endgenerate

@@ -31,10 +31,13 @@ GROUP_LANES = P["GROUP_LANES"]
 LANES = P["LANES"]
 SAMPLE_BITS = P["SAMPLE_ERASED_W"]
 WORD_W = P["SMP_WORD_W"]
+READERS = P["READERS"]
+READER_W = P["SMP_READER_W"]
+BOTH = (1 << READERS) - 1
 SECTOR_SAMPLES = P["SECTOR_BITS"]
 LAST_SAMPLE = SECTOR_SAMPLES - 1
 POS_MAX = (1 << P["POS_W"]) - 1
-FLAG_MASK = sum(1 << (SAMPLE_BITS * lane + SAMPLE_BITS - 1) for lane in range(GROUP_LANES))
+FLAG_MASK = sum(1 << (SAMPLE_BITS * lane + SAMPLE_BITS - 1) for lane in range(READERS * GROUP_LANES))
 
 
 def field(value, lsb, width):
@@ -45,16 +48,19 @@ def field(value, lsb, width):
 
 
 class Window:
-    def __init__(self, enable, first, last):
+    """An erasure window with its reader mask, bit r set where it erases reader r."""
+
+    def __init__(self, enable, first, last, readers=BOTH):
         self.enable = enable
         self.first = first
         self.last = last
+        self.readers = readers
 
-    def covers(self, position):
-        return bool(self.enable) and self.first <= position <= self.last
+    def covers(self, position, reader=0):
+        return bool(self.enable) and self.first <= position <= self.last and bool(self.readers >> reader & 1)
 
     def __repr__(self):
-        return f"Window({self.enable}, {self.first}, {self.last})"
+        return f"Window({self.enable}, {self.first}, {self.last}, readers {self.readers:#b})"
 
 
 OFF = Window(0, 0, 0)
@@ -67,6 +73,7 @@ def encode_windows(windows):
         value |= window.enable << (lsb + P["EW_EN_LSB"])
         value |= window.first << (lsb + P["EW_FIRST_LSB"])
         value |= window.last << (lsb + P["EW_LAST_LSB"])
+        value |= window.readers << (lsb + P["EW_READERS_LSB"])
     return value
 
 
@@ -74,10 +81,11 @@ def word_flags(windows, bank, block):
     """Erasure flag bits that the windows add to a word, from the interface rule."""
     group = (bank - block) % NUM_BANKS
     flags = 0
-    for lane in range(GROUP_LANES):
-        position = LANES * block + GROUP_LANES * group + lane
-        if any(window.covers(position) for window in windows):
-            flags |= 1 << (SAMPLE_BITS * lane + SAMPLE_BITS - 1)
+    for reader in range(READERS):
+        for lane in range(GROUP_LANES):
+            position = LANES * block + GROUP_LANES * group + lane
+            if any(window.covers(position, reader) for window in windows):
+                flags |= 1 << (READER_W * reader + SAMPLE_BITS * lane + SAMPLE_BITS - 1)
     return flags
 
 
@@ -201,6 +209,7 @@ class RecBench:
         self.errors = []
         self.checked_words = 0
         self.flagged_words = 0
+        self.flagged_alone = [0] * READERS
         self.waiting_go_words = 0
         self.late_words = 0
         self._clear_state()
@@ -357,9 +366,9 @@ class RecBench:
             if not (enables >> bank) & 1:
                 continue
             word = self.rng.getrandbits(WORD_W) & ~FLAG_MASK
-            flags = self.rng.getrandbits(GROUP_LANES) & self.rng.getrandbits(GROUP_LANES) & \
-                self.rng.getrandbits(GROUP_LANES)
-            for lane in range(GROUP_LANES):
+            lanes = READERS * GROUP_LANES
+            flags = self.rng.getrandbits(lanes) & self.rng.getrandbits(lanes) & self.rng.getrandbits(lanes)
+            for lane in range(lanes):
                 if (flags >> lane) & 1:
                     word |= 1 << (SAMPLE_BITS * lane + SAMPLE_BITS - 1)
             value |= word << (WORD_W * bank)
@@ -441,6 +450,10 @@ class RecBench:
             got = field(data, WORD_W * bank, WORD_W)
             self.checked_words += 1
             self.flagged_words += int(added & ~raw_word != 0)
+            halves = [field(added, READER_W * reader, READER_W) for reader in range(READERS)]
+            for reader in range(READERS):
+                if halves[reader] and not any(halves[other] for other in range(READERS) if other != reader):
+                    self.flagged_alone[reader] += 1
             if got != expected:
                 self.error(f"pass {pass_id} bank {bank} block {blocks[bank]} windows {windows}: "
                            f"flags {got & FLAG_MASK:x}, expected {expected & FLAG_MASK:x}, "
@@ -700,5 +713,40 @@ async def test_reset_in_traffic(dut):
         tb.send_gos(window_gos(tb, [[random_window(rng, 1), random_window(rng, 1)]]))
         await tb.wait_idle()
         assert tb.flagged_words > 0
+
+    await watchdog(tb, body(), 6000)
+
+
+@cocotb.test()
+async def test_reader_windows(dut):
+    """A window erases only the readers of its mask, in every combination of
+    masks and overlaps, and the recovery job carries the masks."""
+    tb = bench(dut)
+    rng = tb.rng
+    windows_list = []
+    start = rng.randrange(1000, 30000)
+    for first_readers, second_readers in ((1, 2), (2, 1), (1, 1), (2, 2), (3, 1), (2, 3)):
+        windows_list.append([Window(1, start, start + 700, first_readers),
+                             Window(1, start + 300, start + 1200, second_readers)])
+    for _ in range(6):
+        windows = [random_window(rng, 1), random_window(rng, 1)]
+        for window in windows:
+            window.readers = rng.choice([1, 2, 3])
+        windows_list.append(windows)
+    gos = window_gos(tb, windows_list)
+    commands = []
+    for readers in ((1, 2), (2, 3), (3, 1)):
+        windows = random_windows(rng)
+        for window, mask in zip(windows, readers):
+            window.readers = mask
+        commands.append(Command(rng, windows=windows))
+
+    async def body():
+        tb.send_gos(gos)
+        tb.send_commands(commands)
+        await tb.wait_idle()
+        assert tb.gos_taken == len(gos)
+        assert tb.jobs == len(commands)
+        assert all(count > 0 for count in tb.flagged_alone), f"words flagged in one reader {tb.flagged_alone}"
 
     await watchdog(tb, body(), 6000)
