@@ -1,7 +1,9 @@
 `default_nettype none
 
 module mt_ctl_chk #(
-    parameter int NUM_SLOTS = 6
+    parameter int NUM_SLOTS = 6,
+    parameter int DET_PARAM_W = 1,
+    parameter int EWIN_W = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,6 +23,7 @@ module mt_ctl_chk #(
     input wire sev_stop,
     input wire sev_kind,
     input wire [2:0] sev_slot,
+    input wire [DET_PARAM_W-1:0] sev_param,
     input wire lkp_valid,
     input wire lkp_stop,
     input wire [2:0] lkp_slot,
@@ -33,9 +36,13 @@ module mt_ctl_chk #(
     input wire rjob_stop,
     input wire [2:0] rjob_slot,
     input wire [7:0] rjob_tag,
+    input wire [DET_PARAM_W-1:0] rjob_param,
+    input wire [EWIN_W-1:0] rjob_ewin,
     input wire dgo_valid,
     input wire dgo_stop,
     input wire [2:0] dgo_slot,
+    input wire [DET_PARAM_W-1:0] dgo_param,
+    input wire [EWIN_W-1:0] dgo_ewin,
     input wire ddone_valid,
     input wire ddone_stop,
     input wire [2:0] ddone_slot,
@@ -155,6 +162,30 @@ module mt_ctl_chk #(
       end
     end
   end
+
+  // The shadow of a slot is the set of its START or of its recovery job, and
+  // every detector go carries it whatever the active sets hold by then.
+  logic [DET_PARAM_W-1:0] shadow_param[NUM_SLOTS];
+  logic [EWIN_W-1:0] shadow_ewin[NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (start_xfer && int'(sev_slot) == s) begin
+        shadow_param[s] <= sev_param;
+        shadow_ewin[s]  <= '0;
+      end
+      if (rjob_accept[s]) begin
+        shadow_param[s] <= rjob_param;
+        shadow_ewin[s]  <= rjob_ewin;
+      end
+    end
+  end
+
+  a_go_carries_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dgo_xfer && int'(dgo_slot) < NUM_SLOTS |->
+      dgo_param == shadow_param[dgo_slot] && dgo_ewin == shadow_ewin[dgo_slot])
+  else $error("%m: detector go of slot %0d differs from the slot's shadow", dgo_slot);
 
   // tokens held by each unit, counted at the channel transfers
   logic [NUM_SLOTS-1:0] sbf_token;

@@ -273,7 +273,9 @@ bind mt_top mt_chan_chk #(
 );
 
 bind mt_sched mt_ctl_chk #(
-    .NUM_SLOTS(NUM_SLOTS)
+    .NUM_SLOTS(NUM_SLOTS),
+    .DET_PARAM_W(DET_PARAM_W),
+    .EWIN_W(EWIN_W)
 ) u_ctl_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -291,6 +293,7 @@ bind mt_sched mt_ctl_chk #(
     .sev_stop(sbf_sev_stop),
     .sev_kind(sbf_sev_data[SEV_KIND_LSB]),
     .sev_slot(sbf_sev_data[SEV_SLOT_LSB+:SLOT_W]),
+    .sev_param(sbf_sev_data[SEV_PSET_LSB+:DET_PARAM_W]),
     .lkp_valid(sch_lkp_valid),
     .lkp_stop(sch_lkp_stop),
     .lkp_slot(sch_lkp_data[LKP_SLOT_LSB+:SLOT_W]),
@@ -303,9 +306,13 @@ bind mt_sched mt_ctl_chk #(
     .rjob_stop(rec_rjob_stop),
     .rjob_slot(rec_rjob_data[RJ_SLOT_LSB+:SLOT_W]),
     .rjob_tag(rec_rjob_data[RJ_TAG_LSB+:TAG_W]),
+    .rjob_param(rec_rjob_data[RJ_PSET_LSB+:DET_PARAM_W]),
+    .rjob_ewin(rec_rjob_data[RJ_EWIN_LSB+:EWIN_W]),
     .dgo_valid(sch_dgo_valid),
     .dgo_stop(sch_dgo_stop),
     .dgo_slot(sch_dgo_data[DGO_SLOT_LSB+:SLOT_W]),
+    .dgo_param(sch_dgo_data[DGO_PARAM_LSB+:DET_PARAM_W]),
+    .dgo_ewin(sch_dgo_data[DGO_EWIN_LSB+:EWIN_W]),
     .ddone_valid(det_ddone_valid),
     .ddone_stop(det_ddone_stop),
     .ddone_slot(det_ddone_data[DDONE_SLOT_LSB+:SLOT_W]),

@@ -44,6 +44,7 @@ module mt_reg #(
   localparam [11:0] ADDR_STATUS = 12'h004;
   localparam [11:0] ADDR_IRQ_STATUS = 12'h008;
   localparam [11:0] ADDR_IRQ_ENABLE = 12'h00C;
+  localparam [11:0] ADDR_CAPS = 12'h010;
   localparam [11:0] ADDR_APPLY = 12'h0C0;
   localparam [11:0] ADDR_JOB_PUSH = 12'h100;
   localparam [11:0] ADDR_ABORT = 12'h104;
@@ -56,6 +57,7 @@ module mt_reg #(
   localparam [11:0] ADDR_REC0 = 12'h120;
   localparam [11:0] ADDR_REC1 = 12'h124;
   localparam [11:0] ADDR_REC_POP = 12'h128;
+  localparam [11:0] ADDR_EW_READERS = 12'h12C;
   localparam [11:0] ADDR_COUNTERS = 12'h140;
   localparam [11:0] ADDR_COUNT_CLEAR = 12'h17C;
 
@@ -64,16 +66,36 @@ module mt_reg #(
   localparam [6:0] BANK_STAGE_RECOVERY = 7'h03;
   localparam [6:0] BANK_ACTIVE_NORMAL = 7'h04;
   localparam [6:0] BANK_ACTIVE_RECOVERY = 7'h05;
+  localparam [6:0] BANK_STAGE_NORMAL_R1 = 7'h10;
+  localparam [6:0] BANK_STAGE_RECOVERY_R1 = 7'h11;
+  localparam [6:0] BANK_ACTIVE_NORMAL_R1 = 7'h12;
+  localparam [6:0] BANK_ACTIVE_RECOVERY_R1 = 7'h13;
 
   localparam [31:0] ID_VALUE = 32'h4D540100;
-  localparam PARAM_REGS = 8;
-  localparam PARAM_INDEX_W = 3;
+  localparam [31:0] CAPS_VALUE = 32'h00000002;
+
+  // A set holds its eight release 1.0 registers at indices 0 to 7 and the
+  // reader 1 block at 8 to 15.
+  localparam BLOCK_REGS = 8;
+  localparam PARAM_REGS = 2 * BLOCK_REGS;
+  localparam PARAM_INDEX_W = 4;
 
   // parameter register indices within a set
-  localparam [PARAM_INDEX_W-1:0] PR_TARGET0 = 3'd0;
-  localparam [PARAM_INDEX_W-1:0] PR_TARGET1 = 3'd1;
-  localparam [PARAM_INDEX_W-1:0] PR_DET_SCALE = 3'd6;
-  localparam [PARAM_INDEX_W-1:0] PR_DEC_CTRL = 3'd7;
+  localparam [PARAM_INDEX_W-1:0] PR_TARGET0 = 4'd0;
+  localparam [PARAM_INDEX_W-1:0] PR_TARGET1 = 4'd1;
+  localparam [PARAM_INDEX_W-1:0] PR_NP0 = 4'd2;
+  localparam [PARAM_INDEX_W-1:0] PR_DET_SCALE = 4'd6;
+  localparam [PARAM_INDEX_W-1:0] PR_DEC_CTRL = 4'd7;
+  localparam [PARAM_INDEX_W-1:0] PR_R1_TARGET0 = 4'd8;
+  localparam [PARAM_INDEX_W-1:0] PR_R1_TARGET1 = 4'd9;
+  localparam [PARAM_INDEX_W-1:0] PR_R1_NP0 = 4'd10;
+  localparam [PARAM_INDEX_W-1:0] PR_R1_DET_SCALE = 4'd14;
+  localparam [PARAM_INDEX_W-1:0] PR_READER_MODE = 4'd15;
+
+  // erasure window reader selects
+  localparam EW_SELECT_W = 2;
+  localparam [EW_SELECT_W-1:0] EW_SELECT_READER0 = 2'd1;
+  localparam [EW_SELECT_W-1:0] EW_SELECT_READER1 = 2'd2;
 
   // interrupt bits
   localparam IRQ_W = 6;
@@ -85,7 +107,7 @@ module mt_reg #(
   localparam IRQ_ENC_ERROR = 5;
 
   // write targets
-  localparam WRITE_KINDS = 15;
+  localparam WRITE_KINDS = 16;
   localparam WR_IRQ_STATUS = 0;
   localparam WR_IRQ_ENABLE = 1;
   localparam WR_STAGE_NORMAL = 2;
@@ -101,6 +123,7 @@ module mt_reg #(
   localparam WR_EW_CTRL = 12;
   localparam WR_REC_POP = 13;
   localparam WR_COUNT_CLEAR = 14;
+  localparam WR_EW_READERS = 15;
 
   localparam NUM_COUNTERS = 10;
   localparam COUNTER_INDEX_W = 4;
@@ -160,10 +183,12 @@ module mt_reg #(
     input [PARAM_INDEX_W-1:0] index;
     begin
       case (index)
-        PR_TARGET0:   param_reset = 32'h00020C0A;
-        PR_DET_SCALE: param_reset = 32'h01040302;
-        PR_DEC_CTRL:  param_reset = 32'h0A280601;
-        default:      param_reset = 32'h00000000;
+        PR_TARGET0:      param_reset = 32'h00020C0A;
+        PR_DET_SCALE:    param_reset = 32'h01040302;
+        PR_DEC_CTRL:     param_reset = 32'h0A280601;
+        PR_R1_TARGET0:   param_reset = 32'h00020C0A;
+        PR_R1_DET_SCALE: param_reset = 32'h00000002;
+        default:         param_reset = 32'h00000000;
       endcase
     end
   endfunction
@@ -172,11 +197,15 @@ module mt_reg #(
     input [PARAM_INDEX_W-1:0] index;
     begin
       case (index)
-        PR_TARGET0:   param_mask = 32'h3F3F3F3F;
-        PR_TARGET1:   param_mask = 32'h0000003F;
-        PR_DET_SCALE: param_mask = 32'h0F0F0707;
-        PR_DEC_CTRL:  param_mask = 32'h3F3F0707;
-        default:      param_mask = 32'h1F1F1F1F;
+        PR_TARGET0:      param_mask = 32'h3F3F3F3F;
+        PR_TARGET1:      param_mask = 32'h0000003F;
+        PR_DET_SCALE:    param_mask = 32'h0F0F0707;
+        PR_DEC_CTRL:     param_mask = 32'h3F3F0707;
+        PR_R1_TARGET0:   param_mask = 32'h3F3F3F3F;
+        PR_R1_TARGET1:   param_mask = 32'h0000003F;
+        PR_R1_DET_SCALE: param_mask = 32'h00000007;
+        PR_READER_MODE:  param_mask = 32'h00000003;
+        default:         param_mask = 32'h1F1F1F1F;
       endcase
     end
   endfunction
@@ -188,14 +217,21 @@ module mt_reg #(
     begin
       pset_bus = {PSET_W{1'b0}};
       for (n = 0; n < 4; n = n + 1) begin
-        pset_bus[PS_TAPS_LSB+TAP_W*n+:TAP_W] = regs[32*PR_TARGET0+8*n+:TAP_W];
+        pset_bus[PS_TAPS_LSB+TAP_W*n+:TAP_W]  = regs[32*PR_TARGET0+8*n+:TAP_W];
+        pset_bus[PS_TAPS1_LSB+TAP_W*n+:TAP_W] = regs[32*PR_R1_TARGET0+8*n+:TAP_W];
       end
-      pset_bus[PS_TAPS_LSB+TAP_W*4+:TAP_W] = regs[32*PR_TARGET1+:TAP_W];
+      pset_bus[PS_TAPS_LSB+TAP_W*4+:TAP_W]  = regs[32*PR_TARGET1+:TAP_W];
+      pset_bus[PS_TAPS1_LSB+TAP_W*4+:TAP_W] = regs[32*PR_R1_TARGET1+:TAP_W];
       for (n = 0; n < NP_SETS; n = n + 1) begin
-        pset_bus[PS_NP_LSB+2*COEF_W*n+:COEF_W] = regs[32*(2+n/2)+16*(n%2)+:COEF_W];
-        pset_bus[PS_NP_LSB+2*COEF_W*n+COEF_W+:COEF_W] = regs[32*(2+n/2)+16*(n%2)+8+:COEF_W];
+        pset_bus[PS_NP_LSB+2*COEF_W*n+:COEF_W] = regs[32*PR_NP0+32*(n/2)+16*(n%2)+:COEF_W];
+        pset_bus[PS_NP_LSB+2*COEF_W*n+COEF_W+:COEF_W] = regs[32*PR_NP0+32*(n/2)+16*(n%2)+8+:COEF_W];
+        pset_bus[PS_NP1_LSB+2*COEF_W*n+:COEF_W] = regs[32*PR_R1_NP0+32*(n/2)+16*(n%2)+:COEF_W];
+        pset_bus[PS_NP1_LSB+2*COEF_W*n+COEF_W+:COEF_W] =
+            regs[32*PR_R1_NP0+32*(n/2)+16*(n%2)+8+:COEF_W];
       end
       pset_bus[PS_DSHIFT_LSB+:SHIFT_W]  = regs[32*PR_DET_SCALE+:SHIFT_W];
+      pset_bus[PS_DSHIFT1_LSB+:SHIFT_W] = regs[32*PR_R1_DET_SCALE+:SHIFT_W];
+      pset_bus[PS_MODE_LSB+:MODE_W]     = regs[32*PR_READER_MODE+:MODE_W];
       pset_bus[PS_ASHIFT_LSB+:SHIFT_W]  = regs[32*PR_DET_SCALE+8+:SHIFT_W];
       pset_bus[PS_OSHIFT_LSB+:OSHIFT_W] = regs[32*PR_DET_SCALE+16+:OSHIFT_W];
       pset_bus[PS_OSCALE_LSB+:OSCALE_W] = regs[32*PR_DET_SCALE+24+:OSCALE_W];
@@ -213,21 +249,25 @@ module mt_reg #(
   // address decode
   wire aligned = paddr[1:0] == 2'b00;
   wire [6:0] bank = paddr[11:5];
-  wire [PARAM_INDEX_W-1:0] param_index = paddr[4:2];
+  wire reader1_block = paddr[9];
+  wire [PARAM_INDEX_W-1:0] param_index = {reader1_block, paddr[4:2]};
   wire [COUNTER_INDEX_W-1:0] counter_index = paddr[5:2];
   wire [TAG_W-1:0] wr_tag = pwdata[TAG_W-1:0];
   wire [TAG_W-1:0] wr_new_tag = pwdata[2*TAG_W-1:TAG_W];
 
-  wire hit_stage_normal = aligned && bank == BANK_STAGE_NORMAL;
-  wire hit_stage_recovery = aligned && bank == BANK_STAGE_RECOVERY;
-  wire hit_active_normal = aligned && bank == BANK_ACTIVE_NORMAL;
-  wire hit_active_recovery = aligned && bank == BANK_ACTIVE_RECOVERY;
+  wire hit_stage_normal = aligned && (bank == BANK_STAGE_NORMAL || bank == BANK_STAGE_NORMAL_R1);
+  wire hit_stage_recovery = aligned &&
+      (bank == BANK_STAGE_RECOVERY || bank == BANK_STAGE_RECOVERY_R1);
+  wire hit_active_normal = aligned && (bank == BANK_ACTIVE_NORMAL || bank == BANK_ACTIVE_NORMAL_R1);
+  wire hit_active_recovery = aligned &&
+      (bank == BANK_ACTIVE_RECOVERY || bank == BANK_ACTIVE_RECOVERY_R1);
   wire hit_counter = aligned && paddr[11:6] == ADDR_COUNTERS[11:6] && counter_index < NUM_COUNTERS;
 
   wire hit_id = paddr == ADDR_ID;
   wire hit_status = paddr == ADDR_STATUS;
   wire hit_irq_status = paddr == ADDR_IRQ_STATUS;
   wire hit_irq_enable = paddr == ADDR_IRQ_ENABLE;
+  wire hit_caps = paddr == ADDR_CAPS;
   wire hit_apply = paddr == ADDR_APPLY;
   wire hit_job_push = paddr == ADDR_JOB_PUSH;
   wire hit_abort = paddr == ADDR_ABORT;
@@ -240,11 +280,13 @@ module mt_reg #(
   wire hit_rec0 = paddr == ADDR_REC0;
   wire hit_rec1 = paddr == ADDR_REC1;
   wire hit_rec_pop = paddr == ADDR_REC_POP;
+  wire hit_ew_readers = paddr == ADDR_EW_READERS;
   wire hit_count_clear = paddr == ADDR_COUNT_CLEAR;
 
-  wire hit_readable = hit_id || hit_status || hit_irq_status || hit_irq_enable ||
+  wire hit_readable = hit_id || hit_status || hit_irq_status || hit_irq_enable || hit_caps ||
       hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
-      hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_rec0 || hit_rec1 || hit_counter;
+      hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_ew_readers || hit_rec0 || hit_rec1 ||
+      hit_counter;
 
   reg [WRITE_KINDS-1:0] write_hit;
   always @* begin
@@ -264,6 +306,7 @@ module mt_reg #(
     write_hit[WR_EW_CTRL] = hit_ew_ctrl;
     write_hit[WR_REC_POP] = hit_rec_pop;
     write_hit[WR_COUNT_CLEAR] = hit_count_clear;
+    write_hit[WR_EW_READERS] = hit_ew_readers;
   end
   wire hit_writable = |write_hit;
 
@@ -277,6 +320,7 @@ module mt_reg #(
   reg [31:0] ew0_q;
   reg [31:0] ew1_q;
   reg [1:0] ew_ctrl_q;
+  reg [2*EW_SELECT_W-1:0] ew_readers_q;
 
   // An access is decided in its setup phase, where prdata and pslverr are
   // registered, and an accepted write acts at the end of its access phase. The
@@ -328,6 +372,18 @@ module mt_reg #(
   wire [PSET_W-1:0] pset_recovery = pset_bus(active_recovery_flat);
   assign cfg_pset_normal = pset_bus(active_normal_flat);
 
+  // readers a window erases, both unless one is selected
+  function [READERS-1:0] reader_mask;
+    input [EW_SELECT_W-1:0] select;
+    begin
+      case (select)
+        EW_SELECT_READER0: reader_mask = 2'b01;
+        EW_SELECT_READER1: reader_mask = 2'b10;
+        default:           reader_mask = 2'b11;
+      endcase
+    end
+  endfunction
+
   // erasure windows of a recovery job
   reg [EWIN_W-1:0] ewin;
   always @* begin
@@ -338,6 +394,8 @@ module mt_reg #(
     ewin[EW_ONE_W+EW_EN_LSB] = ew_ctrl_q[1];
     ewin[EW_ONE_W+EW_FIRST_LSB+:POS_W] = ew1_q[POS_W-1:0];
     ewin[EW_ONE_W+EW_LAST_LSB+:POS_W] = ew1_q[2*POS_W-1:POS_W];
+    ewin[EW_READERS_LSB+:READERS] = reader_mask(ew_readers_q[0+:EW_SELECT_W]);
+    ewin[EW_ONE_W+EW_READERS_LSB+:READERS] = reader_mask(ew_readers_q[EW_SELECT_W+:EW_SELECT_W]);
   end
 
   // records are always taken, so the tag bookkeeping sees every one
@@ -451,6 +509,7 @@ module mt_reg #(
       ew0_q <= 32'd0;
       ew1_q <= 32'd0;
       ew_ctrl_q <= 2'd0;
+      ew_readers_q <= {(2 * EW_SELECT_W) {1'b0}};
       irq_enable_q <= {IRQ_W{1'b0}};
     end else begin
       if (write_go[WR_EW0]) begin
@@ -461,6 +520,9 @@ module mt_reg #(
       end
       if (write_go[WR_EW_CTRL]) begin
         ew_ctrl_q <= pwdata[1:0];
+      end
+      if (write_go[WR_EW_READERS]) begin
+        ew_readers_q <= pwdata[2*EW_SELECT_W-1:0];
       end
       if (write_go[WR_IRQ_ENABLE]) begin
         irq_enable_q <= pwdata[IRQ_W-1:0];
@@ -510,6 +572,9 @@ module mt_reg #(
     if (hit_irq_enable) begin
       read_data[IRQ_W-1:0] = irq_enable_q;
     end
+    if (hit_caps) begin
+      read_data = CAPS_VALUE;
+    end
     if (hit_stage_normal) begin
       read_data = stage_normal_q[param_index];
     end
@@ -530,6 +595,9 @@ module mt_reg #(
     end
     if (hit_ew_ctrl) begin
       read_data[1:0] = ew_ctrl_q;
+    end
+    if (hit_ew_readers) begin
+      read_data[2*EW_SELECT_W-1:0] = ew_readers_q;
     end
     if (hit_rec0 && !record_empty) begin
       read_data[31] = 1'b1;

@@ -21,6 +21,7 @@ ID = 0x000
 STATUS = 0x004
 IRQ_STATUS = 0x008
 IRQ_ENABLE = 0x00C
+CAPS = 0x010
 STAGE_NORMAL = 0x040
 STAGE_RECOVERY = 0x060
 ACTIVE_NORMAL = 0x080
@@ -37,8 +38,15 @@ EW_CTRL = 0x11C
 REC0 = 0x120
 REC1 = 0x124
 REC_POP = 0x128
+EW_READERS = 0x12C
 COUNTERS = 0x140
 COUNT_CLEAR = 0x17C
+STAGE_NORMAL_R1 = 0x200
+STAGE_RECOVERY_R1 = 0x220
+ACTIVE_NORMAL_R1 = 0x240
+ACTIVE_RECOVERY_R1 = 0x260
+READER_MODE = 0x1C
+MODE_READER0, MODE_READER1, MODE_JOINT = range(3)
 COUNTER_NAMES = ["SECTORS", "GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR",
                  "UNKNOWN", "RECORD_DROPS", "ITERATIONS", "PASSES"]
 
@@ -89,6 +97,68 @@ def param_mask(index):
     return {0: 0x3F3F3F3F, 1: 0x3F, 6: 0x0F0F0707, 7: 0x3F3F0707}.get(index, 0x1F1F1F1F)
 
 
+# the reader 1 block of a set: R1_TARGET0, R1_TARGET1, R1_NP0 to R1_NP3, R1_DET_SCALE, READER_MODE
+R1_RESET = (0x00020C0A, 0, 0, 0, 0, 0, 0x00000002, 0)
+
+
+def r1_mask(index):
+    return {0: 0x3F3F3F3F, 1: 0x3F, 6: 0x7, 7: 0x3}.get(index, 0x1F1F1F1F)
+
+
+def window_readers(select):
+    """Reader mask of an EW_READERS field: bit r set where the window erases reader r."""
+    return {1: 0b01, 2: 0b10}.get(select & 3, 0b11)
+
+
+class Pset:
+    """A parameter set as its release 1.0 registers and its reader 1 block,
+    with the parameter bus built from the register fields."""
+
+    def __init__(self, regs, r1_regs=R1_RESET):
+        self.base = ParamSet.from_regs(regs)
+        self.r1 = [value & r1_mask(index) for index, value in enumerate(r1_regs)]
+
+    def __getattr__(self, name):
+        return getattr(self.__dict__["base"], name)
+
+    @property
+    def mode(self):
+        return self.r1[7] & 3
+
+    def bus(self):
+        base = self.base
+        tap_mask = (1 << P["TAP_W"]) - 1
+        coef_mask = (1 << P["COEF_W"]) - 1
+        bus = 0
+        for i, tap in enumerate(base.taps):
+            bus |= (tap & tap_mask) << (P["PS_TAPS_LSB"] + P["TAP_W"] * i)
+        for j, (p1, p2) in enumerate(base.np):
+            bus |= (p1 & coef_mask) << (P["PS_NP_LSB"] + 2 * P["COEF_W"] * j)
+            bus |= (p2 & coef_mask) << (P["PS_NP_LSB"] + 2 * P["COEF_W"] * j + P["COEF_W"])
+        bus |= base.dshift << P["PS_DSHIFT_LSB"]
+        bus |= base.ashift << P["PS_ASHIFT_LSB"]
+        bus |= base.oshift << P["PS_OSHIFT_LSB"]
+        bus |= base.oscale << P["PS_OSCALE_LSB"]
+        bus |= base.offset << P["PS_OFFSET_LSB"]
+        bus |= base.pass_cap << P["PS_PASS_CAP_LSB"]
+        bus |= base.iter_cap << P["PS_ITER_CAP_LSB"]
+        bus |= base.budget << P["PS_BUDGET_LSB"]
+        # reader 1: taps and predictors packed as reader 0's in the registers and on the bus
+        for i in range(4):
+            bus |= (self.r1[0] >> (8 * i) & tap_mask) << (P["PS_TAPS1_LSB"] + P["TAP_W"] * i)
+        bus |= (self.r1[1] & tap_mask) << (P["PS_TAPS1_LSB"] + P["TAP_W"] * 4)
+        for j in range(8):
+            reg = self.r1[2 + j // 2] >> (16 * (j % 2))
+            bus |= (reg & coef_mask) << (P["PS_NP1_LSB"] + 2 * P["COEF_W"] * j)
+            bus |= (reg >> 8 & coef_mask) << (P["PS_NP1_LSB"] + 2 * P["COEF_W"] * j + P["COEF_W"])
+        bus |= (self.r1[6] & 7) << P["PS_DSHIFT1_LSB"]
+        bus |= self.mode << P["PS_MODE_LSB"]
+        return bus
+
+    def det_param(self):
+        return self.bus() & ((1 << P["DET_PARAM_W"]) - 1)
+
+
 def turbo(pset, script):
     """Turbo schedule of the algorithm specification: the invocations with their
     budget and final flag, and the sector's result. An outcome is ("conv", k,
@@ -126,7 +196,7 @@ class Sector:
     det_latency: int = None
     dec_latency: int = None
     slot: int = None
-    pset: ParamSet = None
+    pset: Pset = None
     start_cycle: int = None
     started: bool = False
     filled: bool = False
@@ -138,6 +208,8 @@ class Sector:
     windows: int = 0
     recovery: bool = False
     dgo_cycles: list = field(default_factory=list)
+    dgo_params: list = field(default_factory=list)
+    dgo_windows: list = field(default_factory=list)
 
 
 @dataclass
@@ -253,6 +325,11 @@ class CtlEnv:
         self.stage_recovery = list(RESET_REGS)
         self.active_recovery = list(RESET_REGS)
         self.ew_regs = [0, 0, 0]
+        self.stage_r1 = list(R1_RESET)
+        self.apply_log_r1 = [(-1, list(R1_RESET))]
+        self.stage_recovery_r1 = list(R1_RESET)
+        self.active_recovery_r1 = list(R1_RESET)
+        self.ew_readers = 0
 
         # scoreboard
         self.pending = collections.deque()
@@ -485,7 +562,9 @@ class CtlEnv:
         if sector is None:
             self.error(f"detector go for slot {slot} with no sector")
             return
-        expected_param = sector.pset.to_bus() & ((1 << P["DET_PARAM_W"]) - 1)
+        expected_param = sector.pset.det_param()
+        sector.dgo_params.append(param)
+        sector.dgo_windows.append(windows)
         if param != expected_param:
             self.error(f"tag {sector.tag}: detector parameters {param:#x}, expected {expected_param:#x}")
         sector.det_passes = getattr(sector, "det_passes", 0) + 1
@@ -543,10 +622,11 @@ class CtlEnv:
         # the start beat is accepted on the coming edge, with the active set before it
         cfg = int(self.dut.cfg_pset_normal.value)
         regs = [r for edge, r in self.apply_log if edge <= self.cycle][-1]
-        expected = ParamSet.from_regs(regs)
-        if cfg != expected.to_bus():
-            self.error(f"tag {sector.tag}: active parameter bus {cfg:#x}, expected {expected.to_bus():#x}")
-        sector.pset = ParamSet.from_bus(cfg)
+        r1_regs = [r for edge, r in self.apply_log_r1 if edge <= self.cycle][-1]
+        expected = Pset(regs, r1_regs)
+        if cfg != expected.bus():
+            self.error(f"tag {sector.tag}: active parameter bus {cfg:#x}, expected {expected.bus():#x}")
+        sector.pset = expected
         sector.slot = self.granted
         sector.start_cycle = self.cycle
         sector.started = True
@@ -666,8 +746,19 @@ class CtlEnv:
             if data & 1:
                 regs = list(self.stage_regs)
             self.apply_log.append((access_cycle + 1, regs))
+            r1_regs = list(self.stage_r1) if data & 1 else list(self.apply_log_r1[-1][1])
+            self.apply_log_r1.append((access_cycle + 1, r1_regs))
         if write and addr == APPLY and not slverr and data & 2:
             self.active_recovery = list(self.stage_recovery)
+            self.active_recovery_r1 = list(self.stage_recovery_r1)
+        if write and STAGE_NORMAL_R1 <= addr < STAGE_NORMAL_R1 + 32 and not slverr:
+            index = (addr - STAGE_NORMAL_R1) // 4
+            self.stage_r1[index] = data & r1_mask(index)
+        if write and STAGE_RECOVERY_R1 <= addr < STAGE_RECOVERY_R1 + 32 and not slverr:
+            index = (addr - STAGE_RECOVERY_R1) // 4
+            self.stage_recovery_r1[index] = data & r1_mask(index)
+        if write and addr == EW_READERS and not slverr:
+            self.ew_readers = data & 0xF
         if write and STAGE_NORMAL <= addr < STAGE_NORMAL + 32 and not slverr:
             index = (addr - STAGE_NORMAL) // 4
             self.stage_regs[index] = data & param_mask(index)
@@ -707,7 +798,9 @@ class CtlEnv:
             enable = self.ew_regs[2] >> window & 1
             first = self.ew_regs[window] & 0xFFFF
             last = self.ew_regs[window] >> 16
-            one = (enable << P["EW_EN_LSB"] | first << P["EW_FIRST_LSB"] | last << P["EW_LAST_LSB"])
+            readers = window_readers(self.ew_readers >> (2 * window))
+            one = (enable << P["EW_EN_LSB"] | first << P["EW_FIRST_LSB"] | last << P["EW_LAST_LSB"]
+                   | readers << P["EW_READERS_LSB"])
             bus |= one << (window * P["EW_ONE_W"])
         return bus
 
@@ -721,7 +814,7 @@ class CtlEnv:
         script, latencies = job
         sector = Sector(tag=new_tag, script=script, slot=held.slot, recovery=True, started=True, filled=True,
                         **latencies)
-        sector.pset = ParamSet.from_regs(self.active_recovery)
+        sector.pset = Pset(self.active_recovery, self.active_recovery_r1)
         sector.windows = self.window_bus()
         sector.start_cycle = cycle
         sector.order = self.start_count

@@ -4,11 +4,13 @@ sample buffer, the detector, the decoder and the hard-decision reads."""
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_RECOVERY, APPLY, COUNT_CLEAR, COUNTERS, EW0, EW1, EW_CTRL,
-                     FAILED, FORMAT_ERROR, GOOD, ID, IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR,
-                     IRQ_JOB_REJECT, IRQ_RECORD, IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG,
-                     JOB_PUSH, MISCORRECTED, ABORTED, REC0, REC1, REC_POP, RECOVER, RELEASE, STAGE_NORMAL,
-                     STAGE_RECOVERY, STATUS, TAG_UNRESERVE, P, PARAM_RESET, CtlEnv, Sector, bits, param_mask)
+from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY, ACTIVE_RECOVERY_R1, APPLY, CAPS,
+                     COUNT_CLEAR, COUNTERS, EW0, EW1, EW_CTRL, EW_READERS, FAILED, FORMAT_ERROR, GOOD, ID,
+                     IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR, IRQ_JOB_REJECT, IRQ_RECORD,
+                     IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG, JOB_PUSH, MISCORRECTED, ABORTED,
+                     MODE_JOINT, MODE_READER0, MODE_READER1, R1_RESET, READER_MODE, REC0, REC1, REC_POP,
+                     RECOVER, RELEASE, STAGE_NORMAL, STAGE_NORMAL_R1, STAGE_RECOVERY, STAGE_RECOVERY_R1,
+                     STATUS, TAG_UNRESERVE, P, PARAM_RESET, CtlEnv, Pset, Sector, bits, param_mask, r1_mask)
 from mtmodel.params import RESET_REGS, ParamSet
 
 
@@ -78,7 +80,7 @@ async def test_registers(dut):
     await env.write(APPLY, 2)
     for index in range(8):
         await expect_reg(env, ACTIVE_RECOVERY + 4 * index, 0xA5A5A5A5 & param_mask(index))
-    if int(dut.cfg_pset_normal.value) != ParamSet.from_regs([param_mask(i) for i in range(8)]).to_bus():
+    if int(dut.cfg_pset_normal.value) != Pset([param_mask(i) for i in range(8)]).bus():
         env.error("cfg_pset_normal does not follow the active normal set")
 
     # OSCALE sits in DET_SCALE 27:24 and on the bus above OSHIFT
@@ -99,7 +101,7 @@ async def test_registers(dut):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of write-only {addr:#x}: data {rdata:#x} slverr {slverr}")
-    for addr in (0x010, 0x03C, 0x0C4, 0x0E0, 0x12C, 0x168, 0x178, 0x180, 0xFFC, 0x001, 0x042, 0x102):
+    for addr in (0x014, 0x03C, 0x0C4, 0x0E0, 0x130, 0x168, 0x178, 0x180, 0xFFC, 0x001, 0x042, 0x102):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -1072,4 +1074,215 @@ async def test_recovery_abort(dut):
     await env.drain_records()
     env.check_records()
     env.check_all(aborted={90, 91, 92})
+    env.finish()
+
+
+def bus_field(bus, lsb, width):
+    return bits(bus, P[lsb], width)
+
+
+async def write_block(env, base, values):
+    for index, value in enumerate(values):
+        await env.write(base + 4 * index, value)
+
+
+@cocotb.test()
+async def test_reader_registers(dut):
+    """CAPS, EW_READERS and the reader 1 blocks: reset values, fields, APPLY and the parameter bus."""
+    env = CtlEnv(dut, timeout=20000)
+    env.record_poll = False
+    await env.start()
+
+    await expect_reg(env, ID, 0x4D540100, "ID")
+    await expect_reg(env, CAPS, 0x00000002, "CAPS")
+    await expect_reg(env, EW_READERS, 0, "EW_READERS")
+    for base in (STAGE_NORMAL_R1, STAGE_RECOVERY_R1, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY_R1):
+        for index, value in enumerate(R1_RESET):
+            await expect_reg(env, base + 4 * index, value, f"reader 1 block {base:#x} register {index}")
+    pset = int(dut.cfg_pset_normal.value)
+    if pset != Pset(PARAM_RESET, R1_RESET).bus():
+        env.error(f"reset parameter bus {pset:#x}")
+    if bus_field(pset, "PS_MODE_LSB", 2) != MODE_READER0 or bus_field(pset, "PS_DSHIFT1_LSB", 3) != 2:
+        env.error("reset bus is not reader-0 mode with reader 1's DSHIFT of 2")
+    if [bus_field(pset, "PS_TAPS1_LSB", 30) >> (6 * i) & 0x3F for i in range(5)] != [10, 12, 2, 0, 0]:
+        env.error("reader 1's reset target on the bus is not (10, 12, 2, 0, 0)")
+
+    # CAPS is read-only, EW_READERS keeps four bits
+    if not await env.write(CAPS, 0x7):
+        env.error("write to CAPS without PSLVERR")
+    await expect_reg(env, CAPS, 0x00000002, "CAPS after a write")
+    await env.write(EW_READERS, 0xFFFFFFFF)
+    await expect_reg(env, EW_READERS, 0xF, "EW_READERS written with ones")
+    await env.write(EW_READERS, 0x6)
+    await expect_reg(env, EW_READERS, 0x6)
+    await env.write(EW_READERS, 0)
+
+    # every register of a block has its own address, apart from the release 1.0 sets
+    distinct = [0x11111111 * (index + 1) for index in range(8)]
+    await write_block(env, STAGE_NORMAL_R1, distinct)
+    await write_block(env, STAGE_RECOVERY_R1, [~value & 0xFFFFFFFF for value in distinct])
+    for index in range(8):
+        await expect_reg(env, STAGE_NORMAL_R1 + 4 * index, distinct[index] & r1_mask(index))
+        await expect_reg(env, STAGE_RECOVERY_R1 + 4 * index, ~distinct[index] & r1_mask(index))
+        await expect_reg(env, STAGE_NORMAL + 4 * index, PARAM_RESET[index], "release 1.0 staging register")
+        await expect_reg(env, ACTIVE_NORMAL_R1 + 4 * index, R1_RESET[index], "active block before APPLY")
+
+    # APPLY copies a set with its reader 1 block, one set at a time
+    await write_block(env, STAGE_NORMAL_R1, [0xFFFFFFFF] * 8)
+    await write_block(env, STAGE_RECOVERY_R1, [0xA5A5A5A5] * 8)
+    await env.write(STAGE_NORMAL + 0x1C, 0x0A280502)
+    await env.write(APPLY, 1)
+    for index in range(8):
+        await expect_reg(env, ACTIVE_NORMAL_R1 + 4 * index, r1_mask(index))
+        await expect_reg(env, ACTIVE_RECOVERY_R1 + 4 * index, R1_RESET[index])
+    await expect_reg(env, ACTIVE_NORMAL_R1 + READER_MODE, 3, "READER_MODE written as 3")
+    regs = list(PARAM_RESET)
+    regs[7] = 0x0A280502
+    pset = int(dut.cfg_pset_normal.value)
+    if pset != Pset(regs, [r1_mask(index) for index in range(8)]).bus():
+        env.error(f"parameter bus {pset:#x} after APPLY of reader 1 fields of ones")
+    await env.write(APPLY, 2)
+    for index in range(8):
+        await expect_reg(env, ACTIVE_RECOVERY_R1 + 4 * index, 0xA5A5A5A5 & r1_mask(index))
+
+    # the whole set, both blocks, changes on one edge
+    joint = [0x01020304, 0x05, 0x0102030F, 0x1F1E1D1C, 0x00000001, 0x10000000, 0x5, MODE_JOINT]
+    await write_block(env, STAGE_NORMAL_R1, joint)
+    await env.write(STAGE_NORMAL + 0x18, 0x02050103)
+    before = int(dut.cfg_pset_normal.value)
+    regs[6] = 0x02050103
+    after = Pset(regs, joint).bus()
+    seen = []
+
+    async def watch():
+        for _ in range(12):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            seen.append(int(dut.cfg_pset_normal.value))
+
+    watcher = cocotb.start_soon(watch())
+    await env.write(APPLY, 1)
+    await watcher
+    values = [value for index, value in enumerate(seen) if index == 0 or value != seen[index - 1]]
+    if values != [before, after]:
+        env.error(f"parameter bus passed through {[hex(v) for v in values]} at APPLY")
+    if bus_field(after, "PS_MODE_LSB", 2) != MODE_JOINT:
+        env.error("joint mode is not on the bus")
+
+    # active blocks are read-only, the space around the blocks stays unmapped
+    for addr in (ACTIVE_NORMAL_R1, ACTIVE_RECOVERY_R1 + 0x1C):
+        before_value, _ = await env.read(addr)
+        if not await env.write(addr, 0x12345678):
+            env.error(f"write to read-only {addr:#x} without PSLVERR")
+        await expect_reg(env, addr, before_value)
+    for addr in (0x014, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x300, 0x201, 0x222):
+        rdata, slverr = await env.read(addr)
+        if not slverr or rdata:
+            env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
+        if not await env.write(addr, 0xFFFFFFFF):
+            env.error(f"write to unmapped {addr:#x} without PSLVERR")
+    for index in range(8):
+        await expect_reg(env, STAGE_NORMAL_R1 + 4 * index, joint[index] & r1_mask(index),
+                         "staging block after unmapped writes")
+    env.finish()
+
+
+@cocotb.test()
+async def test_mode_shadow(dut):
+    """A sector keeps its start beat's mode and reader 1 fields in every pass, across an APPLY."""
+    env = await start_env(dut, timeout=150000)
+    joint = [0x0A0B0C0D, 0x11, 0x01020304, 0x05060708, 0x090A0B0C, 0x0D0E0F10, 0x3, MODE_JOINT]
+    single = [0x00020C0A, 0, 0, 0, 0, 0, 0x2, MODE_READER0]
+    await write_block(env, STAGE_NORMAL_R1, joint)
+    await env.write(APPLY, 1)
+
+    # three passes, the mode changes while pass 1 is in the detector
+    await env.push(40)
+    first = env.add_sector(Sector(tag=40, fill=10, det_latency=400,
+                                  script=[("fail", 3), ("fail", 2), ("conv", 4, True)]))
+    await env.until(lambda: env.det_job and env.det_job["tag"] == 40, what="tag 40 in the detector")
+    await write_block(env, STAGE_NORMAL_R1, single)
+    await env.write(APPLY, 1)
+    await env.push(41)
+    second = env.add_sector(Sector(tag=41, fill=10, script=[("fail", 3), ("conv", 4, True)]))
+    await env.settle()
+
+    if len(first.dgo_params) != 3 or len(second.dgo_params) != 2:
+        env.error(f"detector passes {len(first.dgo_params)} and {len(second.dgo_params)}, expected 3 and 2")
+    want_first = Pset(PARAM_RESET, joint).det_param()
+    for number, param in enumerate(first.dgo_params, 1):
+        if param != want_first or bus_field(param, "PS_MODE_LSB", 2) != MODE_JOINT:
+            env.error(f"tag 40 pass {number}: detector parameters {param:#x}, expected joint {want_first:#x}")
+        if bus_field(param, "PS_DSHIFT1_LSB", 3) != 3:
+            env.error(f"tag 40 pass {number}: reader 1's DSHIFT is not 3")
+    for number, param in enumerate(second.dgo_params, 1):
+        if bus_field(param, "PS_MODE_LSB", 2) != MODE_READER0:
+            env.error(f"tag 41 pass {number}: mode {bus_field(param, 'PS_MODE_LSB', 2)}, expected reader 0")
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_recovery_readers(dut):
+    """A recovery job keeps the recovery set's reader fields and each window's readers as at RECOVER."""
+    env = await start_env(dut, timeout=200000)
+    await set_recovery(env)
+    reader1 = [0x00010203, 0x3F, 0x1F001F00, 0, 0, 0x00100010, 0x1, MODE_READER1]
+    await write_block(env, STAGE_RECOVERY_R1, reader1)
+    await env.write(APPLY, 2)
+    await hold(env, [50, 51, 52])
+
+    # EW0 erases reader 0 only, EW1 reader 1 only
+    slow = [("fail", 0)] * 3 + [("conv", 6, True)]
+    await env.write(EW0, window(10, 300))
+    await env.write(EW1, window(200, 9000))
+    await env.write(EW_CTRL, 3)
+    await env.write(EW_READERS, 1 | 2 << 2)
+    await env.recover(50, 60, slow, det_latency=200)
+
+    # the recovery set and the windows change right after RECOVER
+    await write_block(env, STAGE_RECOVERY_R1, [0, 0, 0, 0, 0, 0, 0x7, MODE_JOINT])
+    await env.write(APPLY, 2)
+    await env.write(EW_READERS, 0)
+    await env.write(EW_CTRL, 0)
+    await env.settle()
+
+    # both readers for selects 0 and 3
+    await env.write(EW_CTRL, 3)
+    await env.write(EW_READERS, 0 | 3 << 2)
+    await env.recover(51, 61, [("fail", 0), ("conv", 2, True)])
+    await env.settle()
+
+    # release 1.0 firmware never writes EW_READERS and gets both readers
+    await env.write(EW_READERS, 0)
+    await env.write(EW_CTRL, 1)
+    await env.recover(52, 62, [("conv", 2, True)])
+    await env.settle()
+
+    def masks(windows):
+        return [bits(windows, w * P["EW_ONE_W"] + P["EW_READERS_LSB"], 2) for w in range(2)]
+
+    reader_w = P["PS_OFFSET_LSB"] - P["PS_MODE_LSB"]
+    reader_fields = bits(Pset(RESET_REGS, reader1).bus(), P["PS_MODE_LSB"], reader_w)
+    expectations = {60: ([0b01, 0b10], reader_fields, MODE_READER1),
+                    61: ([0b11, 0b11], None, MODE_JOINT),
+                    62: ([0b11, 0b11], None, MODE_JOINT)}
+    for tag, (want_masks, want_param, want_mode) in expectations.items():
+        sector = env.sectors[tag]
+        if not sector.dgo_windows:
+            env.error(f"tag {tag}: no detector go")
+        for number, (windows, param) in enumerate(zip(sector.dgo_windows, sector.dgo_params), 1):
+            if masks(windows) != want_masks:
+                env.error(f"tag {tag} pass {number}: window readers {masks(windows)}, expected {want_masks}")
+            if bus_field(param, "PS_MODE_LSB", 2) != want_mode:
+                env.error(f"tag {tag} pass {number}: mode {bus_field(param, 'PS_MODE_LSB', 2)}")
+            if want_param is not None and bits(param, P["PS_MODE_LSB"], reader_w) != want_param:
+                env.error(f"tag {tag} pass {number}: reader fields {bits(param, P['PS_MODE_LSB'], reader_w):#x}, "
+                          f"expected {want_param:#x}")
+    if len(env.sectors[60].dgo_params) != 4:
+        env.error(f"tag 60 ran {len(env.sectors[60].dgo_params)} detector passes, expected 4")
+    env.record_poll = False
+    await env.drain_records()
+    env.check_records()
+    env.check_all()
     env.finish()
