@@ -80,13 +80,16 @@ module mt_sbuf_chk (
   localparam int HD_LEVEL_W = $clog2(HD_QUEUE_DEPTH + 1);
   localparam int LLR_PTR_W = $clog2(LLR_QUEUE_DEPTH);
   localparam int STOPS = 10;
+  localparam int BEAT_SAMPLES = 8;
+  localparam int IN_DATA_W = READERS * BEAT_SAMPLES * SAMPLE_W;
+  localparam int IN_USER_W = 1 + READERS * BEAT_SAMPLES;
 
   input wire clk;
   input wire rst_n;
   input wire s_axis_tvalid;
   input wire s_axis_tready;
-  input wire [47:0] s_axis_tdata;
-  input wire [8:0] s_axis_tuser;
+  input wire [IN_DATA_W-1:0] s_axis_tdata;
+  input wire [IN_USER_W-1:0] s_axis_tuser;
   input wire [TAG_W-1:0] s_axis_tid;
   input wire s_axis_tlast;
   input wire sch_grant_valid;
@@ -468,6 +471,11 @@ module mt_sbuf_chk (
       {s_axis_tdata, s_axis_tuser, s_axis_tid, s_axis_tlast}
   ))
   else $error("%m: stream source dropped or changed a waiting beat");
+
+  c_reader1_erased_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready && s_axis_tuser[BEAT_SAMPLES-1:0] == '0 &&
+      s_axis_tuser[IN_USER_W-1:BEAT_SAMPLES+1] != '0);
 
   // input queue
   a_queue_room :

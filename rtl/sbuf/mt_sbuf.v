@@ -58,14 +58,18 @@ module mt_sbuf (
 
   `include "mt_params.vh"
 
+  localparam BEAT_SAMPLES = 8;
+  localparam IN_DATA_W = READERS * BEAT_SAMPLES * SAMPLE_W;
+  localparam IN_USER_W = 1 + READERS * BEAT_SAMPLES;
+
   input wire clk;
   input wire rst_n;
 
   // sample stream
   input wire s_axis_tvalid;
   output wire s_axis_tready;
-  input wire [47:0] s_axis_tdata;
-  input wire [8:0] s_axis_tuser;
+  input wire [IN_DATA_W-1:0] s_axis_tdata;
+  input wire [IN_USER_W-1:0] s_axis_tuser;
   input wire [TAG_W-1:0] s_axis_tid;
   input wire s_axis_tlast;
   input wire [PSET_W-1:0] cfg_pset_normal;

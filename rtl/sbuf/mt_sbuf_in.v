@@ -26,10 +26,11 @@ module mt_sbuf_in (
 
   `include "mt_params.vh"
 
-  localparam TDATA_W = 48;
-  localparam TUSER_W = 9;
-  localparam ERASE_W = 8;
   localparam BEAT_SAMPLES = 8;
+  localparam READER_DATA_W = BEAT_SAMPLES * SAMPLE_W;
+  localparam TDATA_W = READERS * READER_DATA_W;
+  localparam TUSER_W = 1 + READERS * BEAT_SAMPLES;
+  localparam START_BIT = BEAT_SAMPLES;
   localparam CHUNK_W = BEAT_SAMPLES * SAMPLE_ERASED_W;
   localparam ASSEMBLE_W = 3 * CHUNK_W;
   localparam COUNT_W = 13;
@@ -38,9 +39,9 @@ module mt_sbuf_in (
 
   // captured beat
   localparam BEAT_DATA_LSB = 0;
-  localparam BEAT_ERASE_LSB = BEAT_DATA_LSB + TDATA_W;
-  localparam BEAT_START_BIT = BEAT_ERASE_LSB + ERASE_W;
-  localparam BEAT_TAG_LSB = BEAT_START_BIT + 1;
+  localparam BEAT_USER_LSB = BEAT_DATA_LSB + TDATA_W;
+  localparam BEAT_START_BIT = BEAT_USER_LSB + START_BIT;
+  localparam BEAT_TAG_LSB = BEAT_USER_LSB + TUSER_W;
   localparam BEAT_LAST_BIT = BEAT_TAG_LSB + TAG_W;
   localparam BEAT_PSET_LSB = BEAT_LAST_BIT + 1;
   localparam BEAT_W = BEAT_PSET_LSB + PSET_W;
@@ -80,7 +81,7 @@ module mt_sbuf_in (
   reg  [    SLOT_W-1:0] open_slot_q;
   reg  [     TAG_W-1:0] open_tag_q;
   reg  [   COUNT_W-1:0] beat_count_q;
-  reg  [ASSEMBLE_W-1:0] assemble_q;
+  reg  [ASSEMBLE_W-1:0] assemble_q        [0:READERS-1];
 
   wire                  accepting;
   wire                  beat_in_stop;
@@ -90,7 +91,7 @@ module mt_sbuf_in (
   wire                  beat_start;
   wire                  beat_last;
   wire [     TAG_W-1:0] beat_tag;
-  wire [   CHUNK_W-1:0] chunk;
+  wire [   CHUNK_W-1:0] chunk             [0:READERS-1];
 
   wire                  queue_room;
   wire                  kill_valid;
@@ -156,13 +157,19 @@ module mt_sbuf_in (
   assign beat_last  = beat[BEAT_LAST_BIT];
   assign beat_tag   = beat[BEAT_TAG_LSB+:TAG_W];
 
-  // samples with their erasure flags
+  // samples with their erasure flags, reader 1's flags above the start bit
+  genvar reader;
   genvar sample;
   generate
-    for (sample = 0; sample < BEAT_SAMPLES; sample = sample + 1) begin : g_sample
-      assign chunk[sample*SAMPLE_ERASED_W+:SAMPLE_ERASED_W] = {
-        beat[BEAT_ERASE_LSB+sample], beat[BEAT_DATA_LSB+sample*SAMPLE_W+:SAMPLE_W]
-      };
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_reader
+      localparam DATA_LSB = BEAT_DATA_LSB + reader * READER_DATA_W;
+      localparam ERASE_LSB = BEAT_USER_LSB + reader * (BEAT_SAMPLES + 1);
+
+      for (sample = 0; sample < BEAT_SAMPLES; sample = sample + 1) begin : g_sample
+        assign chunk[reader][sample*SAMPLE_ERASED_W+:SAMPLE_ERASED_W] = {
+          beat[ERASE_LSB+sample], beat[DATA_LSB+sample*SAMPLE_W+:SAMPLE_W]
+        };
+      end
     end
   endgenerate
 
@@ -221,14 +228,20 @@ module mt_sbuf_in (
   assign word[SW_SLOT_LSB+:SLOT_W] = open_slot_q;
   assign word[SW_BLOCK_LSB+:BLOCK_W] = beat_count_q[COUNT_W-1:5];
   assign word[SW_GROUP_LSB+:BANK_W] = beat_count_q[4:2];
-  assign word[SW_DATA_LSB+:SMP_WORD_W] = {chunk, assemble_q};
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_word
+      assign word[SW_DATA_LSB+reader*SMP_READER_W+:SMP_READER_W] = {
+        chunk[reader], assemble_q[reader]
+      };
+    end
+  endgenerate
 
   assign filled_entry = {1'b1, {(SW_W - SEV_W) {1'b0}}, filled_event};
-  assign start_entry = {1'b1, {(SW_W - SEV_W) {1'b0}}, start_event};
-  assign word_entry = {1'b0, word};
+  assign start_entry  = {1'b1, {(SW_W - SEV_W) {1'b0}}, start_event};
+  assign word_entry   = {1'b0, word};
 
-  assign first_valid = kill_hit || close_extra || begin_sector || word_done || end_take;
-  assign first_data = begin_sector ? start_entry : (word_done ? word_entry : filled_entry);
+  assign first_valid  = kill_hit || close_extra || begin_sector || word_done || end_take;
+  assign first_data   = begin_sector ? start_entry : (word_done ? word_entry : filled_entry);
   assign second_valid = (begin_sector && beat_last) || (word_done && end_take);
 
   // framing state
@@ -264,11 +277,15 @@ module mt_sbuf_in (
     end
   end
 
-  always @(posedge clk) begin
-    if (begin_sector || take) begin
-      assemble_q <= {chunk, assemble_q[ASSEMBLE_W-1:CHUNK_W]};
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_assemble
+      always @(posedge clk) begin
+        if (begin_sector || take) begin
+          assemble_q[reader] <= {chunk[reader], assemble_q[reader][ASSEMBLE_W-1:CHUNK_W]};
+        end
+      end
     end
-  end
+  endgenerate
 
   assign sch_grant_stop = next_valid_q;
 

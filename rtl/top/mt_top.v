@@ -42,8 +42,9 @@ module mt_top #(
 
   `include "mt_params.vh"
 
-  localparam IN_DATA_W = 8 * SAMPLE_W;
-  localparam IN_USER_W = 9;
+  localparam BEAT_SAMPLES = 8;
+  localparam IN_DATA_W = READERS * BEAT_SAMPLES * SAMPLE_W;
+  localparam IN_USER_W = 1 + READERS * BEAT_SAMPLES;
   localparam OUT_DATA_W = 128;
   localparam OUT_KEEP_W = OUT_DATA_W / 8;
   localparam ENC_DATA_W = 64;

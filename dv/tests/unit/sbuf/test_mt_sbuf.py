@@ -18,10 +18,15 @@ SECTOR_BEATS = 4608
 SECTOR_SAMPLES = 8 * SECTOR_BEATS
 LINE_RATE_CYCLES = 7373
 
-SMP_WORD_W = 224
+READERS = 2
+SMP_READER_W = 224
+SMP_WORD_W = READERS * SMP_READER_W
+START_BIT = 8
+READER1_FLAGS_LSB = 9
+READER1_DATA_LSB = 48
 LLR_WORD_W = 192
 HD_WORD_W = 256
-PSET_W = 142
+PSET_W = 257
 
 BA_SLOT_LSB = 0
 BA_EN_LSB = 3
@@ -73,25 +78,46 @@ def read_wide(handle, width):
 
 
 class Sector:
-    """Samples and erasure flags of one sector, with its packed forms."""
+    """Samples and erasure flags of one sector for both readers, with their
+    packed forms. Reader 0 draws first, so its values do not depend on
+    reader 1's. Readers can be given as arrays of samples and flags."""
 
-    def __init__(self, rng, tag):
+    def __init__(self, rng, tag, readers=None):
         self.tag = tag
         generator = np.random.default_rng(rng.getrandbits(32))
-        self.samples = generator.integers(0, 64, SECTOR_SAMPLES, dtype=np.int64)
-        self.erased = (generator.random(SECTOR_SAMPLES) < 0.05).astype(np.int64)
+        if readers is None:
+            readers = []
+            for _ in range(READERS):
+                samples = generator.integers(0, 64, SECTOR_SAMPLES, dtype=np.int64)
+                erased = (generator.random(SECTOR_SAMPLES) < 0.05).astype(np.int64)
+                readers.append((samples, erased))
+        self.samples, self.erased = readers[0]
         shifts = np.arange(8, dtype=np.int64)
-        per_beat_samples = self.samples.reshape(SECTOR_BEATS, 8)
-        per_beat_erased = self.erased.reshape(SECTOR_BEATS, 8)
-        self.data = [int(v) for v in (per_beat_samples << (6 * shifts)).sum(axis=1)]
-        self.flags = [int(v) for v in (per_beat_erased << shifts).sum(axis=1)]
-        self._lanes = [int(v) for v in (self.erased << 6) | self.samples]
+        self.data = [0] * SECTOR_BEATS
+        self.flags = [0] * SECTOR_BEATS
+        self._lanes = []
+        for reader, (samples, erased) in enumerate(readers):
+            per_beat_samples = samples.reshape(SECTOR_BEATS, 8)
+            per_beat_erased = erased.reshape(SECTOR_BEATS, 8)
+            data = (per_beat_samples << (6 * shifts)).sum(axis=1)
+            flags = (per_beat_erased << shifts).sum(axis=1)
+            data_shift = reader * READER1_DATA_LSB
+            flag_shift = reader * READER1_FLAGS_LSB
+            self.data = [old | int(v) << data_shift for old, v in zip(self.data, data)]
+            self.flags = [old | int(v) << flag_shift for old, v in zip(self.flags, flags)]
+            self._lanes.append([int(v) for v in (erased << 6) | samples])
 
-    def word(self, block, group):
+    def reader_word(self, reader, block, group):
         first = block * LANES + group * GROUP_LANES
         value = 0
         for lane in range(GROUP_LANES):
-            value |= self._lanes[first + lane] << (7 * lane)
+            value |= self._lanes[reader][first + lane] << (7 * lane)
+        return value
+
+    def word(self, block, group):
+        value = 0
+        for reader in range(READERS):
+            value |= self.reader_word(reader, block, group) << (reader * SMP_READER_W)
         return value
 
     def beats(self, count=SECTOR_BEATS, start=True, last_at=SECTOR_BEATS - 1, offset=0):
@@ -101,7 +127,7 @@ class Sector:
             beat_index = index % SECTOR_BEATS
             user = self.flags[beat_index]
             if index == 0 and start:
-                user |= 1 << 8
+                user |= 1 << START_BIT
             result.append(
                 {
                     "data": self.data[beat_index],
@@ -161,7 +187,7 @@ class Stream:
             self.accepted += 1
             if self.first_accept is None:
                 self.first_accept = self.tb.cycle
-            if beat["user"] >> 8:
+            if beat["user"] >> START_BIT & 1:
                 self.start_psets.append((beat["tid"], self.tb.pset))
             beat["cycle"] = self.tb.cycle
             if self.on_accept:
@@ -990,3 +1016,42 @@ async def test_same_word_meetings(dut):
     assert llr.read_after_write > 200 and llr.write_after_read > 200
     assert hd.read_after_write > 200 and hd.write_after_read > 200
     assert tb.det_llr.compared > 1000 and tb.dec_llr.compared > 1000 and tb.hd.compared > 1000
+
+
+@cocotb.test()
+async def test_two_readers(dut):
+    """Each reader's samples and flags land in its own half of the sample
+    word, in lane order, with the other reader's lanes at any value."""
+    positions = np.arange(SECTOR_SAMPLES, dtype=np.int64)
+    zeros = np.zeros(SECTOR_SAMPLES, dtype=np.int64)
+    ones = np.ones(SECTOR_SAMPLES, dtype=np.int64)
+    patterns = {
+        0xA1: [((positions * 5 + 1) % 64, (positions % 7 == 0).astype(np.int64)),
+               ((positions * 11 + 40) % 64, (positions % 5 == 3).astype(np.int64))],
+        0xA2: [(zeros, zeros), (63 * ones, ones)],
+        0xA3: [(63 * ones, ones), (zeros, zeros)],
+    }
+
+    def build(tb, expected):
+        beats = []
+        for tag, readers in patterns.items():
+            sector = Sector(tb.rng, tag, readers=readers)
+            tb.expected_good[tag] = sector
+            expected += [("start", tag), ("filled", tag, 1, 0)]
+            beats += sector.beats()
+        return beats
+
+    tb = await run_framing(dut, 10, build)
+
+    # sample 8b + i of beat b: reader 0 in tdata 6i + 5:6i, reader 1 in 48 + 6i + 5:48 + 6i
+    sector = tb.expected_good[0xA1]
+    for position in (0, 7, 8, 31, 32, 255, 256, 4001, SECTOR_SAMPLES - 1):
+        beat, sample = divmod(position, 8)
+        for reader, (samples, erased) in enumerate(patterns[0xA1]):
+            data = sector.data[beat] >> (reader * READER1_DATA_LSB + 6 * sample) & 0x3F
+            flag = sector.flags[beat] >> (reader * READER1_FLAGS_LSB + sample) & 1
+            assert (data, flag) == (samples[position], erased[position]), f"beat packing at {position}"
+            block, lane = divmod(position, LANES)
+            word = sector.word(block, lane // GROUP_LANES)
+            stored = word >> (reader * SMP_READER_W + 7 * (lane % GROUP_LANES)) & 0x7F
+            assert stored == (erased[position] << 6 | samples[position]), f"word lane at {position}"
