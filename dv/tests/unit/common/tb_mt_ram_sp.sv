@@ -3,12 +3,12 @@
 
 module tb_mt_ram_sp;
 
-  localparam int SHAPES = 7;
+  localparam int SHAPES = 8;
   localparam int CYCLE_LIMIT = 100000;
 
   // depth and width of each memory under test
-  localparam int DEPTHS[SHAPES] = '{64, 864, 864, 792, 12, 256, 1500};
-  localparam int WIDTHS[SHAPES] = '{32, 224, 192, 256, 4352, 32, 70};
+  localparam int DEPTHS[SHAPES] = '{64, 864, 864, 792, 12, 256, 1500, 864};
+  localparam int WIDTHS[SHAPES] = '{32, 224, 192, 256, 4352, 32, 70, 448};
 
   logic clk;
   int cycles;
