@@ -4,13 +4,17 @@ from typing import Optional
 import numpy as np
 
 from .code import PAYLOAD_BYTES, bytes_from_bits
-from .params import RESET_REGS, ParamSet
+from .params import RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
 from .sector import ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, STATUS_NAMES, run_sector
 
 QUEUE_DEPTH = 16
 RECORD_DEPTH = 16
 SECTOR_BEATS = 4608
 SAMPLES_PER_BEAT = 8
+SAMPLE_W = 6
+READER_BITS = SAMPLES_PER_BEAT * SAMPLE_W
+READER1_FLAGS_LSB = 9
+START_BIT = 8
 OUT_BEATS = 264
 BYTES_PER_BEAT = 16
 KEEP_ALL = 0xFFFF
@@ -31,12 +35,14 @@ TAG_FREE_DELAY = 8
 MEET_WINDOW = 16
 
 ID_VALUE = 0x4D540100
+CAPS_VALUE = 2
 
 # register map
 ID = 0x000
 STATUS = 0x004
 IRQ_STATUS = 0x008
 IRQ_ENABLE = 0x00C
+CAPS = 0x010
 STAGING_NORMAL = 0x040
 STAGING_RECOVERY = 0x060
 ACTIVE_NORMAL = 0x080
@@ -53,8 +59,14 @@ EW_CTRL = 0x11C
 REC0 = 0x120
 REC1 = 0x124
 REC_POP = 0x128
+EW_READERS = 0x12C
 COUNTERS = 0x140
 COUNT_CLEAR = 0x17C
+READER1_STAGING_NORMAL = 0x200
+READER1_STAGING_RECOVERY = 0x220
+READER1_ACTIVE_NORMAL = 0x240
+READER1_ACTIVE_RECOVERY = 0x260
+READER1_END = 0x280
 
 COUNTER_NAMES = ("SECTORS", "GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR",
                  "UNKNOWN", "RECORD_DROPS", "ITERATIONS", "PASSES")
@@ -71,6 +83,8 @@ IRQ_MASK = 0x3F
 # readable fields of the eight parameter registers
 PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
                0x0F0F0707, 0x3F3F0707)
+READER1_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
+                 0x00000007, 0x00000003)
 
 RW, RO, WO = "RW", "RO", "WO"
 
@@ -81,13 +95,13 @@ def register_access(addr):
     """Access type of a byte address, or None when it is not a register."""
     if addr & 3:
         return None
-    if addr in (ID, STATUS):
+    if addr in (ID, STATUS, CAPS):
         return RO
-    if addr in (IRQ_STATUS, IRQ_ENABLE, EW0, EW1, EW_CTRL):
+    if addr in (IRQ_STATUS, IRQ_ENABLE, EW0, EW1, EW_CTRL, EW_READERS):
         return RW
-    if STAGING_NORMAL <= addr < ACTIVE_NORMAL:
+    if STAGING_NORMAL <= addr < ACTIVE_NORMAL or READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:
         return RW
-    if ACTIVE_NORMAL <= addr < APPLY:
+    if ACTIVE_NORMAL <= addr < APPLY or READER1_ACTIVE_NORMAL <= addr < READER1_END:
         return RO
     if addr in (APPLY, JOB_PUSH, ABORT, RECOVER, RELEASE, TAG_UNRESERVE, REC_POP, COUNT_CLEAR):
         return WO
@@ -115,25 +129,38 @@ def make_tuser(tag, status, status_only, passes, iterations, unsat):
             | (unsat << 24))
 
 
-def unpack_beats(tdata, tuser):
-    """Samples and erasure flags of a list of accepted beats."""
-    data = np.asarray(tdata, dtype=np.uint64)
-    shifts = (6 * np.arange(SAMPLES_PER_BEAT)).astype(np.uint64)
+def unpack_beats(tdata, tuser, reader=0):
+    """Samples and erasure flags of one reader from a list of accepted beats."""
+    # tdata is 96 bits wide, so each reader's half is cut out before numpy sees it
+    lane_mask = (1 << READER_BITS) - 1
+    data = np.asarray([(int(v) >> (READER_BITS * reader)) & lane_mask for v in tdata], dtype=np.uint64)
+    shifts = (SAMPLE_W * np.arange(SAMPLES_PER_BEAT)).astype(np.uint64)
     raw = ((data[:, None] >> shifts[None, :]) & np.uint64(63)).astype(np.int64)
     samples = np.where(raw >= 32, raw - 64, raw).ravel()
-    user = np.asarray(tuser, dtype=np.int64)
+    user = np.asarray(tuser, dtype=np.int64) >> (READER1_FLAGS_LSB if reader else 0)
     erased = ((user[:, None] >> np.arange(SAMPLES_PER_BEAT)[None, :]) & 1).astype(bool).ravel()
     return samples, erased
 
 
-def pack_beats(samples, erased):
-    """Beats (tdata, erasure byte) of a sector, the inverse of unpack_beats."""
-    s = (np.asarray(samples, dtype=np.int64) & 63).reshape(-1, SAMPLES_PER_BEAT).astype(np.uint64)
-    e = np.asarray(erased, dtype=np.int64).reshape(-1, SAMPLES_PER_BEAT)
-    shifts = (6 * np.arange(SAMPLES_PER_BEAT)).astype(np.uint64)
-    tdata = np.bitwise_or.reduce(s << shifts[None, :], axis=1)
-    flags = np.bitwise_or.reduce(e << np.arange(SAMPLES_PER_BEAT)[None, :], axis=1)
-    return [int(v) for v in tdata], [int(v) for v in flags]
+def pack_beats(samples, erased, samples1=None, erased1=None):
+    """Beats (tdata, erasure flags of tuser) of a sector, the inverse of unpack_beats."""
+    shifts = (SAMPLE_W * np.arange(SAMPLES_PER_BEAT)).astype(np.uint64)
+
+    def reader_beats(values, flags):
+        s = (np.asarray(values, dtype=np.int64) & 63).reshape(-1, SAMPLES_PER_BEAT).astype(np.uint64)
+        e = np.asarray(flags, dtype=np.int64).reshape(-1, SAMPLES_PER_BEAT)
+        words = np.bitwise_or.reduce(s << shifts[None, :], axis=1)
+        bits = np.bitwise_or.reduce(e << np.arange(SAMPLES_PER_BEAT)[None, :], axis=1)
+        return [int(v) for v in words], [int(v) for v in bits]
+
+    tdata, flags = reader_beats(samples, erased)
+    if samples1 is not None:
+        if erased1 is None:
+            erased1 = np.zeros(len(samples1), dtype=bool)
+        tdata1, flags1 = reader_beats(samples1, erased1)
+        tdata = [low | (high << READER_BITS) for low, high in zip(tdata, tdata1)]
+        flags = [low | (high << READER1_FLAGS_LSB) for low, high in zip(flags, flags1)]
+    return tdata, flags
 
 
 @dataclass
@@ -223,10 +250,13 @@ class TopModel:
     def reset(self, cycle):
         self.staging = [list(RESET_REGS), list(RESET_REGS)]
         self.active = [list(RESET_REGS), list(RESET_REGS)]
-        self.active_history = [(-1, ParamSet.from_regs(RESET_REGS))]
+        self.staging1 = [list(RESET_READER1_REGS), list(RESET_READER1_REGS)]
+        self.active1 = [list(RESET_READER1_REGS), list(RESET_READER1_REGS)]
+        self.active_history = [(-1, ParamSet.from_regs(RESET_REGS, RESET_READER1_REGS))]
         self.irq_status = 0
         self.irq_enable = 0
         self.ew = [0, 0, 0]
+        self.ew_readers = 0
         self.counters = {name: [0, 0] for name in COUNTER_NAMES}
         self.records = []
         self.queue = {}
@@ -336,17 +366,27 @@ class TopModel:
             bank = (addr - STAGING_NORMAL) // 0x20
             index = (addr & 0x1F) // 4
             self.staging[bank][index] = wdata & PARAM_MASKS[index]
+        elif READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:
+            bank = (addr - READER1_STAGING_NORMAL) // 0x20
+            index = (addr & 0x1F) // 4
+            self.staging1[bank][index] = wdata & READER1_MASKS[index]
         elif addr in (EW0, EW1):
             self.ew[(addr - EW0) // 4] = wdata
         elif addr == EW_CTRL:
             self.ew[2] = wdata & 3
+        elif addr == EW_READERS:
+            self.ew_readers = wdata & 0xF
         elif addr == APPLY:
             if wdata & 1:
                 self.active[0] = list(self.staging[0])
-                self.active_history.append((cycle, ParamSet.from_regs(self.active[0])))
+                self.active1[0] = list(self.staging1[0])
+                params = ParamSet.from_regs(self.active[0], self.active1[0])
+                self.active_history.append((cycle, params))
                 self.cover("apply", "normal")
+                self.cover("apply_mode", params.mode)
             if wdata & 2:
                 self.active[1] = list(self.staging[1])
+                self.active1[1] = list(self.staging1[1])
                 self.cover("apply", "recovery")
         elif addr == JOB_PUSH:
             self.push(cycle, wdata, slverr, found)
@@ -384,6 +424,14 @@ class TopModel:
     def read_value(self, addr):
         if addr == ID:
             return ID_VALUE
+        if addr == CAPS:
+            return CAPS_VALUE
+        if addr == EW_READERS:
+            return self.ew_readers
+        if READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:
+            return self.staging1[(addr - READER1_STAGING_NORMAL) // 0x20][(addr & 0x1F) // 4]
+        if READER1_ACTIVE_NORMAL <= addr < READER1_END:
+            return self.active1[(addr - READER1_ACTIVE_NORMAL) // 0x20][(addr & 0x1F) // 4]
         if addr == IRQ_ENABLE:
             return self.irq_enable
         if STAGING_NORMAL <= addr < ACTIVE_NORMAL:
@@ -521,9 +569,8 @@ class TopModel:
         self.released[tag] = cycle
 
     def windows(self):
-        """Enabled erasure windows as (first, last) sample pairs."""
-        return tuple((self.ew[index] & 0xFFFF, self.ew[index] >> 16 & 0xFFFF)
-                     for index in range(2) if self.ew[2] >> index & 1)
+        """Enabled erasure windows as (first, last, reader mask)."""
+        return enabled_windows(self.ew[:2], self.ew[2], self.ew_readers)
 
     def recover(self, cycle, held_tag, new_tag, slverr, found):
         held = held_tag in self.held
@@ -544,12 +591,15 @@ class TopModel:
         source = self.held_sectors[held_tag]
         self.free_held(held_tag, cycle)
         job = Job(new_tag, False, True, cycle)
-        sector = Sector(new_tag, None, job, ParamSet.from_regs(self.active[1]), cycle, data=source.data,
-                        user=source.user, state="filled", end_cycle=cycle, recovery=True,
-                        windows=self.windows())
+        params = ParamSet.from_regs(self.active[1], self.active1[1])
+        sector = Sector(new_tag, None, job, params, cycle, data=source.data, user=source.user, state="filled",
+                        end_cycle=cycle, recovery=True, windows=self.windows())
         self.sectors.append(sector)
         self.expected[new_tag] = sector
         self.cover("recover_windows", len(sector.windows))
+        self.cover("recover_mode", params.mode)
+        for window in sector.windows:
+            self.cover("recover_window_readers", window[2])
 
     # sample input
 
@@ -570,7 +620,7 @@ class TopModel:
 
         sector = self.open
         sector.data.append(tdata)
-        sector.user.append(tuser & 0xFF)
+        sector.user.append(tuser & ~(1 << START_BIT))
         self.beat_count += 1
         if tlast and self.beat_count != SECTOR_BEATS:
             self.end_format(sector, cycle, "short")
@@ -636,8 +686,9 @@ class TopModel:
     def result(self, sector):
         if sector.result is None:
             samples, erased = unpack_beats(sector.data, sector.user)
+            samples1, erased1 = unpack_beats(sector.data, sector.user, reader=1)
             sector.result = run_sector(samples, erased, sector.params, erasure_windows=sector.windows,
-                                       code=self.code, keep_debug=False)
+                                       code=self.code, keep_debug=False, samples1=samples1, erased1=erased1)
         return sector.result
 
     def expected_tuser(self, sector):
