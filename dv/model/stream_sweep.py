@@ -7,13 +7,15 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from mtmodel.channel import ChannelModel, pick_registers  # noqa: E402
+from mtmodel.channel import (READER1_TARGET, ChannelModel, TwoReaderChannel, pick_registers,  # noqa: E402
+                             pick_two_reader_registers)
 from mtmodel.code import PAYLOAD_BYTES, default_code  # noqa: E402
 from mtmodel.sector import STATUS_NAMES, run_sector  # noqa: E402
 
 TEST_NAME = "StreamLineRate"
 SECTORS = 24
 JITTER = 0.05
+CORRELATION = 0.5
 MAX_AVERAGE_PASSES = 2
 MAX_AVERAGE_ITERATIONS = 8
 
@@ -37,11 +39,31 @@ def stream_sectors(seed, snr_db, jitter, count, code=None):
     return sectors, params
 
 
-def stream_point(seed, snr_db, jitter=JITTER, count=SECTORS):
+def joint_stream_sectors(seed, snr_db, jitter, count, correlation=CORRELATION, code=None):
+    """Sectors of the two-reader channel, both readers at snr_db, and a joint-mode parameter set."""
+    code = code or default_code()
+    rng = np.random.default_rng(seed)
+    channel = TwoReaderChannel(target1=READER1_TARGET, snr_db=snr_db, jitter=jitter, correlation=correlation,
+                               seed=seed)
+    params = pick_two_reader_registers(channel)
+    sectors = []
+    for _ in range(count):
+        payload = rng.integers(0, 256, PAYLOAD_BYTES, dtype=np.uint8).tobytes()
+        bits = code.encode_payload(payload)[0]
+        sectors.append(channel.make_samples(bits))
+    return sectors, params
+
+
+def stream_point(seed, snr_db, jitter=JITTER, count=SECTORS, readers=1):
     """Status, passes and iterations of every sector at one SNR."""
     code = default_code()
-    sectors, params = stream_sectors(seed, snr_db, jitter, count, code)
-    results = [run_sector(samples, erased, params, code=code, keep_debug=False) for samples, erased in sectors]
+    if readers == 2:
+        sectors, params = joint_stream_sectors(seed, snr_db, jitter, count, code=code)
+        results = [run_sector(s0, e0, params, code=code, keep_debug=False, samples1=s1, erased1=e1)
+                   for s0, e0, s1, e1 in sectors]
+    else:
+        sectors, params = stream_sectors(seed, snr_db, jitter, count, code)
+        results = [run_sector(samples, erased, params, code=code, keep_debug=False) for samples, erased in sectors]
     return snr_db, [(result.status, result.passes, result.iterations) for result in results]
 
 
@@ -60,15 +82,19 @@ def main():
     parser.add_argument("--high", type=float, default=11.0)
     parser.add_argument("--step", type=float, default=0.25)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--readers", type=int, choices=(1, 2), default=1,
+                        help="2 runs the two-reader channel in joint mode")
+    parser.add_argument("--name", default=TEST_NAME, help="top-level test whose stimulus seed is used")
     args = parser.parse_args()
 
-    seed = stimulus_seed(args.seed)
+    seed = stimulus_seed(args.seed, args.name)
     grid = [round(args.low + i * args.step, 2) for i in range(int(round((args.high - args.low) / args.step)) + 1)]
     with ProcessPoolExecutor(args.jobs) as pool:
         points = dict(pool.map(stream_point, [seed] * len(grid), grid, [args.jitter] * len(grid),
-                               [args.count] * len(grid)))
+                               [args.count] * len(grid), [args.readers] * len(grid)))
 
-    print(f"{args.count} sectors, stimulus seed {seed}, jitter {args.jitter}")
+    readers = "two readers in joint mode" if args.readers == 2 else "one reader"
+    print(f"{args.count} sectors, {readers}, stimulus seed {seed}, jitter {args.jitter}")
     print("snr_db  passes  iterations  not_good")
     for snr in grid:
         results = points[snr]

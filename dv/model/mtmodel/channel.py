@@ -9,6 +9,7 @@ SAMPLE_MIN = -32
 SAMPLE_MAX = 31
 PEAK_LEVEL = 24.0
 DEFAULT_TARGET = (1.0, 1.2, 0.2, 0.0, 0.0)
+READER1_TARGET = (1.0, 1.0, 0.3, 0.0, 0.0)
 
 
 @dataclass

@@ -4,13 +4,13 @@ from concurrent.futures import ProcessPoolExecutor
 import numpy as np
 import pytest
 
-from mtmodel.channel import DEFAULT_TARGET, TwoReaderChannel, fit_two_reader_predictors, pick_two_reader_registers
+from mtmodel.channel import (DEFAULT_TARGET, READER1_TARGET, TwoReaderChannel, fit_two_reader_predictors,
+                             pick_two_reader_registers)
 from mtmodel.code import default_code
 from mtmodel.float_ref import FloatDetectorParams, float_sectors
 from mtmodel.params import MODE_JOINT, MODE_READER0
 from mtmodel.sector import GOOD, run_sector
 
-READER1_TARGET = (1.0, 1.0, 0.3, 0.0, 0.0)
 JITTER = 0.05
 CORRELATION = 0.5
 TARGET_RATE = 0.10
