@@ -365,7 +365,10 @@ its reader mode and reader 1's parameters, and the two erasure windows of
 EW0, EW1, EW_CTRL and EW_READERS as they stand then. Samples inside an
 enabled window (first to last sample, inclusive) are treated as erased in
 every pass of that job, in addition to their own flags, in each reader that
-the window's EW_READERS field selects:
+the window's EW_READERS field selects. A recovery job is delivered in
+completion order, and it is held again if it fails. A RELEASE write frees a
+held slot and its tag, and a RELEASE of a tag that is not held is rejected
+with PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -383,10 +386,7 @@ the window's EW_READERS field selects:
 
 The reset value selects both readers for both windows, so firmware that
 never writes EW_READERS erases both readers, and in reader-0 mode the job is
-that of release 1.0. A recovery
-job is delivered in completion order, and it is held again if it fails. A
-RELEASE write frees a held slot and its tag, and a RELEASE of a tag that is
-not held is rejected with PSLVERR.
+that of release 1.0.
 
 Encoder
 -------
