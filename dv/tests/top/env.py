@@ -12,6 +12,7 @@ from encoder import EncoderAgent, ParityCheck
 from mtmodel import tlm
 from mtmodel.code import default_code
 from mtmodel.tlm import TopModel
+from stimulus import READER1_FLAGS_LSB
 from stream import OutputAgent, ResetMonitor, SampleAgent
 from timing import CLOCK_PS, cycle_now
 
@@ -35,7 +36,25 @@ COVER_BINS = {
     "encoder": ["good", "short", "long", "keep"],
     "reset": ["idle", "input", "output", "slots_full", "encoder"],
     "after_reset": ["apb", "stream", "encoder", "setup_in_reset"],
+    "reader_mode": ["reader0", "reader1", "joint"],
+    "reader_erasure": ["reader0", "reader1", "both"],
+    "mode_change": ["to_reader0", "to_reader1", "to_joint"],
 }
+
+# reader modes by READER_MODE value; the unused value 3 acts as reader 0 alone
+MODE_NAMES = {0: "reader0", 1: "reader1", 2: "joint", 3: "reader0"}
+MODE_JOINT = 2
+
+
+def sector_mode(sector):
+    """READER_MODE of the set that a sector or recovery job runs with."""
+    return sector.params.mode
+
+
+def sector_flags(sector, reader):
+    """One reader's erasure flags of every beat that the sector received, a byte a beat."""
+    shift = READER1_FLAGS_LSB if reader else 0
+    return [user >> shift & 0xFF for user in sector.user]
 
 
 def _make_sampler():
@@ -79,6 +98,7 @@ class Scoreboard(uvm_component):
         self.packets = []
         self.codewords = []
         self.reported = 0
+        self.last_mode = None
 
     def report(self, found):
         for text in found:
@@ -92,11 +112,37 @@ class Scoreboard(uvm_component):
         self.report(self.model.apb(item.cycle, item.addr, item.write, item.data, item.rdata, item.slverr))
 
     def on_beat(self, beat):
+        opened = self.model.open
         self.model.beat(*beat)
+        if self.model.open is not None and self.model.open is not opened:
+            self.on_bind(self.model.open)
+
+    def on_bind(self, sector):
+        mode = MODE_NAMES[sector_mode(sector)]
+        if self.last_mode is not None and mode != self.last_mode:
+            cover("mode_change", f"to_{mode}")
+        self.last_mode = mode
 
     def on_packet(self, packet):
         self.packets.append((packet.first_cycle, packet.last_cycle, packet.user[-1], len(packet.data)))
+        sector = self.model.expected.get(packet.user[0] & 0xFF)
         self.report(self.model.packet(packet))
+        if sector is not None and sector.state == "filled" and not tlm.tuser_fields(packet.user[-1])["status_only"]:
+            self.cover_readers(sector)
+
+    def cover_readers(self, sector):
+        """The mode of a decoded sector, and in joint mode where its own flags erase one reader or both."""
+        mode = sector_mode(sector)
+        cover("reader_mode", MODE_NAMES[mode])
+        if mode != MODE_JOINT:
+            return
+        erased = [any(flags & ~other for flags, other in zip(mine, theirs))
+                  for mine, theirs in ((sector_flags(sector, 0), sector_flags(sector, 1)),
+                                       (sector_flags(sector, 1), sector_flags(sector, 0)))]
+        both = any(first & second for first, second in zip(sector_flags(sector, 0), sector_flags(sector, 1)))
+        for name, hit in (("reader0", erased[0]), ("reader1", erased[1]), ("both", both)):
+            if hit:
+                cover("reader_erasure", name)
 
     def on_packet_start(self, start):
         self.model.packet_started(*start)
@@ -123,6 +169,7 @@ class Scoreboard(uvm_component):
     def on_reset(self, cycle):
         self.model.end_by_reset()
         self.model.reset(cycle)
+        self.last_mode = None
 
 
 class Watchdog(uvm_component):

@@ -653,7 +653,7 @@ class Registers(SectorTest):
             await self.write(addr, 0xFFFFFFFF)
         for addr in (tlm.APPLY, tlm.JOB_PUSH, tlm.ABORT, tlm.REC_POP, tlm.COUNT_CLEAR, tlm.TAG_UNRESERVE):
             await self.read(addr)
-        for addr in (0x010, 0x03C, 0x0C4, 0x12C, 0x168, 0x180, 0xFFC, 0x002):
+        for addr in (0x014, 0x03C, 0x0C4, 0x130, 0x168, 0x180, 0xFFC, 0x002):
             await self.read(addr)
             await self.write(addr, 0)
         await self.read(tlm.ID)
@@ -1146,7 +1146,8 @@ class RegisterDecode(SectorTest):
         await self.write(tlm.EW_CTRL, 1)
         await self.quiesce()
 
-        # unaligned and aliased addresses end with PSLVERR, read zero and do nothing
+        # Unaligned and aliased addresses end with PSLVERR, read zero and do nothing. The aliases with bit 9
+        # set that fall in the reader-1 blocks are registers now, and the model checks them as such.
         for addr, data in self.targets():
             for wrong in (addr + 1, addr + 2, addr + 3, addr | 0x200, addr | 0x400, addr | 0x800):
                 await self.write(wrong, data)
