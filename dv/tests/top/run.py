@@ -20,7 +20,7 @@ TOP = "mt_top"
 TEST_MODULES = ("test_top", "test_readers", "test_rules")
 
 # tests too long for CI
-LONG_ONLY = {"HardSectorInOrder"}
+LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate"}
 
 # The longest tests of the CI set start first, so that they do not start last
 # and hold up the whole set. A run's own times, when there are any, order it.
