@@ -12,11 +12,19 @@ sys.path[:0] = [str(ROOT / "dv" / "tests" / "top"), str(ROOT / "dv" / "model")]
 from mtmodel import tlm  # noqa: E402
 from mtmodel.code import default_code  # noqa: E402
 from mtmodel.sector import GOOD  # noqa: E402
-from stimulus import Stimulus  # noqa: E402
+from stimulus import JointStimulus, Stimulus, reader_regs  # noqa: E402
 from stream import START_BIT  # noqa: E402
 
-SECTORS = 2
+# two sectors in reader-0 mode, then one in joint mode
+SECTORS = 3
+READER0_SECTORS = 2
 SNR_DB = 12.0
+JOINT_SNR_DB = 9.0
+
+# registers of the second reader
+CAPS = 0x010
+STAGING_NORMAL_READER1 = 0x200
+ACTIVE_NORMAL_READER1 = 0x240
 
 # cycles between the last push and the first start beat, past the 16 of the push setup
 PUSH_LEAD = 24
@@ -78,9 +86,8 @@ class Program:
         self.add(OP_IDLE, data=cycles)
 
 
-def sector_beats(stim, tags, rng):
+def sector_beats(items, rng):
     beats = []
-    items = [stim.sector(tag) for tag in tags]
     for item in items:
         for index, (data, flags) in enumerate(zip(item.data, item.flags)):
             start = index == 0 and item.start
@@ -99,46 +106,68 @@ def expected_packet(model, sector, cycle):
                       list(range(cycle, cycle + tlm.OUT_BEATS)))
 
 
+def set_params(program, params, reader1=False):
+    """Both blocks of the normal set when reader 1 takes part, then APPLY and the active set read back."""
+    blocks = [(tlm.STAGING_NORMAL, tlm.ACTIVE_NORMAL, params.to_regs())]
+    if reader1:
+        blocks.append((STAGING_NORMAL_READER1, ACTIVE_NORMAL_READER1, reader_regs(params)))
+    for staging, _, regs in blocks:
+        for index, value in enumerate(regs):
+            program.write(staging + 4 * index, value)
+    program.write(tlm.APPLY, 1)
+    for _, active, regs in blocks:
+        for index in range(len(regs)):
+            program.read(active + 4 * index)
+
+
+def stream(program, model, beats, first, last, packets):
+    """Beats first to last at the full rate, then every packet of their sectors and an idle block."""
+    program.add(OP_STREAM, data=last)
+    for data, user, tid, end in beats[first:last]:
+        program.cycle += 1
+        model.beat(program.cycle, data, user, tid, end)
+    for sector in model.sectors:
+        if sector.tag in packets:
+            continue
+        result = model.result(sector)
+        if result.status != GOOD:
+            raise ValueError(f"stimulus: tag {sector.tag} {result.status_name} in the model, expected GOOD")
+        program.cycle += 2000
+        packets[sector.tag] = expected_packet(model, sector, program.cycle)
+        found = model.packet(packets[sector.tag])
+        if found:
+            raise ValueError(f"model refused its own packet: {found}")
+    program.add(OP_QUIESCE, data=WATCHDOG_CYCLES, mask=len(packets))
+    program.cycle += 64
+    model.quiescent = True
+
+
 def build(seed):
     rng = random.Random(seed)
     stim = Stimulus(seed, snr_db=SNR_DB)
+    joint = JointStimulus(seed, snr_db=JOINT_SNR_DB)
     model = tlm.TopModel(code=default_code())
     program = Program(model)
     tags = list(range(SECTORS))
 
     # identity, parameters and jobs
     program.read(tlm.ID)
-    for index, value in enumerate(stim.params.to_regs()):
-        program.write(tlm.STAGING_NORMAL + 4 * index, value)
-    program.write(tlm.APPLY, 1)
-    for index in range(len(stim.params.to_regs())):
-        program.read(tlm.ACTIVE_NORMAL + 4 * index)
+    program.read(CAPS)
+    set_params(program, stim.params)
     for tag in tags:
         program.write(tlm.JOB_PUSH, tag)
     program.idle(PUSH_LEAD)
 
-    # sectors at the full rate
-    beats = sector_beats(stim, tags, rng)
-    program.add(OP_STREAM)
-    for data, user, tid, last in beats:
-        program.cycle += 1
-        model.beat(program.cycle, data, user, tid, last)
-    statuses = [model.result(sector).status for sector in model.sectors]
-    if len(model.sectors) != SECTORS or any(status != GOOD for status in statuses):
-        raise ValueError(f"stimulus: model statuses {statuses}, expected {SECTORS} GOOD sectors")
-
-    # packets in tag order; the testbench matches them by tag
+    # sectors at the full rate, the last one in joint mode; packets are matched by tag
+    items = [stim.sector(tag) for tag in tags[:READER0_SECTORS]] + [joint.sector(tag) for tag in tags[READER0_SECTORS:]]
+    beats = sector_beats(items, rng)
+    split = READER0_SECTORS * tlm.SECTOR_BEATS
     packets = {}
-    for sector in list(model.sectors):
-        program.cycle += 2000
-        packet = expected_packet(model, sector, program.cycle)
-        packets[sector.tag] = packet
-        found = model.packet(packet)
-        if found:
-            raise ValueError(f"model refused its own packet: {found}")
-    program.add(OP_QUIESCE, data=WATCHDOG_CYCLES)
-    program.cycle += 64
-    model.quiescent = True
+    stream(program, model, beats, 0, split, packets)
+    set_params(program, joint.params, reader1=True)
+    stream(program, model, beats, split, len(beats), packets)
+    if len(packets) != SECTORS:
+        raise ValueError(f"stimulus: {len(packets)} sectors bound in the model, expected {SECTORS}")
 
     # registers once the block is idle
     status_low = len(model.queue) | ((1 << 24) if model.records else 0)
@@ -189,7 +218,7 @@ def main():
     program, beats, packets, records, tags = build(args.seed)
 
     (out / "program.hex").write_text("".join(f"{line:032x}\n" for line in program.lines))
-    (out / "input.hex").write_text("".join(f"{last:01x}{tid:02x}{user:03x}{data:012x}\n"
+    (out / "input.hex").write_text("".join(f"{last:01x}{tid:02x}{user:05x}{data:024x}\n"
                                            for data, user, tid, last in beats))
     expected = []
     for tag in tags:
