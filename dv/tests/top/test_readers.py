@@ -77,7 +77,7 @@ class ReaderTest(SectorTest):
         output_rate = (done[-1] - done[0]) / (count - 1) if len(done) > 1 else None
         return stalls, input_rate, output_rate, done[0] - first_end
 
-    async def stream(self, count, flagged):
+    async def stream(self, count, flagged, same_ends=False):
         """Joint-mode sectors at line rate with no backpressure, checked for load, stalls and rate."""
         self.env.output.sink.ready_probability = 1.0
         await self.setup_channel()
@@ -97,6 +97,13 @@ class ReaderTest(SectorTest):
                      f"model averages {passes:.3f} passes and {iterations:.3f} iterations over the stimulus")
         self.require(alone_iterations > iterations,
                      f"reader 0 alone averages {alone_iterations:.3f} iterations, no more than joint detection")
+
+        # Over a few sectors, one more iteration in the last sector than in the first adds 424 cycles to
+        # the packet spacing, so the output rate is measured between sectors that decode alike.
+        if same_ends:
+            ends = [(planned[index].passes, planned[index].iterations) for index in (0, -1)]
+            self.require(ends[0] == ends[1], f"the first and the last sector take {ends[0]} and {ends[1]} "
+                                             f"passes and iterations")
 
         await self.run_jobs([(tag, False, False) for tag in range(min(count, tlm.QUEUE_DEPTH))])
         sender = self.start_send(sectors)
@@ -141,7 +148,7 @@ class JointStream(ReaderTest):
     async def body(self):
         flagged = {1: ((0, 9000, ERASURE_LENGTH),), 2: ((1, 21000, ERASURE_LENGTH),),
                    3: ((0, 30000, ERASURE_LENGTH), (1, 30000 + ERASURE_LENGTH // 2, ERASURE_LENGTH))}
-        await self.stream(4, flagged)
+        await self.stream(5, flagged, same_ends=True)
 
 
 @pyuvm.test()
@@ -283,7 +290,7 @@ class RecoveryReaderWindow(ReaderTest):
         self.expect(self.left_cycle(61) is not None and self.left_cycle(61) > item.cycle,
                     f"recovery job 61 left at cycle {self.left_cycle(61)}, RECOVER at cycle {item.cycle}")
 
-        # the job after it runs with the new set
+        # the active recovery set is the one applied after RECOVER
         for index in range(READER_BLOCK_REGS):
             await self.read(tlm.READER1_ACTIVE_RECOVERY + 4 * index)
 
