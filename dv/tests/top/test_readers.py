@@ -67,17 +67,33 @@ class ReaderTest(SectorTest):
         users = [user for _, _, user, _ in self.env.scoreboard.packets if user & 0xFF == tag]
         return users[-1] if users else None
 
-    def measure_stream(self, sectors, count):
-        """Stalls after the first sector and the input and output cycles per sector."""
+    @staticmethod
+    def alike_pair(results):
+        """The two sectors farthest apart that the model decodes in the same passes and iterations."""
+        work = [(result.passes, result.iterations) for result in results]
+        pairs = [(first, last) for first in range(len(work)) for last in range(first + 1, len(work))
+                 if work[first] == work[last]]
+        return max(pairs, key=lambda pair: pair[1] - pair[0], default=None)
+
+    def measure_stream(self, sectors, pair):
+        """Stalls after the first sector, the input and output cycles per sector, the first latency."""
+        count = len(sectors)
         first_end = sectors[0].last_cycle
         stalls = [c for c in self.source.stalls if c > first_end]
-        starts = [s.first_cycle for s in sectors]
+        input_rate = (sectors[-1].first_cycle - sectors[0].first_cycle) / (count - 1)
         done = sorted(c for _, c, _, _ in self.env.scoreboard.packets)
-        input_rate = (starts[-1] - starts[0]) / (count - 1)
-        output_rate = (done[-1] - done[0]) / (count - 1) if len(done) > 1 else None
-        return stalls, input_rate, output_rate, done[0] - first_end
+        spacing = (done[-1] - done[0]) / (count - 1) if len(done) > 1 else None
 
-    async def stream(self, count, flagged, same_ends=False):
+        # Packets leave a sector's decoding time after its last beat, so the output rate is taken between
+        # two sectors with the same decoding work. Between any two sectors, each iteration more in the
+        # later one would add 424 cycles to the spacing without any sector waiting.
+        left = [self.left_cycle(sector.tag) for sector in sectors]
+        first, last = pair
+        output_rate = ((left[last] - left[first]) / (last - first)
+                       if left[first] is not None and left[last] is not None else None)
+        return stalls, input_rate, output_rate, spacing, done[0] - first_end
+
+    async def stream(self, count, flagged):
         """Joint-mode sectors at line rate with no backpressure, checked for load, stalls and rate."""
         self.env.output.sink.ready_probability = 1.0
         await self.setup_channel()
@@ -98,12 +114,9 @@ class ReaderTest(SectorTest):
         self.require(alone_iterations > iterations,
                      f"reader 0 alone averages {alone_iterations:.3f} iterations, no more than joint detection")
 
-        # Over a few sectors, one more iteration in the last sector than in the first adds 424 cycles to
-        # the packet spacing, so the output rate is measured between sectors that decode alike.
-        if same_ends:
-            ends = [(planned[index].passes, planned[index].iterations) for index in (0, -1)]
-            self.require(ends[0] == ends[1], f"the first and the last sector take {ends[0]} and {ends[1]} "
-                                             f"passes and iterations")
+        pair = self.alike_pair(planned)
+        self.require(pair is not None and pair[1] - pair[0] >= count // 2,
+                     f"no two sectors at least {count // 2} apart decode alike in the model, closest {pair}")
 
         await self.run_jobs([(tag, False, False) for tag in range(min(count, tlm.QUEUE_DEPTH))])
         sender = self.start_send(sectors)
@@ -113,19 +126,21 @@ class ReaderTest(SectorTest):
         await sender
         await self.quiesce()
 
-        stalls, input_rate, output_rate, latency = self.measure_stream(sectors, count)
+        stalls, input_rate, output_rate, spacing, latency = self.measure_stream(sectors, pair or (0, count - 1))
         results = [self.model.result(sector) for sector in self.model.sectors if sector.tag < count]
         passes = sum(result.passes for result in results) / len(results)
         iterations = sum(result.iterations for result in results) / len(results)
         _, layers, per_iteration = self.iteration_cycles()
         self.logger.info(f"{count} sectors: {len(stalls)} stall cycles after the first sector, "
-                         f"{input_rate:.1f} input and {output_rate} output cycles per sector, first sector "
-                         f"latency {latency} cycles, model average {passes:.3f} passes and {iterations:.3f} "
+                         f"{input_rate:.1f} input and {output_rate} output cycles per sector between tags "
+                         f"{pair}, {spacing} cycles between the first and the last packet per sector, first "
+                         f"sector latency {latency} cycles, model average {passes:.3f} passes and {iterations:.3f} "
                          f"iterations, decoder {per_iteration} cycles per iteration over {layers} layers")
         save_metrics(type(self).__name__, {
             "sectors": count, "snr_db": self.snr_db, "jitter": self.jitter,
             "stalls_after_first": len(stalls), "input_cycles_per_sector": input_rate,
-            "output_cycles_per_sector": output_rate, "first_latency": latency,
+            "output_cycles_per_sector": output_rate, "output_pair": pair, "first_to_last_spacing": spacing,
+            "first_latency": latency,
             "model_passes": passes, "model_iterations": iterations})
         self.require(len(results) == count and passes <= MAX_AVERAGE_PASSES
                      and iterations <= MAX_AVERAGE_ITERATIONS,
@@ -148,7 +163,7 @@ class JointStream(ReaderTest):
     async def body(self):
         flagged = {1: ((0, 9000, ERASURE_LENGTH),), 2: ((1, 21000, ERASURE_LENGTH),),
                    3: ((0, 30000, ERASURE_LENGTH), (1, 30000 + ERASURE_LENGTH // 2, ERASURE_LENGTH))}
-        await self.stream(5, flagged, same_ends=True)
+        await self.stream(5, flagged)
 
 
 @pyuvm.test()
