@@ -169,3 +169,43 @@ Second reading
        the slot.
      - control-cluster recovery windows (``test-ctl``), recovery unit with two jobs in flight (``test-rec``), top-level RecoveryTwoWindows
      - passes
+
+Two readers
+-----------
+
+These cases concern the second reader and its joint detection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - T1
+     - A sector runs in joint mode, and firmware applies reader-0 mode after
+       its start beat. The sector fails pass 1, and its pass 2 is dispatched
+       after the APPLY. A shadow in mt_sched without the reader fields lets
+       pass 2 read the live set and run in reader-0 mode. A recovery job
+       whose active recovery set changes after RECOVER has the same fault.
+     - medium, wrong result
+     - Each slot's shadow, every detector go and the recovery job carry the
+       mode, reader 1's target, predictors and DSHIFT, and each window's
+       reader select, all captured at the start beat or at RECOVER.
+     - top-level ModeApplyBetweenPasses and RecoveryReaderWindow
+     - passes
+   * - T2
+     - A release 1.0 test reads ID and expects 0x4D540100, and another
+       expects PSLVERR at formerly unmapped addresses that the new blocks
+       now take.
+     - low
+     - ID keeps its value, and CAPS, a new read-only register at 0x010,
+       reports two readers. The interface specification lists the
+       addresses now taken (0x010, 0x12C, 0x200 to 0x27C), and only the
+       probe of unmapped addresses follows the new map.
+     - top-level ReaderRegisters, RegisterDecode and Registers on the new
+       map, and every release 1.0 test in reader-0 mode
+     - passes

@@ -381,6 +381,98 @@ the findings and S for the second reading.
      - each payload starts before the previous codeword has left
      -
 
+Two readers
+~~~~~~~~~~~
+
+Every release 1.0 test runs in reader-0 mode, the reset mode, with reader
+1's lanes of ``s_axis_tdata`` and its erasure flags on ``s_axis_tuser``
+driven with random data from a generator of their own, so reader 0 receives
+exactly the beats of release 1.0. These tests never write a reader-1
+register. Their probe of unmapped addresses follows the new register map, in
+which 0x010, 0x12C and 0x200 to 0x27C are taken.
+
+The tests of the second reader are in ``test_readers.py``. Their sectors
+come from the two-reader channel model, both readers carry the same bits
+unless one reader's lanes are random, and the parameter set is the one that
+the stimulus fits to each reader, in joint mode unless the test changes it.
+The model computes every result with both readers' samples and flags and
+the reader fields of the set that the sector or recovery job captured.
+
+A packet leaves a sector's decoding time after the sector's last beat, so
+the spacing of the first and the last packet of a stream also holds the
+difference of their decoding times, 424 cycles for each iteration more in
+the last sector. The two stream tests therefore take the output rate between
+the two sectors farthest apart that the model decodes in the same passes and
+iterations, and require such a pair at least half the stream apart. They
+also report the spacing of the first and the last packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - review cases
+   * - JointStream
+     - 5 joint-mode sectors at 6.25 dB without jitter, at line rate and
+       without backpressure. The second has 400 flagged samples on reader
+       0, the third 400 on reader 1, and the fourth a flagged stretch on
+       each reader, the two overlapping by 200 samples. The first and the
+       last sector carry no flags.
+     - every packet against the model, no input stall after the first
+       sector, at most 7,373 cycles a sector at the input and the output,
+       at most 480 cycles per iteration, a model average of at most 2
+       passes and 8 iterations, and more iterations in the model for
+       reader 0 alone
+     - use case 1
+   * - JointStreamLineRate (long set)
+     - 24 joint-mode sectors at 6.25 dB with transition jitter of
+       0.05 bit periods, at line rate, without backpressure
+     - as JointStream, over the 24 sectors
+     - use case 1
+   * - Reader1Sector
+     - a joint sector, a sector in reader-1 mode with random lanes and
+       flags on reader 0, then a joint sector with 400 flagged samples on
+       reader 1, each mode applied between sectors
+     - each packet against the model, where the model fails the reader-1
+       sector in reader-0 and in joint mode
+     -
+   * - ModeApplyBetweenPasses
+     - a joint sector at 5.5 dB with a budget of 10 iterations, APPLY of
+       reader-0 mode 1,000 cycles after its last beat, while pass 1 runs,
+       then a second sector
+     - the first sector decoded in joint mode in every pass, with 2 or more
+       passes in its packet, and the second in reader-0 mode, where the
+       model differs with the other mode and with the later passes of the
+       first sector in reader-0 mode
+     - T1
+   * - RecoveryReaderWindow
+     - a held joint sector with an unflagged 2,000-sample asperity on
+       reader 1 at sample 20,000, EW0 over it with EW_READERS selecting
+       reader 1, RECOVER, then at once APPLY of a recovery set in reader-0
+       mode with other targets, EW_READERS set to reader 0 and EW0 moved
+     - the recovery GOOD with the set and reader select of its RECOVER,
+       where the model differs with the new set, with the window on
+       reader 0, on both readers, and with no window
+     - T1, use case 5
+   * - ReaderRegisters
+     - reads of ID, CAPS, EW_READERS and the four reader-1 blocks after
+       reset, random writes to the staging blocks and EW_READERS, mode 3,
+       APPLY of each set followed at once by reads of its active blocks,
+       writes to the active blocks, CAPS and ID, and accesses around the new
+       addresses
+     - reset values, field masks, PSLVERR, both blocks of a set copied by one
+       APPLY, ID 0x4D540100 and CAPS 2 unchanged by writes, neighbours of
+       the new registers unmapped
+     - T2
+   * - ResetUnderTrafficJoint
+     - six joint sectors held in the slots by a closed output and a seventh
+       waiting, reset, a read of READER_MODE in the first cycle after it,
+       then joint mode applied again and two sectors
+     - READER_MODE 0 two edges after reset, no packet from before the
+       reset, later sectors against the model in joint mode
+     - R5
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -424,6 +516,56 @@ below. Every sector was GOOD from 8.5 dB on.
      - 1.000
      - 3.167
 
+Joint stream operating point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+JointStreamLineRate runs at the lowest SNR, in steps of 0.25 dB, at which
+the model averages at most 2 passes and 8 counted iterations in joint mode
+over its 24 sectors. Both readers see the same SNR, reader 1 has the target
+(1.0, 1.0, 0.3, 0, 0), and half of the transition jitter of 0.05 bit
+periods is common to both readers. The parameter set is the one that the
+stimulus fits to both readers. ``dv/model/stream_sweep.py --readers 2 --name
+JointStreamLineRate`` draws the sectors as the stimulus does and gave the
+averages below, which the test's own check reproduced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - passes
+     - iterations
+     - sectors not GOOD
+   * - 5.50
+     - 3.333
+     - 28.542
+     - 1
+   * - 5.75
+     - 2.167
+     - 16.792
+     - 0
+   * - 6.00
+     - 1.917
+     - 12.250
+     - 0
+   * - 6.25
+     - 1.125
+     - 7.000
+     - 0
+   * - 6.50
+     - 1.000
+     - 4.167
+     - 0
+   * - 6.75
+     - 1.000
+     - 3.250
+     - 0
+   * - 7.00
+     - 1.000
+     - 2.667
+     - 0
+
+Reader 0 alone failed every one of the 24 sectors at 6.25 dB.
+
 Cover points
 ------------
 
@@ -464,6 +606,14 @@ the tests of a run.
    * - after reset
      - APB access, sample beat and encoder beat in the first cycle, access
        set up before the block leaves reset
+   * - reader mode
+     - reader 0, reader 1 and joint mode of a decoded sector or recovery job
+   * - reader erasure
+     - in a joint sector, a flag or window that erases reader 0 alone,
+       reader 1 alone, and both readers at the same sample
+   * - mode change
+     - a bound sector whose mode differs from that of the sector bound
+       before it, by its new mode
 
 The model cannot see the end of decoding, so it counts an abort as one of a
 completed sector only for a FORMAT_ERROR sector or for a sector that the test
@@ -649,6 +799,22 @@ and the macro simulation models. The RTL is that of the release (c2a838b).
      - 35 passed, every cover bin of the plan hit
      - 89a3200
 
+The tests of the second reader and every release 1.0 test in reader-0 mode
+ran on the RTL of the integration tree at a04f0f9, to whose file list the
+detector's distance unit (``rtl/det/mt_det_distance.v``) had to be added
+for the build. They ran with seed 1, random initial state, every bound
+checker and the macro simulation models, through the runner with two jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - CI set with the two-reader tests
+     - 40 passed, every cover bin of the plan hit
+   * - JointStreamLineRate, ``--set long``
+     - passed
+
 Build time
 ~~~~~~~~~~
 
@@ -727,6 +893,32 @@ Use cases
      - all 200 equal and with zero syndrome, 828 cycles a codeword with
        70 % ready on ``m_axis_enc``, and ENC_ERROR with no codeword for all
        15 wrong payloads
+
+The same use case in joint mode was measured on the integration tree named
+above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - use case
+     - run
+     - target
+     - measured
+   * - 1, stream reads in joint mode
+     - JointStreamLineRate, 24 sectors at 6.25 dB with jitter of 0.05 bit
+       periods, where the model averages 1.125 passes and 7.000 iterations
+     - no stall after the first sector, at most 7,373 cycles a sector
+     - 0 stall cycles, 7,372.8 input and 7,372.8 output cycles a sector
+       (between sectors 3 and 23, which the model decodes alike), 7,409.7
+       cycles a sector from the first to the last packet, 5,337 cycles from
+       the last beat of the first sector to its packet, 423.7 cycles per
+       iteration, every packet equal to the model
+   * - 1, stream reads in joint mode
+     - JointStream, 5 sectors at 6.25 dB without jitter, three of them with
+       flagged stretches
+     - as above
+     - 0 stall cycles, 7,372.8 input and 7,373.0 output cycles a sector,
+       every packet equal to the model
 
 Use case 4 is a run of the reference models alone and has no part in this
 testbench.
