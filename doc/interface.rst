@@ -334,6 +334,9 @@ An ABORT write names a tag.
      - the packet ends at its next beat, which has TLAST and status ABORTED
    * - held
      - the slot is released, no packet
+   * - reserved after a queued abort, whether or not its ABORTED packet has
+       left
+     - IRQ_STATUS.ABORT_UNKNOWN, the tag stays reserved
    * - not in use
      - IRQ_STATUS.ABORT_UNKNOWN, nothing else
 
@@ -355,7 +358,8 @@ freed, the slot starts again at pass 1 under the new tag with the active
 recovery parameter set as it stands before the write's last edge, and the
 two erasure windows of EW0, EW1 and EW_CTRL as they stand then. Samples
 inside an enabled window (first to last sample, inclusive) are treated as
-erased in every pass of that job, in addition to their own flags. A recovery
+erased in every pass of that job, in addition to their own flags. A window
+whose first sample is after its last is empty. A recovery
 job is delivered in completion order, and it is held again if it fails. A
 RELEASE write frees a held slot and its tag, and a RELEASE of a tag that is
 not held is rejected with PSLVERR.
@@ -382,7 +386,17 @@ edge, and an accepted write takes effect on the edge that ends its access
 phase. An access to
 an address not in the table, a write to a read-only register, and a read of
 a write-only register end with PSLVERR and have no effect (reads return
-zero). Fields not listed read as zero.
+zero). Every bit that no field of the table names reads as zero, and a
+write to it is ignored. STATUS has a busy and a held bit for each of the six
+slots (slot s in bits 8 + s and 16 + s), so its bits 15:14 and 23:22 read as
+zero.
+
+IRQ_STATUS, IRQ_ENABLE and ``irq`` change on the same clock edge. A rejected
+push sets JOB_REJECT, and an ABORT of a tag not in use sets ABORT_UNKNOWN, on
+the edge that ends its access phase. A write to IRQ_STATUS or IRQ_ENABLE
+acts on the same edge. In every cycle ``irq`` is high exactly when an enabled
+bit of IRQ_STATUS is set, so a read of IRQ_STATUS decided on an edge returns
+the bits that drove ``irq`` in the cycle before that edge.
 
 .. list-table::
    :header-rows: 1
@@ -454,15 +468,15 @@ zero). Fields not listed read as zero.
    * - 0x114
      - EW0
      - RW
-     - 15:0 first sample, 31:16 last sample
+     - 15:0 first sample, 31:16 last sample, reset 0
    * - 0x118
      - EW1
      - RW
-     - 15:0 first sample, 31:16 last sample
+     - 15:0 first sample, 31:16 last sample, reset 0
    * - 0x11C
      - EW_CTRL
      - RW
-     - 0 EW0 enable, 1 EW1 enable
+     - 0 EW0 enable, 1 EW1 enable, reset 0
    * - 0x120
      - REC0
      - RO
@@ -521,7 +535,8 @@ Each set is eight registers at offsets 0x00 to 0x1C from its base.
      - 0x0A280601
 
 PASS_CAP is 1 to 7, ITER_CAP 1 to 63 and BUDGET 1 to 63. A value of zero in
-one of them is treated as one. The reset values give a target of
+one of them is treated as one by the schedule, and it reads back as zero
+from the staging set and, after APPLY, from the active set. The reset values give a target of
 (10, 12, 2, 0, 0), offset 1, six passes, 40 iterations and a budget of 10.
 
 Completion records
@@ -529,15 +544,20 @@ Completion records
 
 Every packet that leaves ``m_axis`` pushes one record (tag, status, passes,
 iterations, unsatisfied count, held flag) into a 16-entry FIFO and sets
-IRQ_STATUS.RECORD. When the FIFO is full the record is dropped,
-IRQ_STATUS.RECORD_OVERFLOW is set and RECORD_DROPS is incremented. Data
-delivery never waits for firmware. REC0 and REC1 show the oldest record,
+IRQ_STATUS.RECORD, both on one edge at most 8 cycles after the edge that
+transfers the last beat of the packet. When the FIFO is full on
+that edge the record is dropped, IRQ_STATUS.RECORD_OVERFLOW is set and
+RECORD_DROPS is incremented. A REC_POP whose access phase ends on or before
+that edge makes room, so the record is kept. Data delivery never waits for
+firmware. REC0 and REC1 show the oldest record,
 and REC0.valid is clear when the FIFO is empty.
 
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and wrap. SECTORS counts sectors bound at their start
+Counters are 32 bits. A counter that passes 0xFFFFFFFF wraps through zero
+and sets no IRQ_STATUS bit, and ITERATIONS and PASSES keep the low 32 bits
+of their sums. SECTORS counts sectors bound at their start
 beat, not recovery jobs, GOOD to
 FORMAT_ERROR count packets by status, UNKNOWN counts discarded sectors with
 unknown tags, ITERATIONS and PASSES add the counts of every packet.
@@ -563,11 +583,17 @@ Meeting requests
      - order free, accepted or rejected
    * - record push and REC_POP on one edge
      - both take effect, the popped record is the oldest
+   * - record push into a full FIFO and REC_POP on one edge
+     - the pop makes room, the record is kept and nothing is dropped
+   * - RECOVER and APPLY of the recovery set in consecutive accesses
+     - the recovery job takes the set that is active before the edge that
+       ends the RECOVER access phase, the new set only if APPLY came first
    * - two sectors waiting for the detector or the decoder
      - the older sequence number goes first
    * - two completions ready for the output
      - the older eligible one goes first, by sequence number, with slotless
        aborts and recovery jobs ordered by completion time
    * - RECOVER or RELEASE and ABORT of the same held tag
-     - APB serializes them, the first to complete wins and the second is
-       rejected or finds the tag not in use
+     - APB serializes them, the first to complete wins. An ABORT after it
+       sets ABORT_UNKNOWN, and a RECOVER or RELEASE after the ABORT is
+       rejected with PSLVERR
