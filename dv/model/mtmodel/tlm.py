@@ -25,6 +25,7 @@ ENC_CODEWORD_BEATS = 576
 # meeting windows of the interface specification, in cycles
 PUSH_SETUP = 16
 TAG_FREE_DELAY = 8
+RECORD_DELAY = 8
 
 # Outcomes that the specification leaves free when two requests meet are
 # accepted within this many cycles, because the internal latency is unknown.
@@ -71,6 +72,9 @@ IRQ_MASK = 0x3F
 # readable fields of the eight parameter registers
 PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
                0x0F0F0707, 0x3F3F0707)
+
+# named bits of the registers that traffic changes; every other bit reads zero
+READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x813F77FF, REC1: 0x00000FFF}
 
 RW, RO, WO = "RW", "RO", "WO"
 
@@ -216,6 +220,7 @@ class TopModel:
         self.errors = []
         self.enc_checked = 0
         self.enc_errors = 0
+        self.untimed_records = None
         self.reset(0)
 
     # state
@@ -247,6 +252,8 @@ class TopModel:
         self.delivered = []
         self.enc_beats = []
         self.enc_expected = []
+        if self.untimed_records is not None:
+            self.time_records()
 
     def error(self, text):
         self.errors.append(text)
@@ -320,6 +327,9 @@ class TopModel:
         if not write:
             expected = self.read_value(addr)
             expect_error(False)
+            if rdata & ~READ_MASKS.get(addr, MASK32):
+                found.append(self.error(f"cycle {cycle}: {name} returned 0x{rdata:08X}, with bits set outside "
+                                        f"0x{READ_MASKS[addr]:08X}"))
             if expected is not None and rdata != expected:
                 found.append(self.error(f"cycle {cycle}: {name} returned 0x{rdata:08X}, expected 0x{expected:08X}"))
             if addr in (REC0, REC1, STATUS, IRQ_STATUS) or addr >= COUNTERS and addr < COUNT_CLEAR:
@@ -374,8 +384,9 @@ class TopModel:
             else:
                 self.cover("unreserve", "not_reserved")
         elif addr == REC_POP:
-            if self.records:
-                self.records.pop(0)
+            popped = self.records.pop(0) if self.records else None
+            if self.untimed_records is not None:
+                self.pop_log.append((cycle, popped))
         elif addr == COUNT_CLEAR:
             self.counters = {n: [0, 0] for n in COUNTER_NAMES}
         expect_error(False)
@@ -506,6 +517,10 @@ class TopModel:
             self.cover("abort", "completed")
         else:
             self.cover("abort", "processing")
+
+    def preset_counter(self, name, value):
+        """The testbench wrote value into the counter's register in the simulator."""
+        self.counters[name] = [value, value]
 
     def mark_completed(self, tag):
         """The testbench has seen, at the ports, that the sector bound to tag has finished decoding."""
@@ -715,6 +730,14 @@ class TopModel:
             self.held_sectors[tag] = sector
             self.cover("hold", "recovery" if sector.recovery else "held")
         record = Record(tag, status, last["passes"], last["iterations"], last["unsat"], held)
+        if self.untimed_records is not None:
+            self.untimed_records.append((record, packet.last_cycle))
+        else:
+            self.push_record(record)
+        self.delivered.append((tag, status, packet.last_cycle))
+        return found
+
+    def push_record(self, record):
         if len(self.records) >= RECORD_DEPTH:
             self.count("RECORD_DROPS", 1)
             self.set_irq(IRQ_RECORD_OVERFLOW)
@@ -722,7 +745,34 @@ class TopModel:
         else:
             self.records.append(record)
         self.set_irq(IRQ_RECORD)
-        self.delivered.append((tag, status, packet.last_cycle))
+
+    # record pushes timed by the testbench
+
+    def time_records(self):
+        """Records wait for record_pushed, for a test that sees the edge of every push on the irq pin."""
+        self.untimed_records = []
+        self.pop_log = []
+
+    def record_pushed(self, cycle):
+        """The oldest waiting record was pushed on the edge at cycle; returns the errors found.
+
+        A REC_POP on that edge or before it makes room. Pops after the edge may already have been
+        applied, so they are undone and applied again after the push.
+        """
+        found = []
+        if not self.untimed_records:
+            found.append(self.error(f"cycle {cycle}: a record was pushed with no packet waiting for one"))
+            return found
+        record, last_cycle = self.untimed_records.pop(0)
+        if not last_cycle <= cycle <= last_cycle + RECORD_DELAY:
+            found.append(self.error(f"cycle {cycle}: record of tag {record.tag} pushed, the last beat of its "
+                                    f"packet was at cycle {last_cycle}"))
+        later = [(pop, popped) for pop, popped in self.pop_log if pop > cycle]
+        for _, popped in reversed(later):
+            if popped is not None:
+                self.records.insert(0, popped)
+        self.push_record(record)
+        self.pop_log = [(pop, self.records.pop(0) if self.records else None) for pop, _ in later]
         return found
 
     def check_outcome(self, sector, packet, fail):
@@ -858,6 +908,8 @@ class TopModel:
             found.append(self.error(f"{len(self.enc_expected)} codewords never left m_axis_enc"))
         if self.enc_beats:
             found.append(self.error(f"{len(self.enc_beats)} encoder beats accepted after the last TLAST"))
+        if self.untimed_records:
+            found.append(self.error(f"{len(self.untimed_records)} records never pushed"))
         for tag, sector in sorted(self.expected.items()):
             if sector.state == "arriving":
                 continue
