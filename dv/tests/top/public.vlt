@@ -6,3 +6,6 @@ public_flat_rw -module "mt_top" -var "*"
 // decoder layer counters for the cycles-per-iteration figure
 public_flat_rd -module "mt_lseq" -var "perf_layer_cycles_q"
 public_flat_rd -module "mt_lseq" -var "perf_layers_q"
+
+// counters, written by the wrap test
+public_flat_rw -module "mt_reg_rec" -var "counter_q"
