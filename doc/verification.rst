@@ -104,7 +104,15 @@ or not), and an abort that meets a completion or a packet (a status-only
 ABORTED beat, a packet cut at its next beat, or the whole packet). A push
 within 16 cycles of the start beat of its own sector is a fault of the
 stimulus, and the model stops the test. SECTORS is checked to count bound
-sectors only, never a recovery job.
+sectors only, never a recovery job. Every read is checked to have no bit set
+outside the fields of its register.
+
+Two tests give the model facts that the ports do not carry. A test that
+times record pushes reports the edge of each push, seen as the rise of
+``irq`` with RECORD alone enabled, and the model applies every REC_POP that
+ended on or before that edge ahead of the push. A test that starts the
+counters near their wrap writes their registers in the simulator (the only
+internal signals that a test writes) and gives the model the same values.
 
 Tests
 -----
@@ -379,6 +387,74 @@ the findings and S for the second reading.
    * - EncoderOverlap
      - three payloads back to back with m_axis_enc always ready
      - each payload starts before the previous codeword has left
+     -
+   * - EwResetValues
+     - reads of EW0, EW1 and EW_CTRL after reset, writes of ones, a reset
+       and the reads again
+     - zero after each reset
+     -
+   * - IrqEdge
+     - writes of IRQ_ENABLE and IRQ_STATUS, unknown aborts and a rejected
+       push, then six slotless packets, two unknown-tag sectors and two
+       short payloads, each while IRQ_STATUS is read back to back at both
+       phases
+     - ``irq`` changing on the edge that ends each access, and in the cycle
+       before every read decided equal to the bits that it returns, with the
+       first read that shows a bit decided both one and two edges after
+       ``irq`` rose
+     -
+   * - AbortReserved
+     - ABORT of a reserved tag while its ABORTED packet waits at a closed
+       output and again after it left, a sector with the tag, and the same
+       with TAG_UNRESERVE
+     - ABORT_UNKNOWN with the reservation kept, pushes rejected until the
+       sector or TAG_UNRESERVE ends it, no UNKNOWN_TAG
+     -
+   * - ZeroCapReadBack
+     - DEC_CTRL of both staging sets written with PASS_CAP, ITER_CAP, BUDGET
+       or all three zero, then APPLY of both
+     - the zero fields read back from the staging and the active sets
+     -
+   * - WindowReversed
+     - a held 12 dB sector with an unflagged asperity, recovered at caps of
+       one with EW0 at samples 20,999 to 20,000 and EW1 at 20,500 to 20,499
+     - the recovery with no window erased, where the model differs with the
+       bounds swapped and with the window read as wrapping
+     -
+   * - UnlistedFields
+     - ones written to every read-write register and APPLY, six held
+       slots, 16 queued jobs, records and every IRQ_STATUS bit, and
+       commands with unlisted bits set
+     - read-back of the fields only, STATUS 0x013F3F10 with bits 15:14 and
+       23:22 zero, every command acting on its fields only
+     -
+   * - RecoverApplyMeet
+     - a held asperity sector recovered with APPLY of the recovery set in
+       the access after RECOVER, then in the access before it
+     - both recoveries with caps of one, where the model differs with the
+       other set
+     -
+   * - AbortHeldMeet
+     - four held noise sectors, RECOVER, ABORT then RECOVER, RELEASE, and
+       ABORT then RELEASE, each pair of the same tag in consecutive
+       accesses
+     - the first access wins, ABORT_UNKNOWN from the later ABORT, PSLVERR on
+       the later RECOVER or RELEASE, the tags free and the recovery job
+       held
+     -
+   * - RecordFullPopMeet
+     - a full record FIFO, then slotless packets with REC_POP aimed from two
+       edges before to two edges after the record push
+     - the record kept when REC_POP ends on or before the push edge, and
+       dropped with RECORD_OVERFLOW after it, the push at most 8 cycles
+       after the last beat
+     -
+   * - CounterWrap
+     - every counter written to 0xFFFFFFFF in the simulator, then 16
+       slotless packets and sectors ending GOOD, MISCORRECTED, FAILED,
+       FORMAT_ERROR and unknown
+     - every counter past its wrap as the model counts it, no IRQ_STATUS
+       bit from the wrap
      -
 
 Stream operating point
