@@ -395,9 +395,9 @@ the findings and S for the second reading.
      -
    * - IrqEdge
      - writes of IRQ_ENABLE and IRQ_STATUS, unknown aborts and a rejected
-       push, then six slotless packets, two unknown-tag sectors and two
-       short payloads, each while IRQ_STATUS is read back to back at both
-       phases
+       push, then up to 8 slotless packets, 6 unknown-tag sectors and 8
+       short payloads, each while IRQ_STATUS is read back to back, until
+       the reads have met each cause at both phases
      - ``irq`` changing on the edge that ends each access, and in the cycle
        before every read decided equal to the bits that it returns, with the
        first read that shows a bit decided both one and two edges after

@@ -93,7 +93,7 @@ class EwResetValues(RuleTest):
 class IrqEdge(RuleTest):
     """irq changes on the edge that changes IRQ_STATUS or IRQ_ENABLE, whether an access or traffic changes them."""
 
-    rounds = 6
+    rounds = 8
 
     async def write_edge(self, addr, data, when):
         before = int(self.model.irq_expected())
@@ -180,9 +180,12 @@ class IrqEdge(RuleTest):
 
         # bits set by traffic, read every other cycle at both phases
         offsets = {}
-        causes = [("record", tlm.IRQ_RECORD, 60)] * self.rounds + [("unknown tag", tlm.IRQ_UNKNOWN_TAG, 200)] * 2 \
-            + [("short payload", tlm.IRQ_ENC_ERROR, 3000)] * 2
+        # until the first read that shows the bit has come at both phases, within a number of rounds
+        causes = [("record", tlm.IRQ_RECORD, 60)] * self.rounds + [("unknown tag", tlm.IRQ_UNKNOWN_TAG, 200)] * 6 \
+            + [("short payload", tlm.IRQ_ENC_ERROR, 3000)] * 8
         for index, (name, bit, limit) in enumerate(causes):
+            if {1, 2} <= offsets.get(name, set()):
+                continue
             start = (await self.clear_irq_status()).cycle
             await self.cycles(2)
             task = await self.cause(name, index)
