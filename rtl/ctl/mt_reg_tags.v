@@ -180,7 +180,10 @@ module mt_reg_tags #(
   wire abort_bound = write_abort && !wr_queued && !wr_held && wr_bound;
   wire release_ok = write_release;
   wire recover_ok = write_recover;
-  assign abort_unknown = write_abort && !wr_in_use;
+
+  // a reserved tag has no job left to abort, so its abort is flagged like
+  // that of a tag not in use
+  assign abort_unknown = write_abort && !wr_queued && !wr_held && !wr_bound;
 
   // first free queue entry
   reg [QUEUE_INDEX_W-1:0] push_index;
