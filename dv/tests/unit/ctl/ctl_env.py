@@ -12,7 +12,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from mtmodel.params import RESET_REGS, ParamSet
+from mtmodel.params import EW_READER_MASKS, RESET_REGS, ParamSet
 
 REPO = os.environ.get("MT_REPO", os.path.abspath(os.path.join(os.path.dirname(__file__), "../../../..")))
 
@@ -107,53 +107,22 @@ def r1_mask(index):
 
 def window_readers(select):
     """Reader mask of an EW_READERS field: bit r set where the window erases reader r."""
-    return {1: 0b01, 2: 0b10}.get(select & 3, 0b11)
+    return EW_READER_MASKS[select & 3]
 
 
 class Pset:
     """A parameter set as its release 1.0 registers and its reader 1 block,
-    with the parameter bus built from the register fields."""
+    with the model's parameter bus."""
 
     def __init__(self, regs, r1_regs=R1_RESET):
-        self.base = ParamSet.from_regs(regs)
         self.r1 = [value & r1_mask(index) for index, value in enumerate(r1_regs)]
+        self.base = ParamSet.from_regs(regs, self.r1)
 
     def __getattr__(self, name):
         return getattr(self.__dict__["base"], name)
 
-    @property
-    def mode(self):
-        return self.r1[7] & 3
-
     def bus(self):
-        base = self.base
-        tap_mask = (1 << P["TAP_W"]) - 1
-        coef_mask = (1 << P["COEF_W"]) - 1
-        bus = 0
-        for i, tap in enumerate(base.taps):
-            bus |= (tap & tap_mask) << (P["PS_TAPS_LSB"] + P["TAP_W"] * i)
-        for j, (p1, p2) in enumerate(base.np):
-            bus |= (p1 & coef_mask) << (P["PS_NP_LSB"] + 2 * P["COEF_W"] * j)
-            bus |= (p2 & coef_mask) << (P["PS_NP_LSB"] + 2 * P["COEF_W"] * j + P["COEF_W"])
-        bus |= base.dshift << P["PS_DSHIFT_LSB"]
-        bus |= base.ashift << P["PS_ASHIFT_LSB"]
-        bus |= base.oshift << P["PS_OSHIFT_LSB"]
-        bus |= base.oscale << P["PS_OSCALE_LSB"]
-        bus |= base.offset << P["PS_OFFSET_LSB"]
-        bus |= base.pass_cap << P["PS_PASS_CAP_LSB"]
-        bus |= base.iter_cap << P["PS_ITER_CAP_LSB"]
-        bus |= base.budget << P["PS_BUDGET_LSB"]
-        # reader 1: taps and predictors packed as reader 0's in the registers and on the bus
-        for i in range(4):
-            bus |= (self.r1[0] >> (8 * i) & tap_mask) << (P["PS_TAPS1_LSB"] + P["TAP_W"] * i)
-        bus |= (self.r1[1] & tap_mask) << (P["PS_TAPS1_LSB"] + P["TAP_W"] * 4)
-        for j in range(8):
-            reg = self.r1[2 + j // 2] >> (16 * (j % 2))
-            bus |= (reg & coef_mask) << (P["PS_NP1_LSB"] + 2 * P["COEF_W"] * j)
-            bus |= (reg >> 8 & coef_mask) << (P["PS_NP1_LSB"] + 2 * P["COEF_W"] * j + P["COEF_W"])
-        bus |= (self.r1[6] & 7) << P["PS_DSHIFT1_LSB"]
-        bus |= self.mode << P["PS_MODE_LSB"]
-        return bus
+        return self.base.to_bus()
 
     def det_param(self):
         return self.bus() & ((1 << P["DET_PARAM_W"]) - 1)

@@ -11,7 +11,7 @@ from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY, AC
                      MODE_JOINT, MODE_READER0, MODE_READER1, R1_RESET, READER_MODE, REC0, REC1, REC_POP,
                      RECOVER, RELEASE, STAGE_NORMAL, STAGE_NORMAL_R1, STAGE_RECOVERY, STAGE_RECOVERY_R1,
                      STATUS, TAG_UNRESERVE, P, PARAM_RESET, CtlEnv, Pset, Sector, bits, param_mask, r1_mask)
-from mtmodel.params import RESET_REGS, ParamSet
+from mtmodel.params import RESET_READER1_REGS, RESET_REGS, ParamSet
 
 
 def dec_ctrl(offset, pass_cap, iter_cap, budget):
@@ -80,7 +80,7 @@ async def test_registers(dut):
     await env.write(APPLY, 2)
     for index in range(8):
         await expect_reg(env, ACTIVE_RECOVERY + 4 * index, 0xA5A5A5A5 & param_mask(index))
-    if int(dut.cfg_pset_normal.value) != Pset([param_mask(i) for i in range(8)]).bus():
+    if int(dut.cfg_pset_normal.value) != ParamSet.from_regs([param_mask(i) for i in range(8)]).to_bus():
         env.error("cfg_pset_normal does not follow the active normal set")
 
     # OSCALE sits in DET_SCALE 27:24 and on the bus above OSHIFT
@@ -1096,6 +1096,8 @@ async def test_reader_registers(dut):
     await expect_reg(env, ID, 0x4D540100, "ID")
     await expect_reg(env, CAPS, 0x00000002, "CAPS")
     await expect_reg(env, EW_READERS, 0, "EW_READERS")
+    if tuple(RESET_READER1_REGS) != R1_RESET:
+        env.error("the model's reader 1 reset values differ from the register specification")
     for base in (STAGE_NORMAL_R1, STAGE_RECOVERY_R1, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY_R1):
         for index, value in enumerate(R1_RESET):
             await expect_reg(env, base + 4 * index, value, f"reader 1 block {base:#x} register {index}")
