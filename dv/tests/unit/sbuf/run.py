@@ -37,6 +37,8 @@ def main():
     # The memories are the platform's macros with the project's models, whose
     # read data is undefined in every cycle that does not follow a read.
     memories = [] if args.flops else ["-f", str(MACRO_MODELS)]
+    # the simulator's Python takes its path from this process
+    sys.path[:0] = [str(HERE), str(ROOT / "dv" / "model")]
     runner = get_runner("verilator")
     runner.build(
         hdl_toplevel="mt_sbuf",

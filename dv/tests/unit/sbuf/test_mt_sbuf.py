@@ -6,6 +6,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from mtmodel.tlm import pack_beats
 
 # channel layouts of the interface and micro-architecture documents
 NUM_SLOTS = 6
@@ -1042,6 +1043,12 @@ async def test_two_readers(dut):
         return beats
 
     tb = await run_framing(dut, 10, build)
+
+    # the beats agree with the model's packing of both readers
+    for tag, ((samples0, erased0), (samples1, erased1)) in patterns.items():
+        tdata, flags = pack_beats(samples0, erased0, samples1, erased1)
+        sector = tb.expected_good[tag]
+        assert (tdata, flags) == (sector.data, sector.flags), f"beats of tag {tag:#x} differ from the model"
 
     # sample 8b + i of beat b: reader 0 in tdata 6i + 5:6i, reader 1 in 48 + 6i + 5:48 + 6i
     sector = tb.expected_good[0xA1]
