@@ -26,7 +26,8 @@ bind mt_det mt_det_chk u_mt_det_chk (
     .det_lwr_stop(det_lwr_stop),
     .det_lwr_data(det_lwr_data),
     .subwindow_done(subwindow_done),
-    .writer_busy(writer_busy)
+    .writer_busy(writer_busy),
+    .pass_param(param_q)
 );
 
 bind mt_det_engine mt_det_engine_chk #(
@@ -38,5 +39,10 @@ bind mt_det_engine mt_det_engine_chk #(
     .alpha_raddr(alpha_read_address),
     .alpha_we(acs_forward_valid),
     .alpha_waddr(alpha_write_address),
-    .alpha_use(valid_l0_q)
+    .alpha_use(valid_l0_q),
+    .mode(mode),
+    .reader_enable(reader_enable_q),
+    .metric_busy(
+        forward_valid_q || warmup_valid_q || backward_valid_q ||
+        acs_forward_valid || acs_warmup_valid || acs_backward_valid)
 );

@@ -28,7 +28,8 @@ module mt_det_chk (
     det_lwr_stop,
     det_lwr_data,
     subwindow_done,
-    writer_busy
+    writer_busy,
+    pass_param
 );
 
   `include "mt_params.vh"
@@ -64,6 +65,7 @@ module mt_det_chk (
   input wire [BA_LLR_WR_W-1:0] det_lwr_data;
   input wire [NUM_ENGINES-1:0] subwindow_done;
   input wire writer_busy;
+  input wire [DET_PARAM_W-1:0] pass_param;
 
   logic go_transfer;
   logic done_transfer;
@@ -80,6 +82,9 @@ module mt_det_chk (
   logic all_written;
   logic all_read;
   logic lrd_seen;
+  logic [DET_PARAM_W-1:0] go_param_q;
+  logic [COUNT_W-1:0] sample_open_q;
+  logic [COUNT_W-1:0] llr_open_q;
 
   assign go_transfer   = sch_dgo_valid && !sch_dgo_stop;
   assign done_transfer = det_ddone_valid && !det_ddone_stop;
@@ -222,6 +227,54 @@ module mt_det_chk (
     $error(
         "%m: done for slot %0d, pass held slot %0d", det_ddone_data[DDONE_SLOT_LSB+:SLOT_W], slot_q
     );
+
+  // The pass runs with the parameters of its own go, reader mode and reader 1's
+  // fields included, from the go to the done.
+  always_ff @(posedge clk) begin
+    if (go_transfer) begin
+      go_param_q <= sch_dgo_data[DGO_PARAM_LSB+:DET_PARAM_W];
+    end
+  end
+
+  a_pass_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q |-> pass_param[PS_MODE_LSB+:MODE_W] == go_param_q[PS_MODE_LSB+:MODE_W])
+  else
+    $error(
+        "%m: pass runs in mode %0d, its go carried mode %0d",
+        pass_param[PS_MODE_LSB+:MODE_W],
+        go_param_q[PS_MODE_LSB+:MODE_W]
+    );
+
+  a_pass_parameters :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> pass_param == go_param_q)
+  else $error("%m: pass parameters differ from those of its go");
+
+  // every read is answered once, and all of them before the done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_open_q <= '0;
+      llr_open_q <= '0;
+    end else begin
+      sample_open_q <= sample_open_q + COUNT_W'(srd_transfer) - COUNT_W'(sbf_srd_rsp_valid);
+      llr_open_q <= llr_open_q + COUNT_W'(lrd_transfer) - COUNT_W'(sbf_dlrd_rsp_valid);
+    end
+  end
+
+  a_sample_response_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sbf_srd_rsp_valid |-> sample_open_q != '0 || srd_transfer)
+  else $error("%m: sample response without a request");
+
+  a_llr_response_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sbf_dlrd_rsp_valid |-> llr_open_q != '0 || lrd_transfer)
+  else $error("%m: LLR response without a request");
+
+  a_reads_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_transfer |-> sample_open_q == '0 && llr_open_q == '0)
+  else $error("%m: done with %0d sample and %0d LLR reads open", sample_open_q, llr_open_q);
 
   a_pass_length :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> int'(cycles_q) < PASS_LIMIT)
