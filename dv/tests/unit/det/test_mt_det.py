@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from mtmodel import detector
-from mtmodel.params import ParamSet
+from mtmodel.params import MODE_JOINT, MODE_READER0, MODE_READER1, MODE_UNUSED, ParamSet
 
 ROOT = Path(__file__).resolve().parents[4]
 
@@ -40,6 +40,7 @@ N = P["SECTOR_BITS"]
 SMP_W = P["SAMPLE_ERASED_W"]
 LLR_W = P["LLR_W"]
 SMP_WORD_W = P["SMP_WORD_W"]
+SMP_READER_W = P["SMP_READER_W"]
 LLR_WORD_W = P["LLR_WORD_W"]
 BLOCK_W = P["BLOCK_W"]
 SLOT_W = P["SLOT_W"]
@@ -88,9 +89,17 @@ class SlotArrays:
             words[(bank, block)] |= (int(value) & mask) << (width * lane)
         return words
 
-    def load_samples(self, slot, samples, erased):
-        values = [(int(r) & 63) | (64 if e else 0) for r, e in zip(samples, erased)]
-        for (bank, block), word in self._pack(values, SMP_W).items():
+    def load_samples(self, slot, samples, erased, samples1=None, erased1=None):
+        """Reader 0 in the low half of each word, reader 1 above it, random where not given."""
+        words = {}
+        for reader, (values, flags) in enumerate(((samples, erased), (samples1, erased1))):
+            if values is None:
+                lanes = [self.rng.getrandbits(SMP_W) for _ in range(N)]
+            else:
+                lanes = [(int(r) & 63) | (64 if e else 0) for r, e in zip(values, flags)]
+            for key, word in self._pack(lanes, SMP_W).items():
+                words[key] = words.get(key, 0) | word << (SMP_READER_W * reader)
+        for (bank, block), word in words.items():
             self.samples[(bank, slot * BLOCKS + block)] = word
 
     def load_llrs(self, slot, values):
@@ -429,3 +438,149 @@ async def extreme_values(dut):
     erased = nprng.random(N) < 0.02
     apriori = nprng.choice([-32, -31, 31], N)
     await checked_pass(bench, 0, 2, params, samples, erased, apriori)
+
+
+MODE_NAMES = {MODE_READER0: "reader-0 mode", MODE_READER1: "reader-1 mode",
+              MODE_JOINT: "joint mode", MODE_UNUSED: "mode 3"}
+ERASURE_KINDS = ("reader 0", "reader 1", "both")
+
+
+def two_reader_params(rng, mode, oshift=None):
+    first = random_params(rng, oshift=oshift)
+    second = random_params(rng)
+    return ParamSet(taps=first.taps, np=first.np, dshift=first.dshift, ashift=first.ashift,
+                    oshift=first.oshift, oscale=first.oscale, mode=mode, taps1=second.taps,
+                    np1=second.np, dshift1=second.dshift)
+
+
+def erasure_runs(rng):
+    erased = np.zeros(N, dtype=bool)
+    seams = [WINDOW * e for e in range(1, 16)] + [SUB * rng.randint(1, N // SUB - 1)
+                                                  for _ in range(6)]
+    for seam in rng.sample(seams, 6):
+        length = rng.randint(1, 90)
+        start = max(0, seam - rng.randint(0, length))
+        erased[start:start + length] = True
+    for _ in range(8):
+        start = rng.randint(0, N - 1)
+        erased[start:start + rng.randint(1, 20)] = True
+    erased[0:rng.randint(0, 3)] = True
+    erased[N - rng.randint(0, 3):] = True
+    return erased
+
+
+def two_reader_sector(rng, params, kind):
+    """Both readers over one track, erased on reader 0, on reader 1, or on both."""
+    nprng = np.random.default_rng(rng.getrandbits(32))
+    symbols = 1 - 2 * nprng.integers(0, 2, N)
+    samples = []
+    for taps in (params.taps, params.taps1):
+        ideal = np.convolve(symbols, taps)[:N]
+        noise = nprng.normal(0.0, rng.uniform(1.0, 8.0), N)
+        samples.append(np.clip(np.rint(ideal + noise), -32, 31).astype(np.int64))
+    erased = [np.zeros(N, dtype=bool), np.zeros(N, dtype=bool)]
+    if kind in ("reader 0", "both"):
+        erased[0] |= erasure_runs(rng)
+    if kind in ("reader 1", "both"):
+        erased[1] |= erasure_runs(rng)
+    if kind == "both":
+        # runs erased in both readers at once
+        common = erasure_runs(rng)
+        erased[0] |= common
+        erased[1] |= common
+    for reader in range(2):
+        samples[reader][erased[reader]] = nprng.integers(-32, 32, int(erased[reader].sum()))
+    return samples[0], erased[0], samples[1], erased[1]
+
+
+async def checked_two_reader_pass(bench, slot, pass_number, params, sector, apriori):
+    """A pass with both readers in the slot; reader 1 is random where the mode ignores it."""
+    samples, erased, samples1, erased1 = sector
+    if params.detector_mode == MODE_READER0:
+        samples1 = erased1 = None
+    bench.mem.load_samples(slot, samples, erased, samples1, erased1)
+    if pass_number == 1:
+        bench.mem.scramble_llrs(slot)
+        apriori = np.zeros(N, dtype=np.int64)
+    else:
+        bench.mem.load_llrs(slot, apriori)
+    expected = detector.detect(samples, erased, apriori, params, samples1, erased1)
+    cycles = await bench.run_pass(slot, pass_number, params)
+    compare(bench.dut, bench.mem.read_llrs(slot), expected)
+    return cycles
+
+
+async def run_mode(dut, name, mode):
+    bench = Bench(dut, seed_of(name), stop_rate=0.1)
+    await bench.start()
+    cycles = []
+    for slot, kind in enumerate(ERASURE_KINDS):
+        params = two_reader_params(bench.rng, mode)
+        sector = two_reader_sector(bench.rng, params, kind)
+        dut._log.info("%s, erasures on %s", MODE_NAMES[mode], kind)
+        cycles.append(await checked_two_reader_pass(bench, slot, 1, params, sector, None))
+        cycles.append(await checked_two_reader_pass(bench, slot, 2, params, sector,
+                                                    random_apriori(bench.rng)))
+    dut._log.info("%s: pass cycles from %d to %d, limit %d", MODE_NAMES[mode], min(cycles),
+                  max(cycles), PASS_LIMIT)
+
+
+@cocotb.test()
+async def mode_reader0(dut):
+    """Reader-0 mode ignores reader 1's random lanes, on pass 1 and with a-priori values."""
+    await run_mode(dut, "mode_reader0", MODE_READER0)
+
+
+@cocotb.test()
+async def mode_reader1(dut):
+    """Reader-1 mode uses reader 1's samples, flags, target, predictors and DSHIFT alone."""
+    await run_mode(dut, "mode_reader1", MODE_READER1)
+
+
+@cocotb.test()
+async def mode_joint(dut):
+    """Joint mode sums both readers' distances, with either or both readers erased."""
+    await run_mode(dut, "mode_joint", MODE_JOINT)
+
+
+@cocotb.test()
+async def mode_unused(dut):
+    """The unused mode 3 acts as reader 0 alone."""
+    await run_mode(dut, "mode_unused", MODE_UNUSED)
+
+
+@cocotb.test()
+async def mode_of_each_go(dut):
+    """Back-to-back passes of one slot each run in the mode their own go carries."""
+    bench = Bench(dut, seed_of("mode_of_each_go"), stop_rate=0.3)
+    await bench.start()
+    params = two_reader_params(bench.rng, MODE_JOINT)
+    sector = two_reader_sector(bench.rng, params, "both")
+    for pass_number, mode in enumerate((MODE_JOINT, MODE_READER0, MODE_READER1, MODE_JOINT,
+                                        MODE_UNUSED, MODE_READER1), start=1):
+        params = two_reader_params(bench.rng, mode, oshift=0)
+        apriori = None if pass_number == 1 else bench.mem.read_llrs(3)
+        await checked_two_reader_pass(bench, 3, pass_number, params, sector, apriori)
+
+
+@cocotb.test()
+async def extreme_joint(dut):
+    """Full-range values in both readers give the widest joint branch metrics."""
+    bench = Bench(dut, seed_of("extreme_joint"))
+    await bench.start()
+    rng = bench.rng
+
+    def full_range_taps():
+        return [rng.choice([-32, 31]) for _ in range(5)]
+
+    def full_range_predictors():
+        return [[rng.choice([-16, 15]), rng.choice([-16, 15])] for _ in range(8)]
+
+    params = ParamSet(taps=full_range_taps(), np=full_range_predictors(), dshift=0, ashift=7,
+                      oshift=rng.randint(0, 15), oscale=15, mode=MODE_JOINT,
+                      taps1=full_range_taps(), np1=full_range_predictors(), dshift1=0)
+    nprng = np.random.default_rng(rng.getrandbits(32))
+    sector = (nprng.choice([-32, 31], N), nprng.random(N) < 0.02, nprng.choice([-32, 31], N),
+              nprng.random(N) < 0.02)
+    apriori = nprng.choice([-32, -31, 31], N)
+    await checked_two_reader_pass(bench, 0, 2, params, sector, apriori)
