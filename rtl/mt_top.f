@@ -11,6 +11,7 @@ rtl/sbuf/mt_sbuf_llr.v
 rtl/sbuf/mt_sbuf_hd.v
 rtl/sbuf/mt_sbuf.v
 rtl/det/mt_det_delay.v
+rtl/det/mt_det_distance.v
 rtl/det/mt_det_bm.v
 rtl/det/mt_det_acs.v
 rtl/det/mt_det_llr.v
