@@ -132,14 +132,24 @@ is raised to one where it is used.
      - OSHIFT
    * - 123 to 120
      - OSCALE
-   * - 126 to 124
+   * - 125 to 124
+     - reader mode
+   * - 126 + 6i + 5 to 126 + 6i
+     - reader 1's tap h_i
+   * - 156 + 10j + 9 to 156 + 10j
+     - reader 1's predictor set j, packed as above
+   * - 238 to 236
+     - reader 1's DSHIFT
+   * - 241 to 239
      - OFFSET
-   * - 129 to 127
+   * - 244 to 242
      - PASS_CAP
-   * - 135 to 130
+   * - 250 to 245
      - ITER_CAP
-   * - 141 to 136
+   * - 256 to 251
      - BUDGET
+
+Bits 238 to 0 are the detector's fields, which every detector go carries.
 
 Slot table
 ----------
@@ -173,7 +183,8 @@ at address s * 144 + c of bank (g + c) mod 8. The hard-decision array has one
    * - sample read
      - det
      - slot, bank enables, one block index per bank; response with one
-       224-bit word per bank (7 bits a sample: bit 6 erasure flag, bits 5:0
+       448-bit word per bank, reader 0's 32 lanes in bits 223 to 0 and
+       reader 1's above them (7 bits a lane: bit 6 erasure flag, bits 5:0
        sample), in bank order
    * - det LLR read
      - det
@@ -243,10 +254,13 @@ with one port, and ``mt_ram_1r1w`` with one read and one write port on one
 clock. An array of up to 4,096 bits is built from flops. A larger one is
 tiled from the platform macros when ``MT_USE_MACROS`` is defined, as it is for
 synthesis and layout: one-port ``fakeram7_*`` macros for ``mt_ram_sp`` and
-``fakeregfile_*`` macros for ``mt_ram_1r1w``. The wrapper picks the macro
-shape with the smallest total footprint, splits the word into slices of the
-macro width and the depth into banks of the macro depth, and selects the bank
-of the last read at its output.
+``fakeregfile_*`` macros for ``mt_ram_1r1w``. The one-port wrapper takes,
+among the macro shapes whose total footprint is within 2% of the smallest,
+the one with the fewest macros. It splits the word into slices of the macro
+width and the depth into banks of the macro depth, and selects the bank of
+the last read at its output. The 2% rule changes only the two-reader sample
+array (448 x 864 a bank), which takes 8 macros of 256 x 256 instead of 49 of
+64 x 128 for 1% more area.
 
 The design relies on the following behaviour of a macro and of the wrappers,
 and on nothing else. An integrator who maps the wrappers to the memories of
