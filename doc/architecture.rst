@@ -254,9 +254,10 @@ with one port, and ``mt_ram_1r1w`` with one read and one write port on one
 clock. An array of up to 4,096 bits is built from flops. A larger one is
 tiled from the platform macros when ``MT_USE_MACROS`` is defined, as it is for
 synthesis and layout: one-port ``fakeram7_*`` macros for ``mt_ram_sp`` and
-``fakeregfile_*`` macros for ``mt_ram_1r1w``. The one-port wrapper takes,
+``fakeregfile_*`` macros for ``mt_ram_1r1w``. The 1R1W wrapper picks the
+shape with the smallest total footprint. The one-port wrapper takes,
 among the macro shapes whose total footprint is within 2% of the smallest,
-the one with the fewest macros. It splits the word into slices of the macro
+the one with the fewest macros. Both split the word into slices of the macro
 width and the depth into banks of the macro depth, and selects the bank of
 the last read at its output. The 2% rule changes only the two-reader sample
 array (448 x 864 a bank), which takes 8 macros of 256 x 256 instead of 49 of
