@@ -2,8 +2,8 @@ import copy
 
 import numpy as np
 
-from mtmodel.channel import (ChannelModel, ThermalAsperity, TwoReaderChannel, fit_two_reader_predictors, pick_registers,
-                             pick_two_reader_registers)
+from mtmodel.channel import (READER1_TARGET, ChannelModel, ThermalAsperity, TwoReaderChannel, fit_two_reader_predictors,
+                             pick_registers, pick_two_reader_registers)
 from mtmodel.code import INFO_COLS, Z, bytes_from_bits, default_code
 from mtmodel.decoder import decode
 from mtmodel.detector import detect
@@ -11,6 +11,7 @@ from mtmodel.params import EW_READER_MASKS, MODE_JOINT
 from mtmodel.sector import apply_erasure_windows, run_sector
 from mtmodel.tlm import SAMPLES_PER_BEAT, SECTOR_BEATS, pack_beats, unpack_beats
 from stream import SectorItem
+from stream_sweep import CORRELATION
 
 # reader 1's lanes on s_axis_tdata and its erasure flags on s_axis_tuser
 READER1_DATA_LSB = 48
@@ -22,10 +23,6 @@ BEAT_FLAGS_MASK = 0xFF
 EW_BOTH = 0
 EW_READER0 = 1
 EW_READER1 = 2
-
-# reader 1's target, and the share of the transition jitter that the medium gives both readers
-READER1_TARGET = (1.0, 1.0, 0.3, 0.0, 0.0)
-JITTER_CORRELATION = 0.5
 
 GOOD = "good"
 MISCORRECTED = "miscorrected"
@@ -173,7 +170,7 @@ class JointStimulus(Stimulus):
 
     @staticmethod
     def two_readers(snr_db, jitter, seed):
-        return TwoReaderChannel(target1=READER1_TARGET, snr_db=snr_db, jitter=jitter, correlation=JITTER_CORRELATION,
+        return TwoReaderChannel(target1=READER1_TARGET, snr_db=snr_db, jitter=jitter, correlation=CORRELATION,
                                 seed=seed)
 
     def fitted(self, mode):
