@@ -875,21 +875,23 @@ and the macro simulation models. The RTL is that of the release (c2a838b).
      - 35 passed, every cover bin of the plan hit
      - 89a3200
 
-The tests of the second reader and every release 1.0 test in reader-0 mode
-ran on the RTL of the integration tree at a04f0f9, to whose file list the
-detector's distance unit (``rtl/det/mt_det_distance.v``) had to be added
-for the build. They ran with seed 1, random initial state, every bound
-checker and the macro simulation models, through the runner with two jobs.
+The tests of the second reader, every release 1.0 test in reader-0 mode and
+the tests of the interface rules ran on the RTL of the integration tree at
+ec54601, with seed 1, random initial state, every bound checker and the
+macro simulation models, through the runner with two jobs.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
-   * - CI set with the two-reader tests
-     - 40 passed, every cover bin of the plan hit
-   * - JointStreamLineRate, ``--set long``
-     - passed
+   * - CI set
+     - 50 passed, every cover bin of the plan hit
+   * - long set (``--set long``)
+     - 52 passed, every cover bin of the plan hit
+   * - ``make gls-test`` with ``GLS_NETLIST`` naming the RTL of the
+       tree in one file, two sectors in reader-0 mode and one in joint mode
+     - passed, 22,362 cycles
 
 Build time
 ~~~~~~~~~~
@@ -970,8 +972,8 @@ Use cases
        70 % ready on ``m_axis_enc``, and ENC_ERROR with no codeword for all
        15 wrong payloads
 
-The same use case in joint mode was measured on the integration tree named
-above.
+The same use case in joint mode was measured on the integration tree at
+ec54601.
 
 .. list-table::
    :header-rows: 1

@@ -290,7 +290,7 @@ module tb_gls_test;
               );
           end
           repeat (SETTLE_CYCLES) to_drive();
-          $display("gls-test: idle at cycle %0d, %0d cycles after the stream started", cycle, waited);
+          $display("gls-test: idle at cycle %0d, after waiting %0d cycles", cycle, waited);
         end
 
         OP_IRQ: begin
