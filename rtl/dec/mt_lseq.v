@@ -1,9 +1,5 @@
 `default_nettype none
 
-// Layer sequencer of the decoder: go, kill and phase control, the done word and
-// the layer counters, over the read stream (mt_lseq_rd), the write phase
-// (mt_lseq_wr), the check state prefetch (mt_lseq_pf) and the unload with its
-// credits (mt_lseq_ul).
 module mt_lseq (
     clk,
     rst_n,

@@ -1,8 +1,5 @@
 `default_nettype none
 
-// Check state prefetch of the layer sequencer: R_old of the next layers is read
-// from the one-port magnitude store into a free state slot ahead of the reads,
-// and a finalized layer's state is written back, which takes the port first.
 module mt_lseq_pf (
     clk,
     rst_n,

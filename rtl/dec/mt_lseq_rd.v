@@ -1,8 +1,5 @@
 `default_nettype none
 
-// Read stream of the layer sequencer: the issue decision, the read counters,
-// the pending-write scoreboard and the stage registers that carry each read to
-// the check node array, the syndrome and the unload.
 module mt_lseq_rd (
     clk,
     rst_n,

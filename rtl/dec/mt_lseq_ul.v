@@ -1,9 +1,5 @@
 `default_nettype none
 
-// Unload and credits of the layer sequencer: llr array read requests for the
-// load and the extrinsic unload, the channel llrs that wait for the unload, the
-// unload output stage and queues, and the credits that keep every queue from
-// stopping.
 module mt_lseq_ul (
     clk,
     rst_n,

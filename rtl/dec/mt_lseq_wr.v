@@ -1,9 +1,5 @@
 `default_nettype none
 
-// Write phase of the layer sequencer: one writer per check state slot walks a
-// finalized layer's circulants, the w1 and w2 stages carry each write to the
-// posterior memory and the syndrome, and an iteration's last write leads to the
-// convergence decision.
 module mt_lseq_wr (
     clk,
     rst_n,
