@@ -6,11 +6,14 @@ module mt_lseq_chk (
     input wire rst_n,
     input wire iter_issue,
     input wire stopping,
-    input wire w2_write,
-    input wire post_we,
-    input wire post_re,
+    input wire w3_write,
     input wire done_push,
-    input wire done_in_stop
+    input wire done_in_stop,
+    input wire crc_last,
+    input wire crc_wait_q,
+    input wire syn_crc_valid,
+    input wire sweep_token,
+    input wire sweep_phase
 );
 
   // the done offer holds until taken
@@ -18,14 +21,23 @@ module mt_lseq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) done_push && done_in_stop |=> done_push)
   else $error("%m: done offer withdrawn");
 
+  // one crc result for each last information block sent
+  a_crc_result_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_crc_valid |-> crc_wait_q)
+  else $error("%m: crc result without its last block");
+
+  a_crc_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_last |-> !crc_wait_q)
+  else $error("%m: a second last block sent before the crc result");
+
+  c_sweep_token_after_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_token && !sweep_phase);
+
   c_read_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) w2_write && iter_issue);
+  cover property (@(posedge clk) disable iff (!rst_n) w3_write && iter_issue);
 
   c_read_after_stop :
   cover property (@(posedge clk) disable iff (!rst_n) iter_issue && stopping);
-
-  c_memory_both_ports :
-  cover property (@(posedge clk) disable iff (!rst_n) post_we && post_re);
 
 endmodule
 
@@ -78,6 +90,8 @@ module mt_lseq_wr_chk (
     input wire [1:0] wr_active_q,
     input wire w2_valid,
     input wire w2_drop,
+    input wire w2_iter_end,
+    input wire decide,
     input wire writer_waits
 );
 
@@ -85,6 +99,17 @@ module mt_lseq_wr_chk (
   a_writer_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) finalize |-> !wr_active_q[finalize_slot])
   else $error("%m: slot %0d finalized while its writer is active", finalize_slot);
+
+  // the syndrome's verdict comes exactly three cycles after w2 of an iteration's last write
+  a_verdict_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w2_valid && !w2_drop && w2_iter_end |-> ##3 decide)
+  else $error("%m: no verdict three cycles after an iteration's last write");
+
+  a_verdict_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide |-> $past(w2_valid && !w2_drop && w2_iter_end, 3))
+  else $error("%m: verdict without an iteration's last write");
 
   c_dropped_write :
   cover property (@(posedge clk) disable iff (!rst_n) w2_valid && w2_drop);
@@ -98,6 +123,8 @@ endmodule
 module mt_lseq_ul_chk (
     input wire clk,
     input wire rst_n,
+    input wire s4_unload,
+    input wire shf_post_valid,
     input wire rsp_take,
     input wire [3:0] outstanding_q,
     input wire lc_push,
@@ -107,6 +134,11 @@ module mt_lseq_ul_chk (
     input wire hwr_push,
     input wire hwr_in_stop
 );
+
+  // an unload read meets its posterior
+  a_unload_has_posterior :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_unload |-> shf_post_valid)
+  else $error("%m: unload read at stage 4 without its posterior");
 
   // responses only for issued reads, and credits keep every queue from stopping
   a_response_expected :
@@ -222,6 +254,58 @@ module mt_synd_chk #(
 
 endmodule
 
+// Channels between the decoder's units. No consumer stalls, so every stop stays
+// low, and channels that a unit joins arrive in the same cycle.
+module mt_dec_chan_chk #(
+    parameter int STOPS = 20
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [STOPS-1:0] stops,
+    input wire seq_check_valid,
+    input wire shf_post_valid,
+    input wire shf_sign_valid,
+    input wire seq_synd_read,
+    input wire shf_hard_valid,
+    input wire seq_wtag_valid,
+    input wire cnu_flip_valid,
+    input wire cnu_post_valid,
+    input wire post_load,
+    input wire mag_re,
+    input wire cnu_state_valid
+);
+
+  a_never_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) stops == '0)
+  else $error("%m: an internal channel stopped (%b)", stops);
+
+  a_check_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_check_valid |-> shf_post_valid && shf_sign_valid)
+  else $error("%m: read tags without their posterior or check signs");
+
+  a_sign_join :
+  assert property (@(posedge clk) disable iff (!rst_n) shf_sign_valid |-> seq_check_valid)
+  else $error("%m: check signs without read tags");
+
+  a_synd_join :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_synd_read |-> shf_hard_valid)
+  else $error("%m: syndrome tags without hard decisions");
+
+  a_write_join :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wtag_valid == cnu_flip_valid)
+  else $error("%m: write tags and flips apart");
+
+  a_post_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(post_load && cnu_post_valid))
+  else $error("%m: load and layer update write the posterior together");
+
+  a_mag_port_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mag_re && cnu_state_valid))
+  else $error("%m: check state read and written together");
+
+endmodule
+
 `default_nettype wire
 
 bind mt_lseq mt_lseq_chk u_mt_lseq_chk (
@@ -229,11 +313,14 @@ bind mt_lseq mt_lseq_chk u_mt_lseq_chk (
     .rst_n(rst_n),
     .iter_issue(iter_issue),
     .stopping(killed_q || converged_q),
-    .w2_write(synd_w2_valid),
-    .post_we(post_we),
-    .post_re(post_re),
+    .w3_write(seq_wtag_valid),
     .done_push(done_push),
-    .done_in_stop(done_in_stop)
+    .done_in_stop(done_in_stop),
+    .crc_last(crc_last),
+    .crc_wait_q(crc_wait_q),
+    .syn_crc_valid(syn_crc_valid),
+    .sweep_token(syn_sweep_valid),
+    .sweep_phase(phase_q == PH_SWEEP)
 );
 
 bind mt_lseq_rd mt_lseq_rd_chk #(
@@ -255,24 +342,28 @@ bind mt_lseq_rd mt_lseq_rd_chk #(
 bind mt_lseq_wr mt_lseq_wr_chk u_mt_lseq_wr_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .finalize(s4_finalize),
-    .finalize_slot(s4_layer[0]),
+    .finalize(finalize),
+    .finalize_slot(finalize_layer[0]),
     .wr_active_q(wr_active_q),
     .w2_valid(wp_valid_q[2]),
     .w2_drop(wp_drop_q[2]),
+    .w2_iter_end(wp_iter_end_q[2]),
+    .decide(decide),
     .writer_waits(wr_active_q[wr_slot_q] && writer_held && !w0_drop)
 );
 
 bind mt_lseq_ul mt_lseq_ul_chk u_mt_lseq_ul_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .s4_unload(s4_unload),
+    .shf_post_valid(shf_post_valid),
     .rsp_take(rsp_take),
     .outstanding_q(outstanding_q),
     .lc_push(rsp_take && !phase_load),
     .lc_in_stop(lc_in_stop),
-    .lwr_push(ul_valid_q && !hard_unload),
+    .lwr_push(ul_take && !hard_unload),
     .lwr_in_stop(lwr_in_stop),
-    .hwr_push(ul_valid_q && hard_unload),
+    .hwr_push(ul_take && hard_unload),
     .hwr_in_stop(hwr_in_stop)
 );
 
@@ -284,15 +375,51 @@ bind mt_dec mt_dec_mem_chk #(
     .rst_n(rst_n),
     .post_re(post_re),
     .post_raddr(post_raddr),
-    .post_we(post_we),
+    .post_we(post_load || cnu_post_valid),
     .post_waddr(post_waddr),
     .sign_re(sign_re),
     .sign_raddr(sign_raddr),
-    .sign_we(sign_we),
+    .sign_we(cnu_qsign_valid),
     .sign_waddr(sign_waddr),
-    .mag_ce(mag_ce),
-    .mag_we(mag_we),
-    .mag_load(mag_load)
+    .mag_ce(mag_re || cnu_state_valid),
+    .mag_we(cnu_state_valid),
+    .mag_load(seq_load_valid)
+);
+
+bind mt_dec mt_dec_chan_chk #(
+    .STOPS(16)
+) u_mt_dec_chan_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stops({
+      seq_shift_stop,
+      shf_post_stop,
+      shf_hard_stop,
+      shf_sign_stop,
+      seq_check_stop,
+      seq_load_stop,
+      seq_write_stop,
+      cnu_qsign_stop,
+      cnu_state_stop,
+      cnu_post_stop,
+      cnu_flip_stop,
+      seq_synd_stop,
+      seq_wtag_stop,
+      seq_crc_stop,
+      syn_verdict_stop,
+      syn_sweep_stop || syn_crc_stop
+    }),
+    .seq_check_valid(seq_check_valid),
+    .shf_post_valid(shf_post_valid),
+    .shf_sign_valid(shf_sign_valid),
+    .seq_synd_read(seq_synd_valid && !seq_synd_data[0]),
+    .shf_hard_valid(shf_hard_valid),
+    .seq_wtag_valid(seq_wtag_valid),
+    .cnu_flip_valid(cnu_flip_valid),
+    .cnu_post_valid(cnu_post_valid),
+    .post_load(post_load),
+    .mag_re(mag_re),
+    .cnu_state_valid(cnu_state_valid)
 );
 
 bind mt_cnu mt_cnu_chk #(
@@ -300,9 +427,9 @@ bind mt_cnu mt_cnu_chk #(
 ) u_mt_cnu_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .re(w0_valid),
+    .re(seq_write_valid),
     .raddr(qbuf_raddr),
-    .we(s4_valid_q),
+    .we(s5_valid_q),
     .waddr(qbuf_waddr)
 );
 
@@ -314,8 +441,8 @@ bind mt_synd mt_synd_chk #(
     .start(start),
     .w2_valid(w2_valid),
     .w2_parity_set(w2_parity_set),
-    .w2_flip(w2_flip),
-    .changed_any(changed_any)
+    .w2_flip(cnu_flip_data),
+    .changed_any(changed_any_q)
 );
 
 bind mt_dec mt_chan_chk #(

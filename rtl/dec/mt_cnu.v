@@ -4,25 +4,34 @@ module mt_cnu (
     clk,
     rst_n,
     offset,
-    s3_valid,
-    s3_pos,
-    s3_first,
-    s3_last,
-    s3_slot,
-    s3_fresh,
-    s3_post,
-    s3_sign,
-    q_sign,
-    mag_load,
-    mag_load_slot,
+    seq_check_valid,
+    seq_check_stop,
+    seq_check_data,
+    shf_post_valid,
+    shf_post_stop,
+    shf_post_data,
+    shf_sign_valid,
+    shf_sign_stop,
+    shf_sign_data,
+    cnu_qsign_valid,
+    cnu_qsign_stop,
+    cnu_qsign_data,
+    seq_load_valid,
+    seq_load_stop,
+    seq_load_data,
     mag_rdata,
-    mag_write_slot,
-    mag_wdata,
-    w0_valid,
-    w0_pos,
-    w0_slot,
-    w2_post,
-    w2_flip
+    cnu_state_valid,
+    cnu_state_stop,
+    cnu_state_data,
+    seq_write_valid,
+    seq_write_stop,
+    seq_write_data,
+    cnu_post_valid,
+    cnu_post_stop,
+    cnu_post_data,
+    cnu_flip_valid,
+    cnu_flip_stop,
+    cnu_flip_data
 );
 
   `include "mt_params.vh"
@@ -41,28 +50,50 @@ module mt_cnu (
   localparam DIFF_W = POST_W + 1;
   localparam [QBUF_ADDR_W-1:0] QBUF_HALF = CODE_MAX_DEG[QBUF_ADDR_W-1:0];
 
+  // read tags: position, first, last, state slot, first iteration
+  localparam CHECK_POS_LSB = 0;
+  localparam CHECK_FIRST_LSB = CODE_DEG_W;
+  localparam CHECK_LAST_LSB = CODE_DEG_W + 1;
+  localparam CHECK_SLOT_LSB = CODE_DEG_W + 2;
+  localparam CHECK_FRESH_LSB = CODE_DEG_W + 3;
+  localparam CHECK_W = CODE_DEG_W + 4;
+
+  // write command: position, state slot
+  localparam WRITE_POS_LSB = 0;
+  localparam WRITE_SLOT_LSB = CODE_DEG_W;
+  localparam WRITE_W = CODE_DEG_W + 1;
+
   input wire clk;
   input wire rst_n;
   input wire [OFFSET_W-1:0] offset;
-  input wire s3_valid;
-  input wire [CODE_DEG_W-1:0] s3_pos;
-  input wire s3_first;
-  input wire s3_last;
-  input wire s3_slot;
-  input wire s3_fresh;
-  input wire [POSTS_W-1:0] s3_post;
-  input wire [LANES-1:0] s3_sign;
-  output wire [LANES-1:0] q_sign;
-  input wire mag_load;
-  input wire mag_load_slot;
+  input wire seq_check_valid;
+  output wire seq_check_stop;
+  input wire [CHECK_W-1:0] seq_check_data;
+  input wire shf_post_valid;
+  output wire shf_post_stop;
+  input wire [POSTS_W-1:0] shf_post_data;
+  input wire shf_sign_valid;
+  output wire shf_sign_stop;
+  input wire [LANES-1:0] shf_sign_data;
+  output wire cnu_qsign_valid;
+  input wire cnu_qsign_stop;
+  output wire [LANES-1:0] cnu_qsign_data;
+  input wire seq_load_valid;
+  output wire seq_load_stop;
+  input wire seq_load_data;
   input wire [MAG_WORD_W-1:0] mag_rdata;
-  input wire mag_write_slot;
-  output wire [MAG_WORD_W-1:0] mag_wdata;
-  input wire w0_valid;
-  input wire [CODE_DEG_W-1:0] w0_pos;
-  input wire w0_slot;
-  output wire [POSTS_W-1:0] w2_post;
-  output wire [LANES-1:0] w2_flip;
+  output wire cnu_state_valid;
+  input wire cnu_state_stop;
+  output wire [MAG_WORD_W-1:0] cnu_state_data;
+  input wire seq_write_valid;
+  output wire seq_write_stop;
+  input wire [WRITE_W-1:0] seq_write_data;
+  output wire cnu_post_valid;
+  input wire cnu_post_stop;
+  output wire [POSTS_W-1:0] cnu_post_data;
+  output wire cnu_flip_valid;
+  input wire cnu_flip_stop;
+  output wire [LANES-1:0] cnu_flip_data;
 
   // saturate a 9-bit difference to the posterior range
   function [POST_W-1:0] sat_post;
@@ -109,75 +140,110 @@ module mt_cnu (
   reg [MAG_WORD_W-1:0] run_state_q;
   reg [2*MAG_WORD_W-1:0] final_state_q;
 
-  reg s4_valid_q;
-  reg [CODE_DEG_W-1:0] s4_pos_q;
-  reg s4_first_q;
-  reg s4_last_q;
-  reg s4_slot_q;
-  reg [POSTS_W-1:0] s4_q_q;
-  reg [LANES-1:0] s4_psign_q;
-  reg [LANES-1:0] s4_qsign_q;
+  reg s5_valid_q;
+  reg [CODE_DEG_W-1:0] s5_pos_q;
+  reg s5_first_q;
+  reg s5_last_q;
+  reg s5_slot_q;
+  reg [POSTS_W-1:0] s5_q_q;
+  reg [LANES-1:0] s5_psign_q;
 
-  reg [CODE_DEG_W-1:0] w1_pos_q;
-  reg w1_slot_q;
-  reg [POSTS_W-1:0] w2_post_q;
-  reg [LANES-1:0] w2_flip_q;
+  reg w2_valid_q;
+  reg [CODE_DEG_W-1:0] w2_pos_q;
+  reg w2_slot_q;
 
-  reg [POSTS_W-1:0] s3_q;
-  reg [LANES-1:0] s3_psign;
-  reg [LANES-1:0] s3_qsign;
-  reg [MAG_WORD_W-1:0] s4_state;
-  reg [POSTS_W-1:0] w1_post;
-  reg [LANES-1:0] w1_flip;
+  reg [POSTS_W-1:0] s4_q;
+  reg [LANES-1:0] s4_psign;
+  reg [LANES-1:0] s4_qsign;
+  reg [MAG_WORD_W-1:0] s5_state;
+  reg [POSTS_W-1:0] w2_post;
+  reg [LANES-1:0] w2_flip;
 
+  wire s4_valid;
+  wire [CODE_DEG_W-1:0] s4_pos;
+  wire s4_slot;
+  wire [LANES-1:0] s5_qsign;
   wire [QBUF_W-1:0] qbuf_rdata;
   wire [QBUF_ADDR_W-1:0] qbuf_waddr;
   wire [QBUF_ADDR_W-1:0] qbuf_raddr;
-  wire [MAG_WORD_W-1:0] s3_old_state;
-  wire [MAG_WORD_W-1:0] w1_final_state;
+  wire [MAG_WORD_W-1:0] s4_old_state;
+  wire [MAG_WORD_W-1:0] w2_final_state;
+
+  // The consumers never stop these channels, so the buffers never fill and
+  // their input stops are not read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire qsign_in_stop;
+  wire state_in_stop;
+  wire post_in_stop;
+  wire flip_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
 
   integer lane;
 
-  assign s3_old_state   = old_state_q[s3_slot*MAG_WORD_W+:MAG_WORD_W];
-  assign w1_final_state = final_state_q[w1_slot_q*MAG_WORD_W+:MAG_WORD_W];
+  // every consumer of the decoder's internal channels takes a word each cycle
+  assign seq_check_stop = 1'b0;
+  assign shf_post_stop = 1'b0;
+  assign shf_sign_stop = 1'b0;
+  assign seq_load_stop = 1'b0;
+  assign seq_write_stop = 1'b0;
+
+  // a layer read joins its tags, its posterior and its check signs
+  assign s4_valid = seq_check_valid && shf_post_valid && shf_sign_valid;
+  assign s4_pos = seq_check_data[CHECK_POS_LSB+:CODE_DEG_W];
+  assign s4_slot = seq_check_data[CHECK_SLOT_LSB];
+  assign s4_old_state = old_state_q[s4_slot*MAG_WORD_W+:MAG_WORD_W];
+  assign w2_final_state = final_state_q[w2_slot_q*MAG_WORD_W+:MAG_WORD_W];
 
   // q = sat(p - r_old)
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      s3_psign[lane] = s3_post[lane*POST_W+POST_W-1];
-      if (s3_fresh) begin
-        s3_q[lane*POST_W+:POST_W] = s3_post[lane*POST_W+:POST_W];
+      s4_psign[lane] = shf_post_data[lane*POST_W+POST_W-1];
+      if (seq_check_data[CHECK_FRESH_LSB]) begin
+        s4_q[lane*POST_W+:POST_W] = shf_post_data[lane*POST_W+:POST_W];
       end else begin
-        s3_q[lane*POST_W+:POST_W] = sat_post(
+        s4_q[lane*POST_W+:POST_W] = sat_post(
           $signed(
-              {s3_post[lane*POST_W+POST_W-1], s3_post[lane*POST_W+:POST_W]}
+              {shf_post_data[lane*POST_W+POST_W-1], shf_post_data[lane*POST_W+:POST_W]}
           ) - message(
-            s3_old_state[lane*LANE_STATE_W+:LANE_STATE_W], s3_pos, s3_sign[lane], offset)
+            s4_old_state[lane*LANE_STATE_W+:LANE_STATE_W], s4_pos, shf_sign_data[lane], offset)
         );
       end
-      s3_qsign[lane] = s3_q[lane*POST_W+POST_W-1];
+      s4_qsign[lane] = s4_q[lane*POST_W+POST_W-1];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid;
+      s5_valid_q <= s4_valid;
     end
   end
 
   always @(posedge clk) begin
-    s4_pos_q   <= s3_pos;
-    s4_first_q <= s3_first;
-    s4_last_q  <= s3_last;
-    s4_slot_q  <= s3_slot;
-    s4_q_q     <= s3_q;
-    s4_psign_q <= s3_psign;
-    s4_qsign_q <= s3_qsign;
+    s5_pos_q   <= s4_pos;
+    s5_first_q <= seq_check_data[CHECK_FIRST_LSB];
+    s5_last_q  <= seq_check_data[CHECK_LAST_LSB];
+    s5_slot_q  <= s4_slot;
+    s5_q_q     <= s4_q;
+    s5_psign_q <= s4_psign;
   end
 
-  assign q_sign = s4_qsign_q;
+  // the q signs go to the check sign store, and the register is also the running parity input
+  mt_eb #(
+      .WIDTH(LANES)
+  ) u_qsign_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s4_valid),
+      .in_stop(qsign_in_stop),
+      .in_data(s4_qsign),
+      .out_valid(cnu_qsign_valid),
+      .out_stop(cnu_qsign_stop),
+      .out_data(cnu_qsign_data)
+  );
+
+  assign s5_qsign = cnu_qsign_data;
 
   // running minima
   always @(*) begin : min_update
@@ -185,12 +251,12 @@ module mt_cnu (
     reg [MAG_W-1:0] magnitude;
     reg [POST_W-1:0] value;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (s4_first_q) begin
+      if (s5_first_q) begin
         base = {1'b0, {CODE_DEG_W{1'b0}}, MAG_MAX[MAG_W-1:0], MAG_MAX[MAG_W-1:0]};
       end else begin
         base = run_state_q[lane*LANE_STATE_W+:LANE_STATE_W];
       end
-      value = s4_q_q[lane*POST_W+:POST_W];
+      value = s5_q_q[lane*POST_W+:POST_W];
       if (value[POST_W-1]) begin
         value = -value;
       end
@@ -199,52 +265,74 @@ module mt_cnu (
       end else begin
         magnitude = value[MAG_W-1:0];
       end
-      s4_state[lane*LANE_STATE_W+:LANE_STATE_W] = base;
-      s4_state[lane*LANE_STATE_W+PARITY_LSB] = base[PARITY_LSB] ^ s4_qsign_q[lane];
+      s5_state[lane*LANE_STATE_W+:LANE_STATE_W] = base;
+      s5_state[lane*LANE_STATE_W+PARITY_LSB] = base[PARITY_LSB] ^ s5_qsign[lane];
       if (magnitude < base[MIN1_LSB+:MAG_W]) begin
-        s4_state[lane*LANE_STATE_W+MIN2_LSB+:MAG_W] = base[MIN1_LSB+:MAG_W];
-        s4_state[lane*LANE_STATE_W+MIN1_LSB+:MAG_W] = magnitude;
-        s4_state[lane*LANE_STATE_W+INDEX_LSB+:CODE_DEG_W] = s4_pos_q;
+        s5_state[lane*LANE_STATE_W+MIN2_LSB+:MAG_W] = base[MIN1_LSB+:MAG_W];
+        s5_state[lane*LANE_STATE_W+MIN1_LSB+:MAG_W] = magnitude;
+        s5_state[lane*LANE_STATE_W+INDEX_LSB+:CODE_DEG_W] = s5_pos_q;
       end else if (magnitude < base[MIN2_LSB+:MAG_W]) begin
-        s4_state[lane*LANE_STATE_W+MIN2_LSB+:MAG_W] = magnitude;
+        s5_state[lane*LANE_STATE_W+MIN2_LSB+:MAG_W] = magnitude;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (s4_valid_q) begin
-      run_state_q <= s4_state;
-      if (s4_last_q) begin
-        final_state_q[s4_slot_q*MAG_WORD_W+:MAG_WORD_W] <= s4_state;
+    if (s5_valid_q) begin
+      run_state_q <= s5_state;
+      if (s5_last_q) begin
+        final_state_q[s5_slot_q*MAG_WORD_W+:MAG_WORD_W] <= s5_state;
       end
     end
-    if (mag_load) begin
-      old_state_q[mag_load_slot*MAG_WORD_W+:MAG_WORD_W] <= mag_rdata;
+    if (seq_load_valid) begin
+      old_state_q[seq_load_data*MAG_WORD_W+:MAG_WORD_W] <= mag_rdata;
     end
   end
 
-  assign mag_wdata  = final_state_q[mag_write_slot*MAG_WORD_W+:MAG_WORD_W];
+  // finalized state to the check magnitude store
+  mt_eb #(
+      .WIDTH(MAG_WORD_W)
+  ) u_state_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s5_valid_q && s5_last_q),
+      .in_stop(state_in_stop),
+      .in_data(s5_state),
+      .out_valid(cnu_state_valid),
+      .out_stop(cnu_state_stop),
+      .out_data(cnu_state_data)
+  );
 
   // q buffer, one half per state slot
-  assign qbuf_waddr = s4_slot_q ? QBUF_HALF + {1'b0, s4_pos_q} : {1'b0, s4_pos_q};
-  assign qbuf_raddr = w0_slot ? QBUF_HALF + {1'b0, w0_pos} : {1'b0, w0_pos};
+  assign qbuf_waddr = s5_slot_q ? QBUF_HALF + {1'b0, s5_pos_q} : {1'b0, s5_pos_q};
+  assign qbuf_raddr = seq_write_data[WRITE_SLOT_LSB] ?
+      QBUF_HALF + {1'b0, seq_write_data[WRITE_POS_LSB+:CODE_DEG_W]} :
+      {1'b0, seq_write_data[WRITE_POS_LSB+:CODE_DEG_W]};
 
   mt_ram_1r1w #(
       .WIDTH(QBUF_W),
       .DEPTH(QBUF_DEPTH)
   ) u_qbuf (
       .clk(clk),
-      .re(w0_valid),
+      .re(seq_write_valid),
       .raddr(qbuf_raddr),
       .rdata(qbuf_rdata),
-      .we(s4_valid_q),
+      .we(s5_valid_q),
       .waddr(qbuf_waddr),
-      .wdata({s4_psign_q, s4_q_q})
+      .wdata({s5_psign_q, s5_q_q})
   );
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w2_valid_q <= 1'b0;
+    end else begin
+      w2_valid_q <= seq_write_valid;
+    end
+  end
+
   always @(posedge clk) begin
-    w1_pos_q  <= w0_pos;
-    w1_slot_q <= w0_slot;
+    w2_pos_q  <= seq_write_data[WRITE_POS_LSB+:CODE_DEG_W];
+    w2_slot_q <= seq_write_data[WRITE_SLOT_LSB];
   end
 
   // p_new = sat(q + r_new)
@@ -257,20 +345,39 @@ module mt_cnu (
         $signed(
             {value[POST_W-1], value}
         ) + message(
-          w1_final_state[lane*LANE_STATE_W+:LANE_STATE_W], w1_pos_q, value[POST_W-1], offset)
+          w2_final_state[lane*LANE_STATE_W+:LANE_STATE_W], w2_pos_q, value[POST_W-1], offset)
       );
-      w1_post[lane*POST_W+:POST_W] = updated;
-      w1_flip[lane] = updated[POST_W-1] ^ qbuf_rdata[POSTS_W+lane];
+      w2_post[lane*POST_W+:POST_W] = updated;
+      w2_flip[lane] = updated[POST_W-1] ^ qbuf_rdata[POSTS_W+lane];
     end
   end
 
-  always @(posedge clk) begin
-    w2_post_q <= w1_post;
-    w2_flip_q <= w1_flip;
-  end
+  // updated posterior to the shifter, flipped hard decisions to the syndrome
+  mt_eb #(
+      .WIDTH(POSTS_W)
+  ) u_post_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(w2_valid_q),
+      .in_stop(post_in_stop),
+      .in_data(w2_post),
+      .out_valid(cnu_post_valid),
+      .out_stop(cnu_post_stop),
+      .out_data(cnu_post_data)
+  );
 
-  assign w2_post = w2_post_q;
-  assign w2_flip = w2_flip_q;
+  mt_eb #(
+      .WIDTH(LANES)
+  ) u_flip_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(w2_valid_q),
+      .in_stop(flip_in_stop),
+      .in_data(w2_flip),
+      .out_valid(cnu_flip_valid),
+      .out_stop(cnu_flip_stop),
+      .out_data(cnu_flip_data)
+  );
 
 endmodule
 

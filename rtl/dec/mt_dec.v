@@ -33,6 +33,12 @@ module mt_dec (
   localparam LANE_STATE_W = 2 * MAG_W + CODE_DEG_W + 1;
   localparam MAG_WORD_W = LANES * LANE_STATE_W;
   localparam MAG_ADDR_W = 4;
+  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+  localparam CHECK_W = CODE_DEG_W + 4;
+  localparam WRITE_W = CODE_DEG_W + 1;
+  localparam SYND_W = 6;
+  localparam WTAG_W = 2;
+  localparam CRC_IN_W = LANES + BLOCK_W;
 
   input wire clk;
   input wire rst_n;
@@ -58,59 +64,76 @@ module mt_dec (
   input wire dec_hwr_stop;
   output wire [HD_WR_W-1:0] dec_hwr_data;
 
+  // memory ports and configuration
   wire post_re;
   wire [BLOCK_W-1:0] post_raddr;
-  wire post_we;
-  wire post_wsel_load;
+  wire post_load;
   wire [BLOCK_W-1:0] post_waddr;
-  wire s1_load;
-  wire [POSTS_W-1:0] load_data;
-  wire [CODE_SHIFT_W-1:0] s1_shift;
-  wire [POSTS_W-1:0] s3_post;
   wire sign_re;
   wire [CODE_CIRC_W-1:0] sign_raddr;
-  wire sign_we;
   wire [CODE_CIRC_W-1:0] sign_waddr;
-  wire mag_ce;
-  wire mag_we;
+  wire mag_re;
   wire [MAG_ADDR_W-1:0] mag_addr;
-  wire [OFFSET_W-1:0] offset;
-  wire cnu_s3_valid;
-  wire [CODE_DEG_W-1:0] s3_pos;
-  wire s3_first;
-  wire s3_last;
-  wire s3_slot;
-  wire s3_fresh;
-  wire mag_load;
-  wire mag_load_slot;
-  wire mag_write_slot;
-  wire w0_valid;
-  wire [CODE_DEG_W-1:0] w0_pos;
-  wire w0_slot;
-  wire synd_start;
-  wire synd_s3_valid;
-  wire s3_sweep;
-  wire s3_parity_set;
-  wire synd_w2_valid;
-  wire w2_parity_set;
-  wire clear_valid;
-  wire clear_parity_set;
-  wire [1:0] unsat_any;
-  wire [1:0] changed_any;
-  wire [UNSAT_W-1:0] sweep_count;
-  wire sweep_busy;
-  wire crc_valid;
-  wire [BLOCK_W-1:0] crc_block;
-  wire [LANES-1:0] crc_hd;
-  wire crc_done;
-  wire crc_ok;
-
-  wire [LANES-1:0] q_sign;
-  wire [LANES-1:0] s3_sign;
-  wire [MAG_WORD_W-1:0] mag_wdata;
   wire [MAG_WORD_W-1:0] mag_rdata;
-  wire [POSTS_W-1:0] w2_post;
-  wire [LANES-1:0] w2_flip;
+  wire [OFFSET_W-1:0] offset;
+
+  // channels between the units
+  wire seq_shift_valid;
+  wire seq_shift_stop;
+  wire [SHIFT_CMD_W-1:0] seq_shift_data;
+  wire shf_post_valid;
+  wire shf_post_stop;
+  wire shf_post_stop_cnu;
+  wire shf_post_stop_lseq;
+  wire [POSTS_W-1:0] shf_post_data;
+  wire shf_hard_valid;
+  wire shf_hard_stop;
+  wire [LANES-1:0] shf_hard_data;
+  wire shf_sign_valid;
+  wire shf_sign_stop;
+  wire [LANES-1:0] shf_sign_data;
+  wire seq_check_valid;
+  wire seq_check_stop;
+  wire [CHECK_W-1:0] seq_check_data;
+  wire seq_load_valid;
+  wire seq_load_stop;
+  wire seq_load_data;
+  wire seq_write_valid;
+  wire seq_write_stop;
+  wire [WRITE_W-1:0] seq_write_data;
+  wire cnu_qsign_valid;
+  wire cnu_qsign_stop;
+  wire [LANES-1:0] cnu_qsign_data;
+  wire cnu_state_valid;
+  wire cnu_state_stop;
+  wire [MAG_WORD_W-1:0] cnu_state_data;
+  wire cnu_post_valid;
+  wire cnu_post_stop;
+  wire [POSTS_W-1:0] cnu_post_data;
+  wire cnu_flip_valid;
+  wire cnu_flip_stop;
+  wire [LANES-1:0] cnu_flip_data;
+  wire seq_synd_valid;
+  wire seq_synd_stop;
+  wire [SYND_W-1:0] seq_synd_data;
+  wire seq_wtag_valid;
+  wire seq_wtag_stop;
+  wire [WTAG_W-1:0] seq_wtag_data;
+  wire seq_crc_valid;
+  wire seq_crc_stop;
+  wire [CRC_IN_W-1:0] seq_crc_data;
+  wire syn_verdict_valid;
+  wire syn_verdict_stop;
+  wire syn_verdict_data;
+  wire syn_sweep_valid;
+  wire syn_sweep_stop;
+  wire [UNSAT_W-1:0] syn_sweep_data;
+  wire syn_crc_valid;
+  wire syn_crc_stop;
+  wire syn_crc_data;
+
+  // the posterior goes to the check node array and the unload alike
+  assign shf_post_stop = shf_post_stop_cnu || shf_post_stop_lseq;
 
   // control, scoreboard and channels
   mt_lseq u_lseq (
@@ -139,75 +162,83 @@ module mt_dec (
       .dec_hwr_data(dec_hwr_data),
       .post_re(post_re),
       .post_raddr(post_raddr),
-      .post_we(post_we),
-      .post_wsel_load(post_wsel_load),
-      .post_waddr(post_waddr),
-      .s1_load(s1_load),
-      .load_data(load_data),
-      .s1_shift(s1_shift),
-      .s3_post(s3_post),
       .sign_re(sign_re),
       .sign_raddr(sign_raddr),
-      .sign_we(sign_we),
+      .seq_shift_valid(seq_shift_valid),
+      .seq_shift_stop(seq_shift_stop),
+      .seq_shift_data(seq_shift_data),
+      .shf_post_valid(shf_post_valid),
+      .shf_post_stop(shf_post_stop_lseq),
+      .shf_post_data(shf_post_data),
+      .post_load(post_load),
+      .post_waddr(post_waddr),
       .sign_waddr(sign_waddr),
-      .mag_ce(mag_ce),
-      .mag_we(mag_we),
+      .mag_re(mag_re),
       .mag_addr(mag_addr),
       .offset(offset),
-      .cnu_s3_valid(cnu_s3_valid),
-      .s3_pos(s3_pos),
-      .s3_first(s3_first),
-      .s3_last(s3_last),
-      .s3_slot(s3_slot),
-      .s3_fresh(s3_fresh),
-      .mag_load(mag_load),
-      .mag_load_slot(mag_load_slot),
-      .mag_write_slot(mag_write_slot),
-      .w0_valid(w0_valid),
-      .w0_pos(w0_pos),
-      .w0_slot(w0_slot),
-      .synd_start(synd_start),
-      .synd_s3_valid(synd_s3_valid),
-      .s3_sweep(s3_sweep),
-      .s3_parity_set(s3_parity_set),
-      .synd_w2_valid(synd_w2_valid),
-      .w2_parity_set(w2_parity_set),
-      .clear_valid(clear_valid),
-      .clear_parity_set(clear_parity_set),
-      .unsat_any(unsat_any),
-      .changed_any(changed_any),
-      .sweep_count(sweep_count),
-      .sweep_busy(sweep_busy),
-      .crc_valid(crc_valid),
-      .crc_block(crc_block),
-      .crc_hd(crc_hd),
-      .crc_done(crc_done),
-      .crc_ok(crc_ok)
+      .seq_check_valid(seq_check_valid),
+      .seq_check_stop(seq_check_stop),
+      .seq_check_data(seq_check_data),
+      .seq_load_valid(seq_load_valid),
+      .seq_load_stop(seq_load_stop),
+      .seq_load_data(seq_load_data),
+      .seq_write_valid(seq_write_valid),
+      .seq_write_stop(seq_write_stop),
+      .seq_write_data(seq_write_data),
+      .seq_synd_valid(seq_synd_valid),
+      .seq_synd_stop(seq_synd_stop),
+      .seq_synd_data(seq_synd_data),
+      .seq_wtag_valid(seq_wtag_valid),
+      .seq_wtag_stop(seq_wtag_stop),
+      .seq_wtag_data(seq_wtag_data),
+      .syn_verdict_valid(syn_verdict_valid),
+      .syn_verdict_stop(syn_verdict_stop),
+      .syn_verdict_data(syn_verdict_data),
+      .syn_sweep_valid(syn_sweep_valid),
+      .syn_sweep_stop(syn_sweep_stop),
+      .syn_sweep_data(syn_sweep_data),
+      .seq_crc_valid(seq_crc_valid),
+      .seq_crc_stop(seq_crc_stop),
+      .seq_crc_data(seq_crc_data),
+      .syn_crc_valid(syn_crc_valid),
+      .syn_crc_stop(syn_crc_stop),
+      .syn_crc_data(syn_crc_data)
   );
 
   // posterior and check memories, shifter
   mt_shf u_shf (
       .clk(clk),
+      .rst_n(rst_n),
       .post_re(post_re),
       .post_raddr(post_raddr),
-      .post_we(post_we),
-      .post_wsel_load(post_wsel_load),
+      .post_load(post_load),
       .post_waddr(post_waddr),
-      .post_wdata(w2_post),
-      .s1_load(s1_load),
-      .load_data(load_data),
-      .s1_shift(s1_shift),
-      .s3_post(s3_post),
+      .seq_shift_valid(seq_shift_valid),
+      .seq_shift_stop(seq_shift_stop),
+      .seq_shift_data(seq_shift_data),
+      .cnu_post_valid(cnu_post_valid),
+      .cnu_post_stop(cnu_post_stop),
+      .cnu_post_data(cnu_post_data),
+      .shf_post_valid(shf_post_valid),
+      .shf_post_stop(shf_post_stop),
+      .shf_post_data(shf_post_data),
+      .shf_hard_valid(shf_hard_valid),
+      .shf_hard_stop(shf_hard_stop),
+      .shf_hard_data(shf_hard_data),
       .sign_re(sign_re),
       .sign_raddr(sign_raddr),
-      .sign_we(sign_we),
       .sign_waddr(sign_waddr),
-      .sign_wdata(q_sign),
-      .s3_sign(s3_sign),
-      .mag_ce(mag_ce),
-      .mag_we(mag_we),
+      .cnu_qsign_valid(cnu_qsign_valid),
+      .cnu_qsign_stop(cnu_qsign_stop),
+      .cnu_qsign_data(cnu_qsign_data),
+      .shf_sign_valid(shf_sign_valid),
+      .shf_sign_stop(shf_sign_stop),
+      .shf_sign_data(shf_sign_data),
+      .mag_re(mag_re),
       .mag_addr(mag_addr),
-      .mag_wdata(mag_wdata),
+      .cnu_state_valid(cnu_state_valid),
+      .cnu_state_stop(cnu_state_stop),
+      .cnu_state_data(cnu_state_data),
       .mag_rdata(mag_rdata)
   );
 
@@ -216,52 +247,64 @@ module mt_dec (
       .clk(clk),
       .rst_n(rst_n),
       .offset(offset),
-      .s3_valid(cnu_s3_valid),
-      .s3_pos(s3_pos),
-      .s3_first(s3_first),
-      .s3_last(s3_last),
-      .s3_slot(s3_slot),
-      .s3_fresh(s3_fresh),
-      .s3_post(s3_post),
-      .s3_sign(s3_sign),
-      .q_sign(q_sign),
-      .mag_load(mag_load),
-      .mag_load_slot(mag_load_slot),
+      .seq_check_valid(seq_check_valid),
+      .seq_check_stop(seq_check_stop),
+      .seq_check_data(seq_check_data),
+      .shf_post_valid(shf_post_valid),
+      .shf_post_stop(shf_post_stop_cnu),
+      .shf_post_data(shf_post_data),
+      .shf_sign_valid(shf_sign_valid),
+      .shf_sign_stop(shf_sign_stop),
+      .shf_sign_data(shf_sign_data),
+      .cnu_qsign_valid(cnu_qsign_valid),
+      .cnu_qsign_stop(cnu_qsign_stop),
+      .cnu_qsign_data(cnu_qsign_data),
+      .seq_load_valid(seq_load_valid),
+      .seq_load_stop(seq_load_stop),
+      .seq_load_data(seq_load_data),
       .mag_rdata(mag_rdata),
-      .mag_write_slot(mag_write_slot),
-      .mag_wdata(mag_wdata),
-      .w0_valid(w0_valid),
-      .w0_pos(w0_pos),
-      .w0_slot(w0_slot),
-      .w2_post(w2_post),
-      .w2_flip(w2_flip)
+      .cnu_state_valid(cnu_state_valid),
+      .cnu_state_stop(cnu_state_stop),
+      .cnu_state_data(cnu_state_data),
+      .seq_write_valid(seq_write_valid),
+      .seq_write_stop(seq_write_stop),
+      .seq_write_data(seq_write_data),
+      .cnu_post_valid(cnu_post_valid),
+      .cnu_post_stop(cnu_post_stop),
+      .cnu_post_data(cnu_post_data),
+      .cnu_flip_valid(cnu_flip_valid),
+      .cnu_flip_stop(cnu_flip_stop),
+      .cnu_flip_data(cnu_flip_data)
   );
 
   // parity, convergence and crc
   mt_synd u_synd (
       .clk(clk),
       .rst_n(rst_n),
-      .start(synd_start),
-      .s3_valid(synd_s3_valid),
-      .s3_first(s3_first),
-      .s3_last(s3_last),
-      .s3_sweep(s3_sweep),
-      .s3_parity_set(s3_parity_set),
-      .s3_post(s3_post),
-      .w2_valid(synd_w2_valid),
-      .w2_parity_set(w2_parity_set),
-      .w2_flip(w2_flip),
-      .clear_valid(clear_valid),
-      .clear_parity_set(clear_parity_set),
-      .unsat_any(unsat_any),
-      .changed_any(changed_any),
-      .sweep_count(sweep_count),
-      .sweep_busy(sweep_busy),
-      .crc_valid(crc_valid),
-      .crc_block(crc_block),
-      .crc_hd(crc_hd),
-      .crc_done(crc_done),
-      .crc_ok(crc_ok)
+      .seq_synd_valid(seq_synd_valid),
+      .seq_synd_stop(seq_synd_stop),
+      .seq_synd_data(seq_synd_data),
+      .shf_hard_valid(shf_hard_valid),
+      .shf_hard_stop(shf_hard_stop),
+      .shf_hard_data(shf_hard_data),
+      .seq_wtag_valid(seq_wtag_valid),
+      .seq_wtag_stop(seq_wtag_stop),
+      .seq_wtag_data(seq_wtag_data),
+      .cnu_flip_valid(cnu_flip_valid),
+      .cnu_flip_stop(cnu_flip_stop),
+      .cnu_flip_data(cnu_flip_data),
+      .syn_verdict_valid(syn_verdict_valid),
+      .syn_verdict_stop(syn_verdict_stop),
+      .syn_verdict_data(syn_verdict_data),
+      .syn_sweep_valid(syn_sweep_valid),
+      .syn_sweep_stop(syn_sweep_stop),
+      .syn_sweep_data(syn_sweep_data),
+      .seq_crc_valid(seq_crc_valid),
+      .seq_crc_stop(seq_crc_stop),
+      .seq_crc_data(seq_crc_data),
+      .syn_crc_valid(syn_crc_valid),
+      .syn_crc_stop(syn_crc_stop),
+      .syn_crc_data(syn_crc_data)
   );
 
 endmodule

@@ -26,50 +26,47 @@ module mt_lseq (
     dec_hwr_data,
     post_re,
     post_raddr,
-    post_we,
-    post_wsel_load,
-    post_waddr,
-    s1_load,
-    load_data,
-    s1_shift,
-    s3_post,
     sign_re,
     sign_raddr,
-    sign_we,
+    seq_shift_valid,
+    seq_shift_stop,
+    seq_shift_data,
+    shf_post_valid,
+    shf_post_stop,
+    shf_post_data,
+    post_load,
+    post_waddr,
     sign_waddr,
-    mag_ce,
-    mag_we,
+    mag_re,
     mag_addr,
     offset,
-    cnu_s3_valid,
-    s3_pos,
-    s3_first,
-    s3_last,
-    s3_slot,
-    s3_fresh,
-    mag_load,
-    mag_load_slot,
-    mag_write_slot,
-    w0_valid,
-    w0_pos,
-    w0_slot,
-    synd_start,
-    synd_s3_valid,
-    s3_sweep,
-    s3_parity_set,
-    synd_w2_valid,
-    w2_parity_set,
-    clear_valid,
-    clear_parity_set,
-    unsat_any,
-    changed_any,
-    sweep_count,
-    sweep_busy,
-    crc_valid,
-    crc_block,
-    crc_hd,
-    crc_done,
-    crc_ok
+    seq_check_valid,
+    seq_check_stop,
+    seq_check_data,
+    seq_load_valid,
+    seq_load_stop,
+    seq_load_data,
+    seq_write_valid,
+    seq_write_stop,
+    seq_write_data,
+    seq_synd_valid,
+    seq_synd_stop,
+    seq_synd_data,
+    seq_wtag_valid,
+    seq_wtag_stop,
+    seq_wtag_data,
+    syn_verdict_valid,
+    syn_verdict_stop,
+    syn_verdict_data,
+    syn_sweep_valid,
+    syn_sweep_stop,
+    syn_sweep_data,
+    seq_crc_valid,
+    seq_crc_stop,
+    seq_crc_data,
+    syn_crc_valid,
+    syn_crc_stop,
+    syn_crc_data
 );
 
   `include "mt_params.vh"
@@ -80,6 +77,12 @@ module mt_lseq (
   localparam LAYER_W = CODE_ROW_W;
   localparam COUNT_W = ITER_W + 1;
   localparam PERF_W = 32;
+  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+  localparam CHECK_W = CODE_DEG_W + 4;
+  localparam WRITE_W = CODE_DEG_W + 1;
+  localparam SYND_W = 6;
+  localparam WTAG_W = 2;
+  localparam CRC_IN_W = LANES + BLOCK_W;
 
   localparam PHASE_W = 3;
   localparam [PHASE_W-1:0] PH_IDLE = 3'd0;
@@ -114,50 +117,47 @@ module mt_lseq (
   output wire [HD_WR_W-1:0] dec_hwr_data;
   output wire post_re;
   output wire [BLOCK_W-1:0] post_raddr;
-  output wire post_we;
-  output wire post_wsel_load;
-  output wire [BLOCK_W-1:0] post_waddr;
-  output wire s1_load;
-  output wire [POSTS_W-1:0] load_data;
-  output wire [CODE_SHIFT_W-1:0] s1_shift;
-  input wire [POSTS_W-1:0] s3_post;
   output wire sign_re;
   output wire [CODE_CIRC_W-1:0] sign_raddr;
-  output wire sign_we;
+  output wire seq_shift_valid;
+  input wire seq_shift_stop;
+  output wire [SHIFT_CMD_W-1:0] seq_shift_data;
+  input wire shf_post_valid;
+  output wire shf_post_stop;
+  input wire [POSTS_W-1:0] shf_post_data;
+  output wire post_load;
+  output wire [BLOCK_W-1:0] post_waddr;
   output wire [CODE_CIRC_W-1:0] sign_waddr;
-  output wire mag_ce;
-  output wire mag_we;
+  output wire mag_re;
   output wire [MAG_ADDR_W-1:0] mag_addr;
   output wire [OFFSET_W-1:0] offset;
-  output wire cnu_s3_valid;
-  output wire [CODE_DEG_W-1:0] s3_pos;
-  output wire s3_first;
-  output wire s3_last;
-  output wire s3_slot;
-  output wire s3_fresh;
-  output wire mag_load;
-  output wire mag_load_slot;
-  output wire mag_write_slot;
-  output wire w0_valid;
-  output wire [CODE_DEG_W-1:0] w0_pos;
-  output wire w0_slot;
-  output wire synd_start;
-  output wire synd_s3_valid;
-  output wire s3_sweep;
-  output wire s3_parity_set;
-  output wire synd_w2_valid;
-  output wire w2_parity_set;
-  output wire clear_valid;
-  output wire clear_parity_set;
-  input wire [1:0] unsat_any;
-  input wire [1:0] changed_any;
-  input wire [UNSAT_W-1:0] sweep_count;
-  input wire sweep_busy;
-  output wire crc_valid;
-  output wire [BLOCK_W-1:0] crc_block;
-  output wire [LANES-1:0] crc_hd;
-  input wire crc_done;
-  input wire crc_ok;
+  output wire seq_check_valid;
+  input wire seq_check_stop;
+  output wire [CHECK_W-1:0] seq_check_data;
+  output wire seq_load_valid;
+  input wire seq_load_stop;
+  output wire seq_load_data;
+  output wire seq_write_valid;
+  input wire seq_write_stop;
+  output wire [WRITE_W-1:0] seq_write_data;
+  output wire seq_synd_valid;
+  input wire seq_synd_stop;
+  output wire [SYND_W-1:0] seq_synd_data;
+  output wire seq_wtag_valid;
+  input wire seq_wtag_stop;
+  output wire [WTAG_W-1:0] seq_wtag_data;
+  input wire syn_verdict_valid;
+  output wire syn_verdict_stop;
+  input wire syn_verdict_data;
+  input wire syn_sweep_valid;
+  output wire syn_sweep_stop;
+  input wire [UNSAT_W-1:0] syn_sweep_data;
+  output wire seq_crc_valid;
+  input wire seq_crc_stop;
+  output wire [CRC_IN_W-1:0] seq_crc_data;
+  input wire syn_crc_valid;
+  output wire syn_crc_stop;
+  input wire syn_crc_data;
 
   // go and invocation registers
   reg [PHASE_W-1:0] phase_q;
@@ -173,6 +173,9 @@ module mt_lseq (
   reg hard_unload_q;
   reg [UNSAT_W-1:0] unsat_q;
   reg [COUNT_W-1:0] decided_iter_q;
+  reg crc_wait_q;
+  reg crc_done_q;
+  reg crc_ok_q;
 
   // cycles per layer
   reg [PERF_W-1:0] perf_layer_cycles_q;
@@ -199,12 +202,15 @@ module mt_lseq (
   wire rd_last;
   wire rd_done_q;
   wire st_busy;
-  wire s3_load;
-  wire s3_unload;
-  wire [BLOCK_W-1:0] s3_col;
-  wire s4_finalize;
-  wire [LAYER_W-1:0] s4_layer;
-  wire [COUNT_W-1:0] s4_iter;
+  wire load_next;
+  wire [BLOCK_W-1:0] load_next_col;
+  wire s4_check_last;
+  wire s4_slot;
+  wire s4_unload;
+  wire [BLOCK_W-1:0] s4_col;
+  wire finalize;
+  wire [LAYER_W-1:0] finalize_layer;
+  wire [COUNT_W-1:0] finalize_iter;
   wire [1:0] old_ready;
   wire [1:0] wr_active;
   wire [2*CODE_DEG_W-1:0] wr_ptr;
@@ -216,9 +222,10 @@ module mt_lseq (
   wire [COUNT_W-1:0] decide_iter;
   wire rsp_take;
   wire [BLOCK_W:0] rsp_block;
+  wire [POSTS_W-1:0] load_data;
   wire ul_room;
-  wire ul_busy;
   wire outputs_idle;
+  wire crc_last;
 
   wire pipe_busy;
   wire load_finished;
@@ -233,7 +240,6 @@ module mt_lseq (
   assign sch_kill_dec_stop = 1'b0;
   assign kill_hit = sch_kill_dec_valid && (phase_q != PH_IDLE) && !finish_ready &&
       (sch_kill_dec_data == slot_q);
-  assign synd_start = cgo_take;
   assign offset = offset_q;
 
   assign phase_load = (phase_q == PH_LOAD);
@@ -260,6 +266,7 @@ module mt_lseq (
       .sweep_finished(sweep_finished),
       .load_take(rsp_take && phase_load),
       .load_col(rsp_block[BLOCK_W-1:0]),
+      .load_data(load_data),
       .ul_room(ul_room),
       .old_ready(old_ready),
       .wr_active(wr_active),
@@ -277,25 +284,25 @@ module mt_lseq (
       .post_raddr(post_raddr),
       .sign_re(sign_re),
       .sign_raddr(sign_raddr),
-      .s1_load(s1_load),
-      .s1_shift(s1_shift),
-      .cnu_s3_valid(cnu_s3_valid),
-      .s3_pos(s3_pos),
-      .s3_first(s3_first),
-      .s3_last(s3_last),
-      .s3_slot(s3_slot),
-      .s3_fresh(s3_fresh),
-      .synd_s3_valid(synd_s3_valid),
-      .s3_sweep(s3_sweep),
-      .s3_parity_set(s3_parity_set),
-      .s3_load(s3_load),
-      .s3_unload(s3_unload),
-      .s3_col(s3_col),
-      .sign_we(sign_we),
+      .seq_shift_valid(seq_shift_valid),
+      .seq_shift_stop(seq_shift_stop),
+      .seq_shift_data(seq_shift_data),
+      .seq_check_valid(seq_check_valid),
+      .seq_check_stop(seq_check_stop),
+      .seq_check_data(seq_check_data),
+      .seq_synd_valid(seq_synd_valid),
+      .seq_synd_stop(seq_synd_stop),
+      .seq_synd_data(seq_synd_data),
+      .load_next(load_next),
+      .load_next_col(load_next_col),
+      .s4_check_last(s4_check_last),
+      .s4_slot(s4_slot),
+      .s4_unload(s4_unload),
+      .s4_col(s4_col),
       .sign_waddr(sign_waddr),
-      .s4_finalize(s4_finalize),
-      .s4_layer(s4_layer),
-      .s4_iter(s4_iter)
+      .finalize(finalize),
+      .finalize_layer(finalize_layer),
+      .finalize_iter(finalize_iter)
   );
 
   // write phase and convergence decision
@@ -306,31 +313,30 @@ module mt_lseq (
       .killed(killed_q),
       .converged(converged_q),
       .decided_iter(decided_iter_q),
-      .s3_load(s3_load),
-      .s3_col(s3_col),
-      .s4_finalize(s4_finalize),
-      .s4_layer(s4_layer),
-      .s4_iter(s4_iter),
-      .unsat_any(unsat_any),
-      .changed_any(changed_any),
+      .load_next(load_next),
+      .load_next_col(load_next_col),
+      .finalize(finalize),
+      .finalize_layer(finalize_layer),
+      .finalize_iter(finalize_iter),
       .wr_active(wr_active),
       .wr_ptr(wr_ptr),
       .write_busy(write_busy),
-      .w0_valid(w0_valid),
-      .w0_pos(w0_pos),
-      .w0_slot(w0_slot),
-      .post_we(post_we),
-      .post_wsel_load(post_wsel_load),
+      .seq_write_valid(seq_write_valid),
+      .seq_write_stop(seq_write_stop),
+      .seq_write_data(seq_write_data),
+      .post_load(post_load),
       .post_waddr(post_waddr),
       .w2_valid(w2_valid),
       .w2_col(w2_col),
-      .synd_w2_valid(synd_w2_valid),
-      .w2_parity_set(w2_parity_set),
+      .seq_wtag_valid(seq_wtag_valid),
+      .seq_wtag_stop(seq_wtag_stop),
+      .seq_wtag_data(seq_wtag_data),
+      .syn_verdict_valid(syn_verdict_valid),
+      .syn_verdict_stop(syn_verdict_stop),
+      .syn_verdict_data(syn_verdict_data),
       .decide(decide),
       .decide_converged(decide_converged),
-      .decide_iter(decide_iter),
-      .clear_valid(clear_valid),
-      .clear_parity_set(clear_parity_set)
+      .decide_iter(decide_iter)
   );
 
   // check state prefetch and write-back
@@ -345,18 +351,16 @@ module mt_lseq (
       .iter_issue(iter_issue),
       .rd_last(rd_last),
       .rd_slot(rd_slot),
-      .cnu_s3_valid(cnu_s3_valid),
-      .s3_last(s3_last),
-      .s3_slot(s3_slot),
-      .s4_finalize(s4_finalize),
-      .s4_layer(s4_layer),
+      .s4_check_last(s4_check_last),
+      .s4_slot(s4_slot),
+      .finalize(finalize),
+      .finalize_layer(finalize_layer),
       .old_ready(old_ready),
-      .mag_ce(mag_ce),
-      .mag_we(mag_we),
+      .mag_re(mag_re),
       .mag_addr(mag_addr),
-      .mag_write_slot(mag_write_slot),
-      .mag_load(mag_load),
-      .mag_load_slot(mag_load_slot)
+      .seq_load_valid(seq_load_valid),
+      .seq_load_stop(seq_load_stop),
+      .seq_load_data(seq_load_data)
   );
 
   // llr requests, unload and credits
@@ -371,9 +375,11 @@ module mt_lseq (
       .hard_unload(hard_unload_q),
       .slot(slot_q),
       .unload_issue(unload_issue),
-      .s3_unload(s3_unload),
-      .s3_col(s3_col),
-      .s3_post(s3_post),
+      .s4_unload(s4_unload),
+      .s4_col(s4_col),
+      .shf_post_valid(shf_post_valid),
+      .shf_post_stop(shf_post_stop),
+      .shf_post_data(shf_post_data),
       .dec_lrd_req_valid(dec_lrd_req_valid),
       .dec_lrd_req_stop(dec_lrd_req_stop),
       .dec_lrd_req_data(dec_lrd_req_data),
@@ -390,25 +396,51 @@ module mt_lseq (
       .rsp_block(rsp_block),
       .load_data(load_data),
       .ul_room(ul_room),
-      .ul_busy(ul_busy),
       .outputs_idle(outputs_idle),
-      .crc_valid(crc_valid),
-      .crc_block(crc_block),
-      .crc_hd(crc_hd)
+      .crc_last(crc_last),
+      .seq_crc_valid(seq_crc_valid),
+      .seq_crc_stop(seq_crc_stop),
+      .seq_crc_data(seq_crc_data)
   );
 
   // phase control
-  assign pipe_busy = st_busy || ul_busy;
+  assign pipe_busy = st_busy;
   assign load_finished = (phase_q == PH_LOAD) && !killed_q && (rsp_block == BLOCKS) && !pipe_busy;
   assign iter_finished = (phase_q == PH_ITER) && (converged_q || iter_done_q || killed_q) &&
       (rd_first || rd_done_q) && !pipe_busy && !write_busy;
-  assign sweep_finished = (phase_q == PH_SWEEP) && !killed_q && rd_done_q && !pipe_busy &&
-      !sweep_busy;
+  assign sweep_finished = (phase_q == PH_SWEEP) && !killed_q && syn_sweep_valid;
   assign unload_finished = (phase_q == PH_UNLOAD) && !killed_q && rd_done_q && !pipe_busy;
   assign finish_ready = (phase_q == PH_FINISH) && outputs_idle && !pipe_busy &&
-      !write_busy && (killed_q || !hard_unload_q || crc_done);
+      !write_busy && !crc_wait_q && (killed_q || !hard_unload_q || crc_done_q);
 
   assign done_push = finish_ready;
+
+  // The syndrome answers a sweep, an iteration and the crc at any time, so
+  // their channels are never stopped. A killed invocation still waits for the
+  // crc of a last block already sent, so that no stale result reaches the next.
+  assign syn_sweep_stop = 1'b0;
+  assign syn_crc_stop = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_wait_q <= 1'b0;
+      crc_done_q <= 1'b0;
+      crc_ok_q   <= 1'b0;
+    end else if (cgo_take) begin
+      crc_wait_q <= 1'b0;
+      crc_done_q <= 1'b0;
+      crc_ok_q   <= 1'b0;
+    end else begin
+      if (crc_last) begin
+        crc_wait_q <= 1'b1;
+      end
+      if (syn_crc_valid) begin
+        crc_wait_q <= 1'b0;
+        crc_done_q <= 1'b1;
+        crc_ok_q   <= syn_crc_data;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -489,8 +521,8 @@ module mt_lseq (
           if (sweep_finished) begin
             phase_q <= PH_UNLOAD;
             hard_unload_q <= 1'b1;
-            unsat_q <= sweep_count;
-            if (sweep_count == {UNSAT_W{1'b0}}) begin
+            unsat_q <= syn_sweep_data;
+            if (syn_sweep_data == {UNSAT_W{1'b0}}) begin
               converged_q <= 1'b1;
             end
           end
@@ -519,7 +551,7 @@ module mt_lseq (
       stopped_q ? (stop_iter_q - 1'b1) : budget_q;
   assign done_word[CDONE_UNSAT_LSB+:UNSAT_W] = (killed_q || converged_q) ? {UNSAT_W{1'b0}} :
       unsat_q;
-  assign done_word[CDONE_CRC_OK_LSB] = !killed_q && hard_unload_q && crc_ok;
+  assign done_word[CDONE_CRC_OK_LSB] = !killed_q && hard_unload_q && crc_ok_q;
   assign done_word[CDONE_KILLED_LSB] = killed_q;
 
   mt_eb #(

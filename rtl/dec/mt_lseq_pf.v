@@ -11,18 +11,16 @@ module mt_lseq_pf (
     iter_issue,
     rd_last,
     rd_slot,
-    cnu_s3_valid,
-    s3_last,
-    s3_slot,
-    s4_finalize,
-    s4_layer,
+    s4_check_last,
+    s4_slot,
+    finalize,
+    finalize_layer,
     old_ready,
-    mag_ce,
-    mag_we,
+    mag_re,
     mag_addr,
-    mag_write_slot,
-    mag_load,
-    mag_load_slot
+    seq_load_valid,
+    seq_load_stop,
+    seq_load_data
 );
 
   `include "mt_params.vh"
@@ -45,18 +43,16 @@ module mt_lseq_pf (
   input wire iter_issue;
   input wire rd_last;
   input wire rd_slot;
-  input wire cnu_s3_valid;
-  input wire s3_last;
-  input wire s3_slot;
-  input wire s4_finalize;
-  input wire [LAYER_W-1:0] s4_layer;
+  input wire s4_check_last;
+  input wire s4_slot;
+  input wire finalize;
+  input wire [LAYER_W-1:0] finalize_layer;
   output wire [1:0] old_ready;
-  output wire mag_ce;
-  output wire mag_we;
+  output wire mag_re;
   output wire [MAG_ADDR_W-1:0] mag_addr;
-  output wire mag_write_slot;
-  output wire mag_load;
-  output wire mag_load_slot;
+  output wire seq_load_valid;
+  input wire seq_load_stop;
+  output wire seq_load_data;
 
   // check state slots
   reg [1:0] old_free_q;
@@ -65,29 +61,39 @@ module mt_lseq_pf (
   reg [COUNT_W-1:0] pf_iter_q;
   reg pf_load_q;
   reg pf_load_slot_q;
-  reg [1:0] mag_write_pending_q;
-  reg [LAYER_W-1:0] mag_write_layer_q[0:1];
+  reg mag_re_q;
+  reg [MAG_ADDR_W-1:0] mag_addr_q;
 
   wire pf_slot;
   wire pf_request;
-  wire mag_write_go;
-  wire mag_write_sel;
+
+  // The consumer never stops this channel, so the buffer never fills and its
+  // input stop is not read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire load_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign old_ready = old_ready_q;
 
-  // check state prefetch and write-back on the one-port store
+  // Check state prefetch and write-back on the one-port store. The port is
+  // registered, and a finalized layer's state arrives from the check node array
+  // in the next cycle, so a finalize takes the port from the prefetch.
   assign pf_slot = pf_layer_q[0];
-  assign mag_write_go = |mag_write_pending_q;
-  assign mag_write_sel = !mag_write_pending_q[0];
-  assign pf_request = !mag_write_go && phase_iter && !killed && !converged &&
+  assign pf_request = !finalize && phase_iter && !killed && !converged &&
       (pf_iter_q <= {1'b0, budget}) && old_free_q[pf_slot] && !old_ready_q[pf_slot];
 
-  assign mag_ce = mag_write_go || pf_request;
-  assign mag_we = mag_write_go;
-  assign mag_addr = mag_write_go ? mag_write_layer_q[mag_write_sel] : pf_layer_q;
-  assign mag_write_slot = mag_write_sel;
-  assign mag_load = pf_load_q;
-  assign mag_load_slot = pf_load_slot_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mag_re_q   <= 1'b0;
+      mag_addr_q <= {MAG_ADDR_W{1'b0}};
+    end else begin
+      mag_re_q   <= pf_request;
+      mag_addr_q <= finalize ? finalize_layer : pf_layer_q;
+    end
+  end
+
+  assign mag_re   = mag_re_q;
+  assign mag_addr = mag_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,16 +103,12 @@ module mt_lseq_pf (
       pf_load_slot_q <= 1'b0;
       old_free_q <= 2'b11;
       old_ready_q <= 2'b00;
-      mag_write_pending_q <= 2'b00;
-      mag_write_layer_q[0] <= {LAYER_W{1'b0}};
-      mag_write_layer_q[1] <= {LAYER_W{1'b0}};
     end else if (cgo_take) begin
-      pf_layer_q <= {LAYER_W{1'b0}};
-      pf_iter_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      pf_load_q <= 1'b0;
-      old_free_q <= 2'b11;
+      pf_layer_q  <= {LAYER_W{1'b0}};
+      pf_iter_q   <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      pf_load_q   <= 1'b0;
+      old_free_q  <= 2'b11;
       old_ready_q <= 2'b00;
-      mag_write_pending_q <= 2'b00;
     end else begin
       pf_load_q <= pf_request;
       pf_load_slot_q <= pf_slot;
@@ -125,18 +127,27 @@ module mt_lseq_pf (
       if (iter_issue && rd_last) begin
         old_ready_q[rd_slot] <= 1'b0;
       end
-      if (cnu_s3_valid && s3_last) begin
-        old_free_q[s3_slot] <= 1'b1;
-      end
-      if (mag_write_go) begin
-        mag_write_pending_q[mag_write_sel] <= 1'b0;
-      end
-      if (s4_finalize) begin
-        mag_write_pending_q[s4_layer[0]] <= 1'b1;
-        mag_write_layer_q[s4_layer[0]]   <= s4_layer;
+      if (s4_check_last) begin
+        old_free_q[s4_slot] <= 1'b1;
       end
     end
   end
+
+  // The store's read data is in the cycle after the port, so the check node
+  // array takes it with the slot one cycle after pf_load_q. Reads of the slot,
+  // allowed from old_ready, reach the array four cycles later.
+  mt_eb #(
+      .WIDTH(1)
+  ) u_load_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pf_load_q),
+      .in_stop(load_in_stop),
+      .in_data(pf_load_slot_q),
+      .out_valid(seq_load_valid),
+      .out_stop(seq_load_stop),
+      .out_data(seq_load_data)
+  );
 
 endmodule
 

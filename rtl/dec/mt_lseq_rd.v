@@ -17,6 +17,7 @@ module mt_lseq_rd (
     sweep_finished,
     load_take,
     load_col,
+    load_data,
     ul_room,
     old_ready,
     wr_active,
@@ -34,30 +35,31 @@ module mt_lseq_rd (
     post_raddr,
     sign_re,
     sign_raddr,
-    s1_load,
-    s1_shift,
-    cnu_s3_valid,
-    s3_pos,
-    s3_first,
-    s3_last,
-    s3_slot,
-    s3_fresh,
-    synd_s3_valid,
-    s3_sweep,
-    s3_parity_set,
-    s3_load,
-    s3_unload,
-    s3_col,
-    sign_we,
+    seq_shift_valid,
+    seq_shift_stop,
+    seq_shift_data,
+    seq_check_valid,
+    seq_check_stop,
+    seq_check_data,
+    seq_synd_valid,
+    seq_synd_stop,
+    seq_synd_data,
+    load_next,
+    load_next_col,
+    s4_check_last,
+    s4_slot,
+    s4_unload,
+    s4_col,
     sign_waddr,
-    s4_finalize,
-    s4_layer,
-    s4_iter
+    finalize,
+    finalize_layer,
+    finalize_iter
 );
 
   `include "mt_params.vh"
   `include "mt_code.vh"
 
+  localparam POSTS_W = LANES * POST_W;
   localparam LAYER_W = CODE_ROW_W;
   localparam COUNT_W = ITER_W + 1;
 
@@ -71,6 +73,29 @@ module mt_lseq_rd (
   localparam [BLOCK_W-1:0] LAST_INFO_BLOCK = INFO_BLOCKS - 1;
   localparam integer LAST_LAYER_INDEX = CODE_ROWS - 1;
   localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
+
+  // shift command: load word, shift, load flag
+  localparam SHIFT_WORD_LSB = 0;
+  localparam SHIFT_AMOUNT_LSB = POSTS_W;
+  localparam SHIFT_LOAD_LSB = POSTS_W + CODE_SHIFT_W;
+  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+
+  // read tags to the check node array
+  localparam CHECK_POS_LSB = 0;
+  localparam CHECK_FIRST_LSB = CODE_DEG_W;
+  localparam CHECK_LAST_LSB = CODE_DEG_W + 1;
+  localparam CHECK_SLOT_LSB = CODE_DEG_W + 2;
+  localparam CHECK_FRESH_LSB = CODE_DEG_W + 3;
+  localparam CHECK_W = CODE_DEG_W + 4;
+
+  // syndrome control: a start, or the tags of a layer or sweep read
+  localparam SYND_START_LSB = 0;
+  localparam SYND_FIRST_LSB = 1;
+  localparam SYND_LAST_LSB = 2;
+  localparam SYND_SWEEP_LSB = 3;
+  localparam SYND_SET_LSB = 4;
+  localparam SYND_END_LSB = 5;
+  localparam SYND_W = 6;
 
   input wire clk;
   input wire rst_n;
@@ -88,6 +113,7 @@ module mt_lseq_rd (
   input wire sweep_finished;
   input wire load_take;
   input wire [BLOCK_W-1:0] load_col;
+  input wire [POSTS_W-1:0] load_data;
   input wire ul_room;
   input wire [1:0] old_ready;
   input wire [1:0] wr_active;
@@ -105,25 +131,25 @@ module mt_lseq_rd (
   output wire [BLOCK_W-1:0] post_raddr;
   output wire sign_re;
   output wire [CODE_CIRC_W-1:0] sign_raddr;
-  output wire s1_load;
-  output wire [CODE_SHIFT_W-1:0] s1_shift;
-  output wire cnu_s3_valid;
-  output wire [CODE_DEG_W-1:0] s3_pos;
-  output wire s3_first;
-  output wire s3_last;
-  output wire s3_slot;
-  output wire s3_fresh;
-  output wire synd_s3_valid;
-  output wire s3_sweep;
-  output wire s3_parity_set;
-  output wire s3_load;
-  output wire s3_unload;
-  output wire [BLOCK_W-1:0] s3_col;
-  output wire sign_we;
+  output wire seq_shift_valid;
+  input wire seq_shift_stop;
+  output wire [SHIFT_CMD_W-1:0] seq_shift_data;
+  output wire seq_check_valid;
+  input wire seq_check_stop;
+  output wire [CHECK_W-1:0] seq_check_data;
+  output wire seq_synd_valid;
+  input wire seq_synd_stop;
+  output wire [SYND_W-1:0] seq_synd_data;
+  output wire load_next;
+  output wire [BLOCK_W-1:0] load_next_col;
+  output wire s4_check_last;
+  output wire s4_slot;
+  output wire s4_unload;
+  output wire [BLOCK_W-1:0] s4_col;
   output wire [CODE_CIRC_W-1:0] sign_waddr;
-  output wire s4_finalize;
-  output wire [LAYER_W-1:0] s4_layer;
-  output wire [COUNT_W-1:0] s4_iter;
+  output wire finalize;
+  output wire [LAYER_W-1:0] finalize_layer;
+  output wire [COUNT_W-1:0] finalize_iter;
 
   // code tables padded to a power of two, so no index reads past their end
   localparam CIRC_SLOTS = 1 << CODE_CIRC_W;
@@ -189,16 +215,18 @@ module mt_lseq_rd (
   reg [BLOCK_W:0] ul_block_q;
 
   // pipeline stages
-  reg [4:1] st_valid_q;
-  reg [KIND_W-1:0] st_kind_q[1:4];
+  reg [5:1] st_valid_q;
+  reg [KIND_W-1:0] st_kind_q[1:5];
   reg [BLOCK_W-1:0] st_col_q[1:4];
-  reg [CODE_CIRC_W-1:0] st_k_q[1:4];
-  reg [LAYER_W-1:0] st_layer_q[1:4];
-  reg [CODE_DEG_W-1:0] st_pos_q[1:4];
+  reg [CODE_CIRC_W-1:0] st_k_q[1:5];
+  reg [LAYER_W-1:0] st_layer_q[1:5];
+  reg [CODE_DEG_W-1:0] st_pos_q[1:3];
   reg [3:1] st_first_q;
-  reg [4:1] st_last_q;
-  reg [COUNT_W-1:0] st_iter_q[1:4];
+  reg [5:1] st_last_q;
+  reg [COUNT_W-1:0] st_iter_q[1:5];
   reg [CODE_SHIFT_W-1:0] s1_shift_q;
+  reg post_re_q;
+  reg sign_re_q;
 
   // hazard scoreboard
   reg [BLOCKS-1:0] pending_q;
@@ -213,6 +241,19 @@ module mt_lseq_rd (
   wire [CODE_SHIFT_W-1:0] unload_shift;
   wire [CODE_SHIFT_W-1:0] issue_shift;
   wire [BLOCK_W-1:0] issue_col;
+  wire [SHIFT_CMD_W-1:0] shift_cmd;
+  wire s3_iter;
+  wire s3_sweep;
+  wire [CHECK_W-1:0] check_tags;
+  wire [SYND_W-1:0] synd_tags;
+
+  // The consumers never stop these channels, so the buffers never fill and
+  // their input stops are not read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire shift_in_stop;
+  wire check_in_stop;
+  wire synd_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
 
   // read stream candidates
   assign rd_col = phase_unload ? ul_block_q[BLOCK_W-1:0] : circ_col(rd_k_q);
@@ -241,10 +282,6 @@ module mt_lseq_rd (
   assign unload_shift = -col_pre_rot(rd_col);
   assign issue_shift = phase_iter ? rel_shift : phase_sweep ? sweep_shift : unload_shift;
 
-  assign post_re = issue;
-  assign post_raddr = issue_col;
-  assign sign_re = iter_issue;
-  assign sign_raddr = rd_k_q;
 
   // read stream counters
   always @(posedge clk or negedge rst_n) begin
@@ -296,9 +333,13 @@ module mt_lseq_rd (
   // stage 1 takes an issued read or a load response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_valid_q <= 4'b0000;
+      st_valid_q <= 5'b00000;
+      post_re_q  <= 1'b0;
+      sign_re_q  <= 1'b0;
     end else begin
-      st_valid_q <= {st_valid_q[3:1], issue || load_take};
+      st_valid_q <= {st_valid_q[4:1], issue || load_take};
+      post_re_q  <= issue;
+      sign_re_q  <= iter_issue;
     end
   end
 
@@ -309,8 +350,8 @@ module mt_lseq_rd (
       s1_shift_q   <= col_pre_rot(load_col);
     end else begin
       st_kind_q[1] <= phase_iter ? KIND_ITER : phase_sweep ? KIND_SWEEP : KIND_UNLOAD;
-      st_col_q[1] <= issue_col;
-      s1_shift_q <= issue_shift;
+      st_col_q[1]  <= issue_col;
+      s1_shift_q   <= issue_shift;
     end
     st_k_q[1] <= rd_k_q;
     st_layer_q[1] <= rd_layer_q;
@@ -321,52 +362,114 @@ module mt_lseq_rd (
     st_kind_q[2] <= st_kind_q[1];
     st_kind_q[3] <= st_kind_q[2];
     st_kind_q[4] <= st_kind_q[3];
+    st_kind_q[5] <= st_kind_q[4];
     st_col_q[2] <= st_col_q[1];
     st_col_q[3] <= st_col_q[2];
     st_col_q[4] <= st_col_q[3];
     st_k_q[2] <= st_k_q[1];
     st_k_q[3] <= st_k_q[2];
     st_k_q[4] <= st_k_q[3];
+    st_k_q[5] <= st_k_q[4];
     st_layer_q[2] <= st_layer_q[1];
     st_layer_q[3] <= st_layer_q[2];
     st_layer_q[4] <= st_layer_q[3];
+    st_layer_q[5] <= st_layer_q[4];
     st_pos_q[2] <= st_pos_q[1];
     st_pos_q[3] <= st_pos_q[2];
-    st_pos_q[4] <= st_pos_q[3];
     st_first_q[3:2] <= st_first_q[2:1];
-    st_last_q[4:2] <= st_last_q[3:1];
+    st_last_q[5:2] <= st_last_q[4:1];
     st_iter_q[2] <= st_iter_q[1];
     st_iter_q[3] <= st_iter_q[2];
     st_iter_q[4] <= st_iter_q[3];
+    st_iter_q[5] <= st_iter_q[4];
   end
 
   assign st_busy = |st_valid_q;
-  assign s1_load = (st_kind_q[1] == KIND_LOAD);
-  assign s1_shift = s1_shift_q;
 
-  // stage 3 feeds the check node array, the syndrome and the unload
-  assign cnu_s3_valid = st_valid_q[3] && (st_kind_q[3] == KIND_ITER);
-  assign s3_pos = st_pos_q[3];
-  assign s3_first = st_first_q[3];
-  assign s3_last = st_last_q[3];
-  assign s3_slot = st_layer_q[3][0];
-  assign s3_fresh = (st_iter_q[3] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  assign synd_s3_valid = st_valid_q[3] &&
-      ((st_kind_q[3] == KIND_ITER) || (st_kind_q[3] == KIND_SWEEP));
-  assign s3_sweep = (st_kind_q[3] == KIND_SWEEP);
-  assign s3_parity_set = st_iter_q[3][0];
-  assign s3_load = st_valid_q[3] && (st_kind_q[3] == KIND_LOAD);
-  assign s3_unload = st_valid_q[3] && (st_kind_q[3] == KIND_UNLOAD);
-  assign s3_col = st_col_q[3];
+  // The memory ports are registered here, so the posterior and the check signs
+  // of a read are in the shifter's output register at stage 4.
+  assign post_re = post_re_q;
+  assign post_raddr = st_col_q[1];
+  assign sign_re = sign_re_q;
+  assign sign_raddr = st_k_q[1];
 
-  // stage 4 stores the q signs and finalizes a layer's check state
-  assign sign_we = st_valid_q[4] && (st_kind_q[4] == KIND_ITER);
-  assign sign_waddr = st_k_q[4];
-  assign s4_finalize = st_valid_q[4] && (st_kind_q[4] == KIND_ITER) && st_last_q[4];
-  assign s4_layer = st_layer_q[4];
-  assign s4_iter = st_iter_q[4];
+  // stage 2 rotates the word read or loaded
+  assign shift_cmd[SHIFT_WORD_LSB+:POSTS_W] = load_data;
+  assign shift_cmd[SHIFT_AMOUNT_LSB+:CODE_SHIFT_W] = s1_shift_q;
+  assign shift_cmd[SHIFT_LOAD_LSB] = (st_kind_q[1] == KIND_LOAD);
 
-  // hazard scoreboard
+  mt_eb #(
+      .WIDTH(SHIFT_CMD_W)
+  ) u_shift_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(st_valid_q[1]),
+      .in_stop(shift_in_stop),
+      .in_data(shift_cmd),
+      .out_valid(seq_shift_valid),
+      .out_stop(seq_shift_stop),
+      .out_data(seq_shift_data)
+  );
+
+  // stage 4 feeds the check node array, the syndrome and the unload
+  assign s3_iter = st_valid_q[3] && (st_kind_q[3] == KIND_ITER);
+  assign s3_sweep = st_valid_q[3] && (st_kind_q[3] == KIND_SWEEP);
+
+  assign check_tags[CHECK_POS_LSB+:CODE_DEG_W] = st_pos_q[3];
+  assign check_tags[CHECK_FIRST_LSB] = st_first_q[3];
+  assign check_tags[CHECK_LAST_LSB] = st_last_q[3];
+  assign check_tags[CHECK_SLOT_LSB] = st_layer_q[3][0];
+  assign check_tags[CHECK_FRESH_LSB] = (st_iter_q[3] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+
+  mt_eb #(
+      .WIDTH(CHECK_W)
+  ) u_check_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s3_iter),
+      .in_stop(check_in_stop),
+      .in_data(check_tags),
+      .out_valid(seq_check_valid),
+      .out_stop(seq_check_stop),
+      .out_data(seq_check_data)
+  );
+
+  // a go starts the syndrome, and no read is in flight then
+  assign synd_tags[SYND_START_LSB] = cgo_take;
+  assign synd_tags[SYND_FIRST_LSB] = st_first_q[3];
+  assign synd_tags[SYND_LAST_LSB]  = st_last_q[3];
+  assign synd_tags[SYND_SWEEP_LSB] = s3_sweep;
+  assign synd_tags[SYND_SET_LSB]   = st_iter_q[3][0];
+  assign synd_tags[SYND_END_LSB]   = s3_sweep && st_last_q[3] && (st_layer_q[3] == LAST_LAYER);
+
+  mt_eb #(
+      .WIDTH(SYND_W)
+  ) u_synd_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cgo_take || s3_iter || s3_sweep),
+      .in_stop(synd_in_stop),
+      .in_data(synd_tags),
+      .out_valid(seq_synd_valid),
+      .out_stop(seq_synd_stop),
+      .out_data(seq_synd_data)
+  );
+
+  assign load_next = st_valid_q[3] && (st_kind_q[3] == KIND_LOAD);
+  assign load_next_col = st_col_q[3];
+  assign s4_check_last = st_valid_q[4] && (st_kind_q[4] == KIND_ITER) && st_last_q[4];
+  assign s4_slot = st_layer_q[4][0];
+  assign s4_unload = st_valid_q[4] && (st_kind_q[4] == KIND_UNLOAD);
+  assign s4_col = st_col_q[4];
+
+  // stage 5 stores the q signs and finalizes a layer's check state
+  assign sign_waddr = st_k_q[5];
+  assign finalize = st_valid_q[5] && (st_kind_q[5] == KIND_ITER) && st_last_q[5];
+  assign finalize_layer = st_layer_q[5];
+  assign finalize_iter = st_iter_q[5];
+
+  // Hazard scoreboard. A layer write clears its bit one cycle before it reaches
+  // the memory, since a read reaches the memory one cycle after its issue.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= {BLOCKS{1'b0}};

@@ -11,9 +11,11 @@ module mt_lseq_ul (
     hard_unload,
     slot,
     unload_issue,
-    s3_unload,
-    s3_col,
-    s3_post,
+    s4_unload,
+    s4_col,
+    shf_post_valid,
+    shf_post_stop,
+    shf_post_data,
     dec_lrd_req_valid,
     dec_lrd_req_stop,
     dec_lrd_req_data,
@@ -30,11 +32,11 @@ module mt_lseq_ul (
     rsp_block,
     load_data,
     ul_room,
-    ul_busy,
     outputs_idle,
-    crc_valid,
-    crc_block,
-    crc_hd
+    crc_last,
+    seq_crc_valid,
+    seq_crc_stop,
+    seq_crc_data
 );
 
   `include "mt_params.vh"
@@ -50,6 +52,13 @@ module mt_lseq_ul (
   localparam LC_CAP = 2 * LC_STAGES;
   localparam CREDIT_W = 4;
 
+  // dataword crc input
+  localparam CRC_HARD_LSB = 0;
+  localparam CRC_BLOCK_LSB = LANES;
+  localparam CRC_IN_W = LANES + BLOCK_W;
+
+  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK = INFO_BLOCKS - 1;
+
   input wire clk;
   input wire rst_n;
   input wire cgo_take;
@@ -60,9 +69,11 @@ module mt_lseq_ul (
   input wire hard_unload;
   input wire [SLOT_W-1:0] slot;
   input wire unload_issue;
-  input wire s3_unload;
-  input wire [BLOCK_W-1:0] s3_col;
-  input wire [POSTS_W-1:0] s3_post;
+  input wire s4_unload;
+  input wire [BLOCK_W-1:0] s4_col;
+  input wire shf_post_valid;
+  output wire shf_post_stop;
+  input wire [POSTS_W-1:0] shf_post_data;
   output wire dec_lrd_req_valid;
   input wire dec_lrd_req_stop;
   output wire [BA_REQ_W-1:0] dec_lrd_req_data;
@@ -79,11 +90,11 @@ module mt_lseq_ul (
   output wire [BLOCK_W:0] rsp_block;
   output wire [POSTS_W-1:0] load_data;
   output wire ul_room;
-  output wire ul_busy;
   output wire outputs_idle;
-  output wire crc_valid;
-  output wire [BLOCK_W-1:0] crc_block;
-  output wire [LANES-1:0] crc_hd;
+  output wire crc_last;
+  output wire seq_crc_valid;
+  input wire seq_crc_stop;
+  output wire [CRC_IN_W-1:0] seq_crc_data;
 
   // bank b of block c holds lane group (b - c) mod 8
   function [LLRS_W-1:0] banks_to_lanes;
@@ -116,11 +127,7 @@ module mt_lseq_ul (
   reg [CREDIT_W-1:0] out_credit_q;
   reg [POSTS_W-1:0] load_data_q;
 
-  // unload output stage
-  reg ul_valid_q;
-  reg [BLOCK_W-1:0] ul_col_q;
-  reg [LANES-1:0] ul_hard_q;
-  reg [LLR_BANKS_W-1:0] ul_le_q;
+  // unload results
   reg [LLRS_W-1:0] ul_channel;
   reg [LLRS_W-1:0] ul_extrinsic;
   reg [LANES-1:0] ul_hard;
@@ -133,10 +140,18 @@ module mt_lseq_ul (
   wire lc_out_valid;
   wire [LLR_BANKS_W-1:0] lc_out_data;
   wire lc_pop;
-  wire ext_unload_s3;
+  wire ul_take;
+  wire ext_unload_s4;
   wire lwr_in_stop;
   wire hwr_in_stop;
   wire out_leave;
+  wire [CRC_IN_W-1:0] crc_word;
+
+  // The consumer never stops this channel, so the buffer never fills and its
+  // input stop is not read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire crc_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
 
   // llr array read requests, for the load and the extrinsic unload
   assign req_push = !killed && !req_in_stop && !lc_in_stop && (req_block_q < BLOCKS) &&
@@ -189,31 +204,23 @@ module mt_lseq_ul (
       .out_data(lc_out_data)
   );
 
-  assign ext_unload_s3 = s3_unload && !hard_unload;
-  assign lc_pop = lc_out_valid && (ext_unload_s3 || killed);
+  assign shf_post_stop = 1'b0;
+  assign ul_take = s4_unload && shf_post_valid;
+  assign ext_unload_s4 = ul_take && !hard_unload;
+  assign lc_pop = lc_out_valid && (ext_unload_s4 || killed);
 
   // room for one more unload read in the output queues and, for the extrinsic
   // unload, a channel llr word that no read in flight has claimed
   assign ul_room = (out_credit_q < OUT_CAP) && !(hard_unload ? hwr_in_stop : lwr_in_stop) &&
       (hard_unload || (lc_count_q > ul_lc_inflight_q));
 
-  // unload results
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ul_valid_q <= 1'b0;
-    end else begin
-      ul_valid_q <= s3_unload;
-    end
-  end
-
-  assign ul_busy = ul_valid_q;
-
+  // unload results, straight into the output queues
   always @(*) begin
-    ul_channel = banks_to_lanes(lc_out_data, s3_col[BANK_W-1:0]);
+    ul_channel = banks_to_lanes(lc_out_data, s4_col[BANK_W-1:0]);
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      ul_difference = $signed({s3_post[lane*POST_W+POST_W-1], s3_post[lane*POST_W+:POST_W]}) -
-          $signed({{(POST_W + 1 - LLR_W) {ul_channel[lane*LLR_W+LLR_W-1]}},
-                   ul_channel[lane*LLR_W+:LLR_W]});
+      ul_difference = $signed({shf_post_data[lane*POST_W+POST_W-1],
+                               shf_post_data[lane*POST_W+:POST_W]}) - $signed(
+          {{(POST_W + 1 - LLR_W) {ul_channel[lane*LLR_W+LLR_W-1]}}, ul_channel[lane*LLR_W+:LLR_W]});
       if (ul_difference > LLR_MAX) begin
         ul_extrinsic[lane*LLR_W+:LLR_W] = LLR_MAX;
       end else if (ul_difference < -LLR_MAX) begin
@@ -221,19 +228,28 @@ module mt_lseq_ul (
       end else begin
         ul_extrinsic[lane*LLR_W+:LLR_W] = ul_difference[LLR_W-1:0];
       end
-      ul_hard[lane] = s3_post[lane*POST_W+POST_W-1];
+      ul_hard[lane] = shf_post_data[lane*POST_W+POST_W-1];
     end
   end
 
-  always @(posedge clk) begin
-    ul_hard_q <= ul_hard;
-    ul_le_q   <= lanes_to_banks(ul_extrinsic, s3_col[BANK_W-1:0]);
-    ul_col_q  <= s3_col;
-  end
+  // the crc of a hard-decision unload, and the last information block that the result waits on
+  assign crc_word[CRC_HARD_LSB+:LANES] = ul_hard;
+  assign crc_word[CRC_BLOCK_LSB+:BLOCK_W] = s4_col;
 
-  assign crc_valid = ul_valid_q && hard_unload;
-  assign crc_block = ul_col_q;
-  assign crc_hd = ul_hard_q;
+  mt_eb #(
+      .WIDTH(CRC_IN_W)
+  ) u_crc_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ul_take && hard_unload),
+      .in_stop(crc_in_stop),
+      .in_data(crc_word),
+      .out_valid(seq_crc_valid),
+      .out_stop(seq_crc_stop),
+      .out_data(seq_crc_data)
+  );
+
+  assign crc_last = ul_take && hard_unload && (s4_col == LAST_INFO_BLOCK);
 
   mt_dec_queue #(
       .WIDTH (BA_LLR_WR_W),
@@ -241,9 +257,14 @@ module mt_lseq_ul (
   ) u_lwr_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ul_valid_q && !hard_unload),
+      .in_valid(ul_take && !hard_unload),
       .in_stop(lwr_in_stop),
-      .in_data({ul_le_q, {NUM_BANKS{ul_col_q}}, {NUM_BANKS{1'b1}}, slot}),
+      .in_data({
+        lanes_to_banks(ul_extrinsic, s4_col[BANK_W-1:0]),
+        {NUM_BANKS{s4_col}},
+        {NUM_BANKS{1'b1}},
+        slot
+      }),
       .out_valid(dec_lwr_valid),
       .out_stop(dec_lwr_stop),
       .out_data(dec_lwr_data)
@@ -255,9 +276,9 @@ module mt_lseq_ul (
   ) u_hwr_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ul_valid_q && hard_unload),
+      .in_valid(ul_take && hard_unload),
       .in_stop(hwr_in_stop),
-      .in_data({ul_hard_q, ul_col_q, slot}),
+      .in_data({ul_hard, s4_col, slot}),
       .out_valid(dec_hwr_valid),
       .out_stop(dec_hwr_stop),
       .out_data(dec_hwr_data)
@@ -279,7 +300,7 @@ module mt_lseq_ul (
           {{(CREDIT_W - 1) {1'b0}}, lc_pop};
       ul_lc_inflight_q <= ul_lc_inflight_q +
           {{(CREDIT_W - 1) {1'b0}}, unload_issue && !hard_unload} -
-          {{(CREDIT_W - 1) {1'b0}}, ext_unload_s3};
+          {{(CREDIT_W - 1) {1'b0}}, ext_unload_s4};
       out_credit_q <= out_credit_q + {{(CREDIT_W - 1) {1'b0}}, unload_issue} -
           {{(CREDIT_W - 1) {1'b0}}, out_leave};
     end

@@ -7,31 +7,30 @@ module mt_lseq_wr (
     killed,
     converged,
     decided_iter,
-    s3_load,
-    s3_col,
-    s4_finalize,
-    s4_layer,
-    s4_iter,
-    unsat_any,
-    changed_any,
+    load_next,
+    load_next_col,
+    finalize,
+    finalize_layer,
+    finalize_iter,
     wr_active,
     wr_ptr,
     write_busy,
-    w0_valid,
-    w0_pos,
-    w0_slot,
-    post_we,
-    post_wsel_load,
+    seq_write_valid,
+    seq_write_stop,
+    seq_write_data,
+    post_load,
     post_waddr,
     w2_valid,
     w2_col,
-    synd_w2_valid,
-    w2_parity_set,
+    seq_wtag_valid,
+    seq_wtag_stop,
+    seq_wtag_data,
+    syn_verdict_valid,
+    syn_verdict_stop,
+    syn_verdict_data,
     decide,
     decide_converged,
-    decide_iter,
-    clear_valid,
-    clear_parity_set
+    decide_iter
 );
 
   `include "mt_params.vh"
@@ -43,37 +42,46 @@ module mt_lseq_wr (
   localparam integer LAST_LAYER_INDEX = CODE_ROWS - 1;
   localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
 
+  // write command to the check node array
+  localparam WRITE_POS_LSB = 0;
+  localparam WRITE_SLOT_LSB = CODE_DEG_W;
+  localparam WRITE_W = CODE_DEG_W + 1;
+
+  // write tags to the syndrome
+  localparam WTAG_SET_LSB = 0;
+  localparam WTAG_END_LSB = 1;
+  localparam WTAG_W = 2;
+
   input wire clk;
   input wire rst_n;
   input wire cgo_take;
   input wire killed;
   input wire converged;
   input wire [COUNT_W-1:0] decided_iter;
-  input wire s3_load;
-  input wire [BLOCK_W-1:0] s3_col;
-  input wire s4_finalize;
-  input wire [LAYER_W-1:0] s4_layer;
-  input wire [COUNT_W-1:0] s4_iter;
-  input wire [1:0] unsat_any;
-  input wire [1:0] changed_any;
+  input wire load_next;
+  input wire [BLOCK_W-1:0] load_next_col;
+  input wire finalize;
+  input wire [LAYER_W-1:0] finalize_layer;
+  input wire [COUNT_W-1:0] finalize_iter;
   output wire [1:0] wr_active;
   output wire [2*CODE_DEG_W-1:0] wr_ptr;
   output wire write_busy;
-  output wire w0_valid;
-  output wire [CODE_DEG_W-1:0] w0_pos;
-  output wire w0_slot;
-  output wire post_we;
-  output wire post_wsel_load;
+  output wire seq_write_valid;
+  input wire seq_write_stop;
+  output wire [WRITE_W-1:0] seq_write_data;
+  output wire post_load;
   output wire [BLOCK_W-1:0] post_waddr;
   output wire w2_valid;
   output wire [BLOCK_W-1:0] w2_col;
-  output wire synd_w2_valid;
-  output wire w2_parity_set;
+  output wire seq_wtag_valid;
+  input wire seq_wtag_stop;
+  output wire [WTAG_W-1:0] seq_wtag_data;
+  input wire syn_verdict_valid;
+  output wire syn_verdict_stop;
+  input wire syn_verdict_data;
   output wire decide;
   output wire decide_converged;
   output wire [COUNT_W-1:0] decide_iter;
-  output wire clear_valid;
-  output wire clear_parity_set;
 
   // code tables padded to a power of two, so no index reads past their end
   localparam CIRC_SLOTS = 1 << CODE_CIRC_W;
@@ -117,17 +125,29 @@ module mt_lseq_wr (
   reg [CODE_DEG_W-1:0] wr_ptr_q[0:1];
   reg [CODE_CIRC_W-1:0] wr_k_q[0:1];
   reg wr_slot_q;
-  reg [3:1] wp_valid_q;
-  reg [3:1] wp_drop_q;
-  reg [3:1] wp_iter_end_q;
-  reg [COUNT_W-1:0] wp_iter_q[1:3];
+  reg [5:1] wp_valid_q;
+  reg [2:1] wp_drop_q;
+  reg [2:1] wp_iter_end_q;
+  reg [COUNT_W-1:0] wp_iter_q[1:5];
   reg [CODE_CIRC_W-1:0] w1_k_q;
   reg [BLOCK_W-1:0] w2_col_q;
+  reg post_load_q;
+  reg [BLOCK_W-1:0] post_waddr_q;
 
   wire writer_held;
   wire w0_go;
   wire w0_drop;
   wire w0_end;
+  wire w0_valid;
+  wire [WRITE_W-1:0] write_cmd;
+  wire [WTAG_W-1:0] write_tags;
+
+  // The consumers never stop these channels, so the buffers never fill and
+  // their input stops are not read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire write_in_stop;
+  wire wtag_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign wr_active = wr_active_q;
   assign wr_ptr = {wr_ptr_q[1], wr_ptr_q[0]};
@@ -139,8 +159,6 @@ module mt_lseq_wr (
   assign w0_go = wr_active_q[wr_slot_q] && (w0_drop || !writer_held);
   assign w0_end = (wr_ptr_q[wr_slot_q] == layer_last_pos(wr_layer_q[wr_slot_q]));
   assign w0_valid = w0_go && !w0_drop;
-  assign w0_pos = wr_ptr_q[wr_slot_q];
-  assign w0_slot = wr_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,27 +184,42 @@ module mt_lseq_wr (
           wr_slot_q <= !wr_slot_q;
         end
       end
-      if (s4_finalize) begin
-        wr_active_q[s4_layer[0]] <= 1'b1;
-        wr_layer_q[s4_layer[0]] <= s4_layer;
-        wr_iter_q[s4_layer[0]] <= s4_iter;
-        wr_ptr_q[s4_layer[0]] <= {CODE_DEG_W{1'b0}};
-        wr_k_q[s4_layer[0]] <= layer_start(s4_layer);
+      if (finalize) begin
+        wr_active_q[finalize_layer[0]] <= 1'b1;
+        wr_layer_q[finalize_layer[0]] <= finalize_layer;
+        wr_iter_q[finalize_layer[0]] <= finalize_iter;
+        wr_ptr_q[finalize_layer[0]] <= {CODE_DEG_W{1'b0}};
+        wr_k_q[finalize_layer[0]] <= layer_start(finalize_layer);
       end
     end
   end
 
+  // the check node array reads the q buffer at w1 and sends p_new at w3
+  assign write_cmd[WRITE_POS_LSB+:CODE_DEG_W] = wr_ptr_q[wr_slot_q];
+  assign write_cmd[WRITE_SLOT_LSB] = wr_slot_q;
+
+  mt_eb #(
+      .WIDTH(WRITE_W)
+  ) u_write_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(w0_valid),
+      .in_stop(write_in_stop),
+      .in_data(write_cmd),
+      .out_valid(seq_write_valid),
+      .out_stop(seq_write_stop),
+      .out_data(seq_write_data)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wp_valid_q <= 3'b000;
-      wp_drop_q <= 3'b000;
-      wp_iter_end_q <= 3'b000;
+      wp_valid_q <= 5'b00000;
+      wp_drop_q <= 2'b00;
+      wp_iter_end_q <= 2'b00;
     end else begin
-      wp_valid_q <= {wp_valid_q[2:1], w0_go};
-      wp_drop_q <= {wp_drop_q[2:1], w0_drop};
-      wp_iter_end_q <= {
-        wp_iter_end_q[2:1], w0_go && w0_end && (wr_layer_q[wr_slot_q] == LAST_LAYER)
-      };
+      wp_valid_q <= {wp_valid_q[4:1], w0_go};
+      wp_drop_q <= {wp_drop_q[1], w0_drop};
+      wp_iter_end_q <= {wp_iter_end_q[1], w0_go && w0_end && (wr_layer_q[wr_slot_q] == LAST_LAYER)};
     end
   end
 
@@ -195,26 +228,50 @@ module mt_lseq_wr (
     wp_iter_q[1] <= wr_iter_q[wr_slot_q];
     wp_iter_q[2] <= wp_iter_q[1];
     wp_iter_q[3] <= wp_iter_q[2];
+    wp_iter_q[4] <= wp_iter_q[3];
+    wp_iter_q[5] <= wp_iter_q[4];
     w2_col_q <= circ_col(w1_k_q);
   end
 
   assign write_busy = |wr_active_q || |wp_valid_q;
 
-  // posterior writes: load at stage 3, layer updates at w2
-  assign post_wsel_load = s3_load;
-  assign post_we = post_wsel_load || (wp_valid_q[2] && !wp_drop_q[2]);
-  assign post_waddr = post_wsel_load ? s3_col : w2_col_q;
+  // posterior write address: a load at stage 4, a layer update at w3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_load_q  <= 1'b0;
+      post_waddr_q <= {BLOCK_W{1'b0}};
+    end else begin
+      post_load_q  <= load_next;
+      post_waddr_q <= load_next ? load_next_col : w2_col_q;
+    end
+  end
+
+  assign post_load = post_load_q;
+  assign post_waddr = post_waddr_q;
   assign w2_valid = wp_valid_q[2];
   assign w2_col = w2_col_q;
-  assign synd_w2_valid = wp_valid_q[2] && !wp_drop_q[2];
-  assign w2_parity_set = wp_iter_q[2][0];
 
-  // convergence decision one cycle after an iteration's last write
-  assign decide = wp_valid_q[3] && !wp_drop_q[3] && wp_iter_end_q[3];
-  assign decide_converged = !unsat_any[wp_iter_q[3][0]] && !changed_any[wp_iter_q[3][0]];
-  assign decide_iter = wp_iter_q[3];
-  assign clear_valid = decide;
-  assign clear_parity_set = wp_iter_q[3][0];
+  assign write_tags[WTAG_SET_LSB] = wp_iter_q[2][0];
+  assign write_tags[WTAG_END_LSB] = wp_iter_end_q[2];
+
+  mt_eb #(
+      .WIDTH(WTAG_W)
+  ) u_wtag_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(wp_valid_q[2] && !wp_drop_q[2]),
+      .in_stop(wtag_in_stop),
+      .in_data(write_tags),
+      .out_valid(seq_wtag_valid),
+      .out_stop(seq_wtag_stop),
+      .out_data(seq_wtag_data)
+  );
+
+  // the syndrome answers an iteration's last write at w5
+  assign syn_verdict_stop = 1'b0;
+  assign decide = syn_verdict_valid;
+  assign decide_converged = syn_verdict_data;
+  assign decide_iter = wp_iter_q[5];
 
 endmodule
 

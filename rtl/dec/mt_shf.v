@@ -2,26 +2,37 @@
 
 module mt_shf (
     clk,
+    rst_n,
     post_re,
     post_raddr,
-    post_we,
-    post_wsel_load,
+    post_load,
     post_waddr,
-    post_wdata,
-    s1_load,
-    load_data,
-    s1_shift,
-    s3_post,
+    seq_shift_valid,
+    seq_shift_stop,
+    seq_shift_data,
+    cnu_post_valid,
+    cnu_post_stop,
+    cnu_post_data,
+    shf_post_valid,
+    shf_post_stop,
+    shf_post_data,
+    shf_hard_valid,
+    shf_hard_stop,
+    shf_hard_data,
     sign_re,
     sign_raddr,
-    sign_we,
     sign_waddr,
-    sign_wdata,
-    s3_sign,
-    mag_ce,
-    mag_we,
+    cnu_qsign_valid,
+    cnu_qsign_stop,
+    cnu_qsign_data,
+    shf_sign_valid,
+    shf_sign_stop,
+    shf_sign_data,
+    mag_re,
     mag_addr,
-    mag_wdata,
+    cnu_state_valid,
+    cnu_state_stop,
+    cnu_state_data,
     mag_rdata
 );
 
@@ -33,27 +44,44 @@ module mt_shf (
   localparam MAG_WORD_W = LANES * LANE_STATE_W;
   localparam MAG_ADDR_W = 4;
 
+  // shift command: load flag, shift, load word
+  localparam SHIFT_WORD_LSB = 0;
+  localparam SHIFT_AMOUNT_LSB = POSTS_W;
+  localparam SHIFT_LOAD_LSB = POSTS_W + CODE_SHIFT_W;
+  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+
   input wire clk;
+  input wire rst_n;
   input wire post_re;
   input wire [BLOCK_W-1:0] post_raddr;
-  input wire post_we;
-  input wire post_wsel_load;
+  input wire post_load;
   input wire [BLOCK_W-1:0] post_waddr;
-  input wire [POSTS_W-1:0] post_wdata;
-  input wire s1_load;
-  input wire [POSTS_W-1:0] load_data;
-  input wire [CODE_SHIFT_W-1:0] s1_shift;
-  output wire [POSTS_W-1:0] s3_post;
+  input wire seq_shift_valid;
+  output wire seq_shift_stop;
+  input wire [SHIFT_CMD_W-1:0] seq_shift_data;
+  input wire cnu_post_valid;
+  output wire cnu_post_stop;
+  input wire [POSTS_W-1:0] cnu_post_data;
+  output wire shf_post_valid;
+  input wire shf_post_stop;
+  output wire [POSTS_W-1:0] shf_post_data;
+  output wire shf_hard_valid;
+  input wire shf_hard_stop;
+  output wire [LANES-1:0] shf_hard_data;
   input wire sign_re;
   input wire [CODE_CIRC_W-1:0] sign_raddr;
-  input wire sign_we;
   input wire [CODE_CIRC_W-1:0] sign_waddr;
-  input wire [LANES-1:0] sign_wdata;
-  output wire [LANES-1:0] s3_sign;
-  input wire mag_ce;
-  input wire mag_we;
+  input wire cnu_qsign_valid;
+  output wire cnu_qsign_stop;
+  input wire [LANES-1:0] cnu_qsign_data;
+  output wire shf_sign_valid;
+  input wire shf_sign_stop;
+  output wire [LANES-1:0] shf_sign_data;
+  input wire mag_re;
   input wire [MAG_ADDR_W-1:0] mag_addr;
-  input wire [MAG_WORD_W-1:0] mag_wdata;
+  input wire cnu_state_valid;
+  output wire cnu_state_stop;
+  input wire [MAG_WORD_W-1:0] cnu_state_data;
   output wire [MAG_WORD_W-1:0] mag_rdata;
 
   localparam COARSE_W = 4;
@@ -61,20 +89,41 @@ module mt_shf (
   localparam COARSE_BITS = 16 * POST_W;
 
   wire [POSTS_W-1:0] post_rdata;
+  wire post_we;
   wire [POSTS_W-1:0] post_write_word;
   wire [POSTS_W-1:0] stage1_in;
+  wire [CODE_SHIFT_W-1:0] stage1_shift;
   wire [POSTS_W-1:0] stage1_rotated;
   wire [POSTS_W-1:0] stage2_rotated;
-  wire [  LANES-1:0] sign_rdata;
+  wire [LANES-1:0] sign_rdata;
+  reg [LANES-1:0] hard;
 
-  reg  [POSTS_W-1:0] s2_post_q;
-  reg  [ FINE_W-1:0] s2_fine_q;
-  reg  [POSTS_W-1:0] s3_post_q;
-  reg  [  LANES-1:0] s2_sign_q;
-  reg  [  LANES-1:0] s3_sign_q;
+  // The consumers never stop these channels, so the buffers never fill and
+  // their input stops are not read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire post_in_stop;
+  wire hard_in_stop;
+  wire sign_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // posterior memory
-  assign post_write_word = post_wsel_load ? s3_post_q : post_wdata;
+  reg s3_valid_q;
+  reg [POSTS_W-1:0] s3_post_q;
+  reg [FINE_W-1:0] s3_fine_q;
+  reg s2_sign_valid_q;
+  reg s3_sign_valid_q;
+  reg [LANES-1:0] s3_sign_q;
+
+  integer lane;
+
+  // every consumer of the decoder's internal channels takes a word each cycle
+  assign seq_shift_stop = 1'b0;
+  assign cnu_post_stop = 1'b0;
+  assign cnu_qsign_stop = 1'b0;
+  assign cnu_state_stop = 1'b0;
+
+  // posterior memory, loads from the shifter output and layer updates from the check node array
+  assign post_we = post_load || cnu_post_valid;
+  assign post_write_word = post_load ? shf_post_data : cnu_post_data;
 
   mt_ram_1r1w #(
       .WIDTH(POSTS_W),
@@ -90,24 +139,60 @@ module mt_shf (
   );
 
   // coarse rotation by multiples of 16 lanes
-  assign stage1_in = s1_load ? load_data : post_rdata;
-  assign stage1_rotated = (stage1_in >> (s1_shift[CODE_SHIFT_W-1-:COARSE_W] * COARSE_BITS)) |
-      (stage1_in << (POSTS_W - s1_shift[CODE_SHIFT_W-1-:COARSE_W] * COARSE_BITS));
+  assign stage1_in = seq_shift_data[SHIFT_LOAD_LSB] ? seq_shift_data[SHIFT_WORD_LSB+:POSTS_W] :
+      post_rdata;
+  assign stage1_shift = seq_shift_data[SHIFT_AMOUNT_LSB+:CODE_SHIFT_W];
+  assign stage1_rotated = (stage1_in >> (stage1_shift[CODE_SHIFT_W-1-:COARSE_W] * COARSE_BITS)) |
+      (stage1_in << (POSTS_W - stage1_shift[CODE_SHIFT_W-1-:COARSE_W] * COARSE_BITS));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= seq_shift_valid;
+    end
+  end
 
   always @(posedge clk) begin
-    s2_post_q <= stage1_rotated;
-    s2_fine_q <= s1_shift[FINE_W-1:0];
+    s3_post_q <= stage1_rotated;
+    s3_fine_q <= stage1_shift[FINE_W-1:0];
   end
 
   // fine rotation by 0 to 15 lanes
-  assign stage2_rotated = (s2_post_q >> (s2_fine_q * POST_W)) |
-      (s2_post_q << (POSTS_W - s2_fine_q * POST_W));
+  assign stage2_rotated = (s3_post_q >> (s3_fine_q * POST_W)) |
+      (s3_post_q << (POSTS_W - s3_fine_q * POST_W));
 
-  always @(posedge clk) begin
-    s3_post_q <= stage2_rotated;
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      hard[lane] = stage2_rotated[lane*POST_W+POST_W-1];
+    end
   end
 
-  assign s3_post = s3_post_q;
+  mt_eb #(
+      .WIDTH(POSTS_W)
+  ) u_post_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s3_valid_q),
+      .in_stop(post_in_stop),
+      .in_data(stage2_rotated),
+      .out_valid(shf_post_valid),
+      .out_stop(shf_post_stop),
+      .out_data(shf_post_data)
+  );
+
+  mt_eb #(
+      .WIDTH(LANES)
+  ) u_hard_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s3_valid_q),
+      .in_stop(hard_in_stop),
+      .in_data(hard),
+      .out_valid(shf_hard_valid),
+      .out_stop(shf_hard_stop),
+      .out_data(shf_hard_data)
+  );
 
   // check sign store
   mt_ram_1r1w #(
@@ -118,28 +203,48 @@ module mt_shf (
       .re(sign_re),
       .raddr(sign_raddr),
       .rdata(sign_rdata),
-      .we(sign_we),
+      .we(cnu_qsign_valid),
       .waddr(sign_waddr),
-      .wdata(sign_wdata)
+      .wdata(cnu_qsign_data)
   );
 
-  always @(posedge clk) begin
-    s2_sign_q <= sign_rdata;
-    s3_sign_q <= s2_sign_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_sign_valid_q <= 1'b0;
+      s3_sign_valid_q <= 1'b0;
+    end else begin
+      s2_sign_valid_q <= sign_re;
+      s3_sign_valid_q <= s2_sign_valid_q;
+    end
   end
 
-  assign s3_sign = s3_sign_q;
+  always @(posedge clk) begin
+    s3_sign_q <= sign_rdata;
+  end
 
-  // check magnitude store
+  mt_eb #(
+      .WIDTH(LANES)
+  ) u_sign_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s3_sign_valid_q),
+      .in_stop(sign_in_stop),
+      .in_data(s3_sign_q),
+      .out_valid(shf_sign_valid),
+      .out_stop(shf_sign_stop),
+      .out_data(shf_sign_data)
+  );
+
+  // check magnitude store, written when the finalized state arrives
   mt_ram_sp #(
       .WIDTH(MAG_WORD_W),
       .DEPTH(CODE_ROWS)
   ) u_mag (
       .clk(clk),
-      .ce(mag_ce),
-      .we(mag_we),
+      .ce(mag_re || cnu_state_valid),
+      .we(cnu_state_valid),
       .addr(mag_addr),
-      .wdata(mag_wdata),
+      .wdata(cnu_state_data),
       .rdata(mag_rdata)
   );
 

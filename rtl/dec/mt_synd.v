@@ -3,33 +3,35 @@
 module mt_synd (
     clk,
     rst_n,
-    start,
-    s3_valid,
-    s3_first,
-    s3_last,
-    s3_sweep,
-    s3_parity_set,
-    s3_post,
-    w2_valid,
-    w2_parity_set,
-    w2_flip,
-    clear_valid,
-    clear_parity_set,
-    unsat_any,
-    changed_any,
-    sweep_count,
-    sweep_busy,
-    crc_valid,
-    crc_block,
-    crc_hd,
-    crc_done,
-    crc_ok
+    seq_synd_valid,
+    seq_synd_stop,
+    seq_synd_data,
+    shf_hard_valid,
+    shf_hard_stop,
+    shf_hard_data,
+    seq_wtag_valid,
+    seq_wtag_stop,
+    seq_wtag_data,
+    cnu_flip_valid,
+    cnu_flip_stop,
+    cnu_flip_data,
+    syn_verdict_valid,
+    syn_verdict_stop,
+    syn_verdict_data,
+    syn_sweep_valid,
+    syn_sweep_stop,
+    syn_sweep_data,
+    seq_crc_valid,
+    seq_crc_stop,
+    seq_crc_data,
+    syn_crc_valid,
+    syn_crc_stop,
+    syn_crc_data
 );
 
   `include "mt_params.vh"
   `include "mt_code.vh"
 
-  localparam POSTS_W = LANES * POST_W;
   localparam CRC_W = 32;
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
   localparam [CRC_W-1:0] CRC_ONES = 32'hFFFFFFFF;
@@ -40,29 +42,51 @@ module mt_synd (
   localparam GROUP_COUNT_W = 5;
   localparam LAYER_COUNT_W = LANE_W + 1;
 
+  // syndrome control: a start, or the tags of a layer or sweep read
+  localparam SYND_START_LSB = 0;
+  localparam SYND_FIRST_LSB = 1;
+  localparam SYND_LAST_LSB = 2;
+  localparam SYND_SWEEP_LSB = 3;
+  localparam SYND_SET_LSB = 4;
+  localparam SYND_END_LSB = 5;
+  localparam SYND_W = 6;
+
+  // write tags: parity set, last write of an iteration
+  localparam WTAG_SET_LSB = 0;
+  localparam WTAG_END_LSB = 1;
+  localparam WTAG_W = 2;
+
+  // dataword crc input: hard decisions, block
+  localparam CRC_HARD_LSB = 0;
+  localparam CRC_BLOCK_LSB = LANES;
+  localparam CRC_IN_W = LANES + BLOCK_W;
+
   input wire clk;
   input wire rst_n;
-  input wire start;
-  input wire s3_valid;
-  input wire s3_first;
-  input wire s3_last;
-  input wire s3_sweep;
-  input wire s3_parity_set;
-  input wire [POSTS_W-1:0] s3_post;
-  input wire w2_valid;
-  input wire w2_parity_set;
-  input wire [LANES-1:0] w2_flip;
-  input wire clear_valid;
-  input wire clear_parity_set;
-  output wire [1:0] unsat_any;
-  output wire [1:0] changed_any;
-  output wire [UNSAT_W-1:0] sweep_count;
-  output wire sweep_busy;
-  input wire crc_valid;
-  input wire [BLOCK_W-1:0] crc_block;
-  input wire [LANES-1:0] crc_hd;
-  output wire crc_done;
-  output wire crc_ok;
+  input wire seq_synd_valid;
+  output wire seq_synd_stop;
+  input wire [SYND_W-1:0] seq_synd_data;
+  input wire shf_hard_valid;
+  output wire shf_hard_stop;
+  input wire [LANES-1:0] shf_hard_data;
+  input wire seq_wtag_valid;
+  output wire seq_wtag_stop;
+  input wire [WTAG_W-1:0] seq_wtag_data;
+  input wire cnu_flip_valid;
+  output wire cnu_flip_stop;
+  input wire [LANES-1:0] cnu_flip_data;
+  output wire syn_verdict_valid;
+  input wire syn_verdict_stop;
+  output wire syn_verdict_data;
+  output wire syn_sweep_valid;
+  input wire syn_sweep_stop;
+  output wire [UNSAT_W-1:0] syn_sweep_data;
+  input wire seq_crc_valid;
+  output wire seq_crc_stop;
+  input wire [CRC_IN_W-1:0] seq_crc_data;
+  output wire syn_crc_valid;
+  input wire syn_crc_stop;
+  output wire syn_crc_data;
 
   // reflected crc-32 over the first count bits of data, lane 0 first
   function [CRC_W-1:0] crc_feed;
@@ -134,20 +158,23 @@ module mt_synd (
     end
   endfunction
 
-  reg [LANES-1:0] hard;
   reg [LANES-1:0] check_parity;
   reg [LANES-1:0] accum_q;
   reg [LANES-1:0] parity_q;
   reg parity_valid_q;
   reg parity_sweep_q;
   reg parity_set_q;
+  reg parity_end_q;
   reg [GROUPS*GROUP_COUNT_W-1:0] group_count_q;
   reg count_valid_q;
+  reg count_end_q;
   reg [LAYER_COUNT_W-1:0] layer_count;
   reg [GROUP_COUNT_W-1:0] group_sum;
   reg [UNSAT_W-1:0] sweep_count_q;
   reg [1:0] unsat_any_q;
   reg [1:0] changed_any_q;
+  reg verdict_due_q;
+  reg verdict_set_q;
 
   reg crc_a_valid_q;
   reg crc_a_last_q;
@@ -156,30 +183,56 @@ module mt_synd (
   reg [CRC_W-1:0] crc_q;
   reg [CRC_W-1:0] crc_next;
   reg [CRC_W-1:0] crc_a_feed;
-  reg crc_done_q;
-  reg crc_ok_q;
 
-  integer lane;
+  wire start;
+  wire s4_valid;
+  wire s4_first;
+  wire s4_last;
+  wire w2_valid;
+  wire w2_parity_set;
+  wire [UNSAT_W-1:0] sweep_next;
+  wire crc_valid;
+  wire [BLOCK_W-1:0] crc_block;
+  wire [LANES-1:0] crc_hd;
+
+  // The consumer never stops these channels, so the buffers never fill and
+  // their input stops are not read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire verdict_in_stop;
+  wire sweep_in_stop;
+  wire crc_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
+
   integer group;
   integer row;
 
+  // every consumer of the decoder's internal channels takes a word each cycle
+  assign seq_synd_stop = 1'b0;
+  assign shf_hard_stop = 1'b0;
+  assign seq_wtag_stop = 1'b0;
+  assign cnu_flip_stop = 1'b0;
+  assign seq_crc_stop = 1'b0;
+
+  // a read joins its tags and its hard decisions
+  assign start = seq_synd_valid && seq_synd_data[SYND_START_LSB];
+  assign s4_valid = seq_synd_valid && !seq_synd_data[SYND_START_LSB] && shf_hard_valid;
+  assign s4_first = seq_synd_data[SYND_FIRST_LSB];
+  assign s4_last = seq_synd_data[SYND_LAST_LSB];
+
   // hard decisions as read
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      hard[lane] = s3_post[lane*POST_W+POST_W-1];
-    end
-    if (s3_first) begin
-      check_parity = hard;
+    if (s4_first) begin
+      check_parity = shf_hard_data;
     end else begin
-      check_parity = accum_q ^ hard;
+      check_parity = accum_q ^ shf_hard_data;
     end
   end
 
   always @(posedge clk) begin
-    if (s3_valid) begin
+    if (s4_valid) begin
       accum_q <= check_parity;
     end
-    if (s3_valid && s3_last) begin
+    if (s4_valid && s4_last) begin
       parity_q <= check_parity;
     end
   end
@@ -189,14 +242,19 @@ module mt_synd (
       parity_valid_q <= 1'b0;
       parity_sweep_q <= 1'b0;
       parity_set_q   <= 1'b0;
+      parity_end_q   <= 1'b0;
     end else begin
-      parity_valid_q <= s3_valid && s3_last;
-      parity_sweep_q <= s3_sweep;
-      parity_set_q   <= s3_parity_set;
+      parity_valid_q <= s4_valid && s4_last;
+      parity_sweep_q <= seq_synd_data[SYND_SWEEP_LSB];
+      parity_set_q   <= seq_synd_data[SYND_SET_LSB];
+      parity_end_q   <= seq_synd_data[SYND_END_LSB];
     end
   end
 
   // per-iteration flags
+  assign w2_valid = seq_wtag_valid && cnu_flip_valid;
+  assign w2_parity_set = seq_wtag_data[WTAG_SET_LSB];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unsat_any_q   <= 2'b00;
@@ -205,21 +263,42 @@ module mt_synd (
       unsat_any_q   <= 2'b00;
       changed_any_q <= 2'b00;
     end else begin
-      if (clear_valid) begin
-        unsat_any_q[clear_parity_set]   <= 1'b0;
-        changed_any_q[clear_parity_set] <= 1'b0;
+      if (verdict_due_q) begin
+        unsat_any_q[verdict_set_q]   <= 1'b0;
+        changed_any_q[verdict_set_q] <= 1'b0;
       end
       if (parity_valid_q && !parity_sweep_q && |parity_q) begin
         unsat_any_q[parity_set_q] <= 1'b1;
       end
-      if (w2_valid && |w2_flip) begin
+      if (w2_valid && |cnu_flip_data) begin
         changed_any_q[w2_parity_set] <= 1'b1;
       end
     end
   end
 
-  assign unsat_any   = unsat_any_q;
-  assign changed_any = changed_any_q;
+  // convergence verdict one cycle after an iteration's last write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_due_q <= 1'b0;
+      verdict_set_q <= 1'b0;
+    end else begin
+      verdict_due_q <= w2_valid && seq_wtag_data[WTAG_END_LSB];
+      verdict_set_q <= w2_parity_set;
+    end
+  end
+
+  mt_eb #(
+      .WIDTH(1)
+  ) u_verdict_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(verdict_due_q),
+      .in_stop(verdict_in_stop),
+      .in_data(!unsat_any_q[verdict_set_q] && !changed_any_q[verdict_set_q]),
+      .out_valid(syn_verdict_valid),
+      .out_stop(syn_verdict_stop),
+      .out_data(syn_verdict_data)
+  );
 
   // sweep count, two stages
   always @(posedge clk) begin
@@ -237,24 +316,43 @@ module mt_synd (
     end
   end
 
+  assign sweep_next = sweep_count_q + {{(UNSAT_W - LAYER_COUNT_W) {1'b0}}, layer_count};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_valid_q <= 1'b0;
+      count_end_q   <= 1'b0;
       sweep_count_q <= {UNSAT_W{1'b0}};
     end else begin
       count_valid_q <= parity_valid_q && parity_sweep_q;
+      count_end_q   <= parity_end_q;
       if (start) begin
         sweep_count_q <= {UNSAT_W{1'b0}};
       end else if (count_valid_q) begin
-        sweep_count_q <= sweep_count_q + {{(UNSAT_W - LAYER_COUNT_W) {1'b0}}, layer_count};
+        sweep_count_q <= sweep_next;
       end
     end
   end
 
-  assign sweep_count = sweep_count_q;
-  assign sweep_busy  = parity_valid_q || count_valid_q;
+  // the count is sent with the last layer of the sweep
+  mt_eb #(
+      .WIDTH(UNSAT_W)
+  ) u_sweep_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(count_valid_q && count_end_q),
+      .in_stop(sweep_in_stop),
+      .in_data(sweep_next),
+      .out_valid(syn_sweep_valid),
+      .out_stop(syn_sweep_stop),
+      .out_data(syn_sweep_data)
+  );
 
   // crc of the dataword, feed-forward term then state update
+  assign crc_valid = seq_crc_valid;
+  assign crc_block = seq_crc_data[CRC_BLOCK_LSB+:BLOCK_W];
+  assign crc_hd = seq_crc_data[CRC_HARD_LSB+:LANES];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_a_valid_q <= 1'b0;
@@ -291,24 +389,27 @@ module mt_synd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_q      <= CRC_ONES;
-      crc_done_q <= 1'b0;
-      crc_ok_q   <= 1'b0;
+      crc_q <= CRC_ONES;
     end else if (start) begin
-      crc_q      <= CRC_ONES;
-      crc_done_q <= 1'b0;
-      crc_ok_q   <= 1'b0;
+      crc_q <= CRC_ONES;
     end else if (crc_a_valid_q) begin
       crc_q <= crc_next;
-      if (crc_a_last_q) begin
-        crc_done_q <= 1'b1;
-        crc_ok_q   <= (crc_next ^ CRC_ONES) == crc_stored_q;
-      end
     end
   end
 
-  assign crc_done = crc_done_q;
-  assign crc_ok   = crc_ok_q;
+  // the result is sent once the last information block is in
+  mt_eb #(
+      .WIDTH(1)
+  ) u_crc_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(crc_a_valid_q && crc_a_last_q),
+      .in_stop(crc_in_stop),
+      .in_data((crc_next ^ CRC_ONES) == crc_stored_q),
+      .out_valid(syn_crc_valid),
+      .out_stop(syn_crc_stop),
+      .out_data(syn_crc_data)
+  );
 
 endmodule
 
