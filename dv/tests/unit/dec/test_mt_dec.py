@@ -5,7 +5,8 @@ from collections import deque
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from mtmodel.code import INFO_COLS, N, Z, default_code
 from mtmodel.decoder import decode
@@ -107,14 +108,21 @@ class Harness:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # rst_n falls before the first rising clock edge. At time zero it holds
+        # its random initial value and only a falling edge applies the
+        # asynchronous reset, so without one the first edge would check the
+        # random power-up state.
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
         for name in ("sch_cgo_valid", "sch_kill_dec_valid", "sbf_clrd_rsp_valid",
                      "dec_lrd_req_stop", "dec_lwr_stop", "dec_hwr_stop", "dec_cdone_stop"):
             getattr(dut, name).value = 0
         dut.sch_cgo_data.value = 0
         dut.sch_kill_dec_data.value = 0
         dut.sbf_clrd_rsp_data.value = 0
+        await Timer(CLOCK_NS // 2, unit="ns")
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         await ClockCycles(dut.clk, 3)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
