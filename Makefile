@@ -207,7 +207,8 @@ include syn/macros.mk
 include syn/blocks.mk
 
 SYNTH_SDC := syn/constraints.sdc
-SYNTH_UNITS ?= mt_enc mt_sbuf mt_dec mt_det mt_reg mt_sched mt_out mt_rec mt_top
+SYNTH_UNITS ?= mt_enc mt_sbuf mt_lseq mt_shf mt_cnu mt_synd mt_dec_queue mt_dec mt_det mt_reg \
+	mt_sched mt_out mt_rec mt_top
 SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE := $(CELL_DONT_USE)
 SYNTH_SUMMARIES := $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/summary.tsv)
@@ -248,9 +249,17 @@ synth: $(SYNTH_SUMMARIES)
 		END { exit failed }' $(BUILD)/syn/summary.txt
 	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock with $(SYNTH_HEADROOM_PS) ps of headroom, see $(BUILD)/syn/worst_paths.txt"
 
+# A unit without a file list of its own is synthesized from its parent's.
+SYNTH_LIST_mt_lseq := rtl/mt_dec.f
+SYNTH_LIST_mt_shf := rtl/mt_dec.f
+SYNTH_LIST_mt_cnu := rtl/mt_dec.f
+SYNTH_LIST_mt_synd := rtl/mt_dec.f
+SYNTH_LIST_mt_dec_queue := rtl/mt_dec.f
+synth_list = $(or $(SYNTH_LIST_$(1)),rtl/$(1).f)
+
 $(BUILD)/syn/%/summary.tsv: FORCE
 	@echo "synth: $*"
-	@$(call synth_block,rtl/$*.f,$*,$(@D))
+	@$(call synth_block,$(call synth_list,$*),$*,$(@D))
 
 # Layout of one block at a time, each from a netlist synthesized with the
 # block's parameters and the same constraints. The stock flow runs with the
