@@ -215,25 +215,182 @@ mt_lseq takes the go and the kill, steps the phases and answers done, over
 four modules: mt_lseq_rd issues one circulant a cycle from the code tables and
 keeps the hazard scoreboard, mt_lseq_wr runs the write phase, mt_lseq_pf
 prefetches the check state of the next layers from the one-port store and
-writes finalized state back, and mt_lseq_ul sends the LLR requests, unloads
-and keeps the credits of its queues. mt_shf reads the posterior of the
+has finalized state written back, and mt_lseq_ul sends the LLR requests,
+unloads and keeps the credits of its queues. mt_shf reads the posterior of the
 column, rotates it by the relative shift into the layer's orientation and
-hands it with R_old to mt_cnu, which forms Q, pushes it into the Q buffer and
-updates the running minima. After a layer's last column the
-state is finalized and the write phase forms R_new and P_new, which mt_shf
-writes back in the layer's orientation. Reads of the next layer overlap the
-writes of the current one. A pending-write bit per block stalls a read until
-the block's write has landed, and the bit is cleared when a write lands or is
-dropped. Sweep reads set no bits, and the scoreboard is empty at every load.
+hands it to mt_cnu, which forms Q with R_old, pushes it into the Q buffer and
+updates the running minima. After a layer's last column the state is
+finalized and the write phase forms R_new and P_new, which mt_shf writes back
+in the layer's orientation. mt_synd checks the parity of every layer read,
+records the hard decisions that a write changes, counts the unsatisfied checks
+of a sweep and computes the CRC of a hard-decision unload.
+
+Reads of the next layer overlap the writes of the current one. A
+pending-write bit per block stalls a read until the block's write can no
+longer be overtaken, and the bit is cleared one cycle before the write
+reaches the memory, or when the write is dropped. Sweep reads set no bits, and the scoreboard is empty at every load.
 When an invocation stops (converged or killed), the layer being read still
 reads to its end and its writes are dropped, because a layer cut short is
 never finalized and its bits would never clear.
 
-The cluster's modules run in fixed-latency lockstep set by the sequencer's
-stage registers rather than through elastic buffers, and mt_cnu passes some
-of its inputs combinationally to its outputs (synthesis of mt_cnu alone
-counts 200 such paths). mt_dec as a whole has no path from an input to an
-output.
+The four units are joined by the channels below. Each leaves its sender
+through ``mt_eb``, whose main register is the sender's output register. No
+consumer in the cluster ever stalls, because every stage has a fixed latency
+and the memories cannot hold a read. The stop of every channel in the table
+is therefore tied low at the consumer, and the checkers assert that it stays
+low. A unit that joins several channels (mt_cnu joins the read tags, the
+posterior and the check signs) receives their words in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - from
+     - to
+     - carries
+     - consumer can stall
+   * - shift command
+     - mt_lseq
+     - mt_shf
+     - load flag, shift, LLR word of a load
+     - no
+   * - posterior
+     - mt_shf
+     - mt_cnu, mt_lseq
+     - rotated posterior of a read or a load
+     - no
+   * - hard decisions
+     - mt_shf
+     - mt_synd
+     - signs of the rotated posterior
+     - no
+   * - check signs
+     - mt_shf
+     - mt_cnu
+     - signs of the previous Q of the circulant
+     - no
+   * - read tags
+     - mt_lseq
+     - mt_cnu
+     - position, first, last, state slot, first iteration
+     - no
+   * - state load
+     - mt_lseq
+     - mt_cnu
+     - state slot that takes the check magnitude store's read data
+     - no
+   * - write command
+     - mt_lseq
+     - mt_cnu
+     - position and state slot of a Q buffer read
+     - no
+   * - Q signs
+     - mt_cnu
+     - mt_shf
+     - signs of Q, for the check sign store
+     - no
+   * - finalized state
+     - mt_cnu
+     - mt_shf
+     - compressed check state of a finished layer
+     - no
+   * - updated posterior
+     - mt_cnu
+     - mt_shf
+     - P_new of a layer write
+     - no
+   * - flips
+     - mt_cnu
+     - mt_synd
+     - hard decisions changed by a layer write
+     - no
+   * - syndrome control
+     - mt_lseq
+     - mt_synd
+     - start, or first, last, sweep, parity set and end of sweep of a read
+     - no
+   * - write tags
+     - mt_lseq
+     - mt_synd
+     - parity set, last write of an iteration
+     - no
+   * - CRC input
+     - mt_lseq
+     - mt_synd
+     - block and hard decisions of a hard-decision unload
+     - no
+   * - verdict
+     - mt_synd
+     - mt_lseq
+     - convergence of an iteration
+     - no
+   * - sweep count
+     - mt_synd
+     - mt_lseq
+     - unsatisfied checks of a sweep
+     - no
+   * - CRC result
+     - mt_synd
+     - mt_lseq
+     - CRC match of the dataword
+     - no
+
+The memories of mt_shf are driven across the boundary by ports rather than
+channels, and each port is registered in the unit that drives it. mt_lseq
+registers the read enables and addresses of the posterior memory and the
+check sign store, the write addresses of both, the load flag of a posterior
+write, and the read enable and address of the check magnitude store. The
+write data and write enables come from the valid and data of the updated
+posterior, Q signs and finalized state channels. The magnitude store's read
+data leaves through the macro's own output register, and the offset is
+registered in mt_lseq at the go.
+
+A read or a load takes the following stages from its issue (s0). The
+write phase of a layer starts at w0, when its writer issues a position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - s1
+     - posterior and check sign read ports
+   * - s2
+     - shift command at mt_shf, coarse rotation
+   * - s3
+     - fine rotation
+   * - s4
+     - posterior, check signs and tags at mt_cnu, mt_synd and the unload, Q
+       formed, load written to the posterior memory
+   * - s5
+     - running minima, Q buffer and check sign store written, layer
+       finalized
+   * - s6
+     - finalized state written to the check magnitude store
+   * - w1
+     - Q buffer read port
+   * - w2
+     - P_new formed, pending-write bit cleared
+   * - w3
+     - P_new written to the posterior memory, flips at mt_synd
+   * - w5
+     - verdict of an iteration's last write at mt_lseq
+
+The pending-write bit is cleared at w2, one cycle before the write reaches the
+memory. A read issued in the next cycle reaches the memory one cycle after
+its issue, so it still sees the write. mt_lseq_wr holds the writes of an
+iteration until the verdict of the previous one has arrived.
+
+The prefetch registers its request on the one-port store, and the check
+state arrives at mt_cnu two cycles after the request. A finalized layer takes
+the port in the cycle after its finalize, so the prefetch issues no request
+in the cycle of a finalize. A read may issue from the cycle after the store
+is read for its slot, and it reaches mt_cnu at s4, three cycles after the
+state.
+
+No unit of the cluster (mt_lseq, mt_shf, mt_cnu, mt_synd, mt_dec_queue) has a
+path from an input other than its reset to an output, which ``make synth``
+checks for each of them.
 
 Memories
 --------
