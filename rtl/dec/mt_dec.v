@@ -33,7 +33,8 @@ module mt_dec (
   localparam LANE_STATE_W = 2 * MAG_W + CODE_DEG_W + 1;
   localparam MAG_WORD_W = LANES * LANE_STATE_W;
   localparam MAG_ADDR_W = 4;
-  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+  localparam LLRS_W = LANES * LLR_W;
+  localparam SHIFT_CMD_W = LLRS_W + CODE_SHIFT_W + 1;
   localparam CHECK_W = CODE_DEG_W + 4;
   localparam WRITE_W = CODE_DEG_W + 1;
   localparam SYND_W = 6;

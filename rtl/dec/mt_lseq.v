@@ -77,7 +77,8 @@ module mt_lseq (
   localparam LAYER_W = CODE_ROW_W;
   localparam COUNT_W = ITER_W + 1;
   localparam PERF_W = 32;
-  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+  localparam LLRS_W = LANES * LLR_W;
+  localparam SHIFT_CMD_W = LLRS_W + CODE_SHIFT_W + 1;
   localparam CHECK_W = CODE_DEG_W + 4;
   localparam WRITE_W = CODE_DEG_W + 1;
   localparam SYND_W = 6;
@@ -222,7 +223,7 @@ module mt_lseq (
   wire [COUNT_W-1:0] decide_iter;
   wire rsp_take;
   wire [BLOCK_W:0] rsp_block;
-  wire [POSTS_W-1:0] load_data;
+  wire [LLRS_W-1:0] load_data;
   wire ul_room;
   wire outputs_idle;
   wire crc_last;

@@ -59,7 +59,7 @@ module mt_lseq_rd (
   `include "mt_params.vh"
   `include "mt_code.vh"
 
-  localparam POSTS_W = LANES * POST_W;
+  localparam LLRS_W = LANES * LLR_W;
   localparam LAYER_W = CODE_ROW_W;
   localparam COUNT_W = ITER_W + 1;
 
@@ -74,11 +74,11 @@ module mt_lseq_rd (
   localparam integer LAST_LAYER_INDEX = CODE_ROWS - 1;
   localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
 
-  // shift command: load word, shift, load flag
+  // shift command: channel llrs of a load, shift, load flag
   localparam SHIFT_WORD_LSB = 0;
-  localparam SHIFT_AMOUNT_LSB = POSTS_W;
-  localparam SHIFT_LOAD_LSB = POSTS_W + CODE_SHIFT_W;
-  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+  localparam SHIFT_AMOUNT_LSB = LLRS_W;
+  localparam SHIFT_LOAD_LSB = LLRS_W + CODE_SHIFT_W;
+  localparam SHIFT_CMD_W = LLRS_W + CODE_SHIFT_W + 1;
 
   // read tags to the check node array
   localparam CHECK_POS_LSB = 0;
@@ -113,7 +113,7 @@ module mt_lseq_rd (
   input wire sweep_finished;
   input wire load_take;
   input wire [BLOCK_W-1:0] load_col;
-  input wire [POSTS_W-1:0] load_data;
+  input wire [LLRS_W-1:0] load_data;
   input wire ul_room;
   input wire [1:0] old_ready;
   input wire [1:0] wr_active;
@@ -394,7 +394,7 @@ module mt_lseq_rd (
   assign sign_raddr = st_k_q[1];
 
   // stage 2 rotates the word read or loaded
-  assign shift_cmd[SHIFT_WORD_LSB+:POSTS_W] = load_data;
+  assign shift_cmd[SHIFT_WORD_LSB+:LLRS_W] = load_data;
   assign shift_cmd[SHIFT_AMOUNT_LSB+:CODE_SHIFT_W] = s1_shift_q;
   assign shift_cmd[SHIFT_LOAD_LSB] = (st_kind_q[1] == KIND_LOAD);
 

@@ -88,7 +88,7 @@ module mt_lseq_ul (
   output wire [HD_WR_W-1:0] dec_hwr_data;
   output wire rsp_take;
   output wire [BLOCK_W:0] rsp_block;
-  output wire [POSTS_W-1:0] load_data;
+  output wire [LLRS_W-1:0] load_data;
   output wire ul_room;
   output wire outputs_idle;
   output wire crc_last;
@@ -125,7 +125,7 @@ module mt_lseq_ul (
   reg [CREDIT_W-1:0] lc_count_q;
   reg [CREDIT_W-1:0] ul_lc_inflight_q;
   reg [CREDIT_W-1:0] out_credit_q;
-  reg [POSTS_W-1:0] load_data_q;
+  reg [LLRS_W-1:0] load_data_q;
 
   // unload results
   reg [LLRS_W-1:0] ul_channel;
@@ -179,11 +179,7 @@ module mt_lseq_ul (
 
   always @(posedge clk) begin
     if (rsp_take) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        load_data_q[lane*POST_W+:POST_W] <= {
-          {(POST_W - LLR_W) {rsp_lanes[lane*LLR_W+LLR_W-1]}}, rsp_lanes[lane*LLR_W+:LLR_W]
-        };
-      end
+      load_data_q <= rsp_lanes;
     end
   end
 

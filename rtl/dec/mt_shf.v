@@ -40,15 +40,16 @@ module mt_shf (
   `include "mt_code.vh"
 
   localparam POSTS_W = LANES * POST_W;
+  localparam LLRS_W = LANES * LLR_W;
   localparam LANE_STATE_W = 2 * MAG_W + CODE_DEG_W + 1;
   localparam MAG_WORD_W = LANES * LANE_STATE_W;
   localparam MAG_ADDR_W = 4;
 
-  // shift command: load flag, shift, load word
+  // shift command: channel llrs of a load, shift, load flag
   localparam SHIFT_WORD_LSB = 0;
-  localparam SHIFT_AMOUNT_LSB = POSTS_W;
-  localparam SHIFT_LOAD_LSB = POSTS_W + CODE_SHIFT_W;
-  localparam SHIFT_CMD_W = POSTS_W + CODE_SHIFT_W + 1;
+  localparam SHIFT_AMOUNT_LSB = LLRS_W;
+  localparam SHIFT_LOAD_LSB = LLRS_W + CODE_SHIFT_W;
+  localparam SHIFT_CMD_W = LLRS_W + CODE_SHIFT_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -91,6 +92,7 @@ module mt_shf (
   wire [POSTS_W-1:0] post_rdata;
   wire post_we;
   wire [POSTS_W-1:0] post_write_word;
+  reg [POSTS_W-1:0] load_word;
   wire [POSTS_W-1:0] stage1_in;
   wire [CODE_SHIFT_W-1:0] stage1_shift;
   wire [POSTS_W-1:0] stage1_rotated;
@@ -138,9 +140,18 @@ module mt_shf (
       .wdata(post_write_word)
   );
 
+  // channel llrs of a load, sign-extended
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      load_word[lane*POST_W+:POST_W] = {
+        {(POST_W - LLR_W) {seq_shift_data[SHIFT_WORD_LSB+lane*LLR_W+LLR_W-1]}},
+        seq_shift_data[SHIFT_WORD_LSB+lane*LLR_W+:LLR_W]
+      };
+    end
+  end
+
   // coarse rotation by multiples of 16 lanes
-  assign stage1_in = seq_shift_data[SHIFT_LOAD_LSB] ? seq_shift_data[SHIFT_WORD_LSB+:POSTS_W] :
-      post_rdata;
+  assign stage1_in = seq_shift_data[SHIFT_LOAD_LSB] ? load_word : post_rdata;
   assign stage1_shift = seq_shift_data[SHIFT_AMOUNT_LSB+:CODE_SHIFT_W];
   assign stage1_rotated = (stage1_in >> (stage1_shift[CODE_SHIFT_W-1-:COARSE_W] * COARSE_BITS)) |
       (stage1_in << (POSTS_W - stage1_shift[CODE_SHIFT_W-1-:COARSE_W] * COARSE_BITS));
