@@ -134,8 +134,9 @@ module mt_lseq_pf (
   end
 
   // The store's read data is in the cycle after the port, so the check node
-  // array takes it with the slot one cycle after pf_load_q. Reads of the slot,
-  // allowed from old_ready, reach the array four cycles later.
+  // array takes it with the slot one cycle after pf_load_q. old_ready is set one
+  // cycle before that, which is safe because a read reaches the array four
+  // cycles after its issue.
   mt_eb #(
       .WIDTH(1)
   ) u_load_eb (
