@@ -228,10 +228,11 @@ of a sweep and computes the CRC of a hard-decision unload.
 Reads of the next layer overlap the writes of the current one. A
 pending-write bit per block stalls a read until the block's write can no
 longer be overtaken, and the bit is cleared one cycle before the write
-reaches the memory, or when the write is dropped. Sweep reads set no bits, and the scoreboard is empty at every load.
-When an invocation stops (converged or killed), the layer being read still
-reads to its end and its writes are dropped, because a layer cut short is
-never finalized and its bits would never clear.
+reaches the memory, or when the write is dropped. Sweep reads set no bits,
+and the scoreboard is empty at every load. When an invocation stops
+(converged or killed), the layer being read still reads to its end and its
+writes are dropped, because a layer cut short is never finalized and its
+bits would never clear.
 
 The four units are joined by the channels below. Each leaves its sender
 through ``mt_eb``, whose main register is the sender's output register. No
