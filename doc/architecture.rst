@@ -404,6 +404,42 @@ No unit of the cluster (mt_lseq, mt_shf, mt_cnu, mt_synd, mt_dec_queue) has a
 path from an input other than its reset to an output, which ``make synth``
 checks for each of them.
 
+Two-reader joint detection
+--------------------------
+
+The second reader changes the sample path, the parameters and the detector's
+branch metric. The LLR array, the decoder, the slot table and the output are
+those of release 1.0, and a sector still arrives every 7,373 cycles.
+
+mt_sbuf packs both readers' samples and flags of 32 lanes into one 448-bit
+sample word, reader 0 in the low half exactly as in release 1.0. Both
+readers are stored for every sector, whatever its mode, with the release 1.0
+addressing, banking and access schedule, and the input still writes one word
+per four beats. mt_rec gates each reader's half of a word with the windows
+whose reader mask names that reader.
+
+mt_reg holds reader 1's target, predictors and DSHIFT and the reader mode in
+a block of eight registers for each of the four parameter sets, and APPLY
+copies a staging block with the rest of its set on one edge. It decodes
+EW_READERS into a two-bit mask per window, one bit a reader, and the
+recovery command carries the masks as they stand at RECOVER. The parameter
+set bus carries the new fields below the decoder's, so the shadow that
+mt_sched takes at the start beat and the detector fields of every detector
+go (bits 238 to 0) hold the mode and reader 1's parameters of the sector.
+
+Each detector engine keeps a sample buffer and a history of the two older
+samples per reader. mt_det_bm holds one ``mt_det_distance`` per reader, which
+forms the release 1.0 squared noise distance of every branch from that
+reader's samples, target and predictors. A sixth stage shifts each distance
+by its reader's DSHIFT, zeroes it where that reader's sample is erased or
+the mode leaves the reader out, and adds the two. A seventh stage adds the
+a-priori term as before. The mode is decoded once per pass into a register
+of the readers in use, and mode 3 decodes as reader 0 alone. The branch
+metric is 15 bits (the joint maximum is 11,906), the state metrics stay at
+18 bits, and the branch-metric latency grows from 6 to 7 cycles, which the
+pass absorbs: a pass takes 2,478 to 2,494 cycles in every mode
+(``make test-det``).
+
 Memories
 --------
 
