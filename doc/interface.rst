@@ -369,9 +369,10 @@ EW0, EW1, EW_CTRL and EW_READERS as they stand then. Samples inside an
 enabled window (first to last sample, inclusive) are treated as erased in
 every pass of that job, in addition to their own flags, in each reader that
 the window's EW_READERS field selects. A window whose first sample is after
-its last is empty. A recovery job is delivered in completion order, and it is
-held again if it fails. A RELEASE write frees a held slot and its tag, and a
-RELEASE of a tag that is not held is rejected with PSLVERR.
+its last is empty. A recovery job is delivered in
+completion order, and it is held again if it fails. A RELEASE write frees a
+held slot and its tag, and a RELEASE of a tag that is not held is rejected
+with PSLVERR.
 
 .. list-table::
    :header-rows: 1
