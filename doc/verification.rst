@@ -877,7 +877,7 @@ and the macro simulation models. The RTL is that of the release (c2a838b).
 
 The tests of the second reader, every release 1.0 test in reader-0 mode and
 the tests of the interface rules ran on the RTL of the integration tree at
-ec54601, with seed 1, random initial state, every bound checker and the
+f834e25, with seed 1, random initial state, every bound checker and the
 macro simulation models, through the runner with two jobs.
 
 .. list-table::
@@ -891,7 +891,7 @@ macro simulation models, through the runner with two jobs.
      - 52 passed, every cover bin of the plan hit
    * - ``make gls-test`` with ``GLS_NETLIST`` naming the RTL of the
        tree in one file, two sectors in reader-0 mode and one in joint mode
-     - passed, 22,362 cycles
+     - passed, 22,380 cycles
 
 Build time
 ~~~~~~~~~~
@@ -973,7 +973,7 @@ Use cases
        15 wrong payloads
 
 The same use case in joint mode was measured on the integration tree at
-ec54601.
+f834e25.
 
 .. list-table::
    :header-rows: 1
@@ -987,15 +987,15 @@ ec54601.
        periods, where the model averages 1.125 passes and 7.000 iterations
      - no stall after the first sector, at most 7,373 cycles a sector
      - 0 stall cycles, 7,372.8 input and 7,372.8 output cycles a sector
-       (between sectors 3 and 23, which the model decodes alike), 7,409.7
-       cycles a sector from the first to the last packet, 5,337 cycles from
-       the last beat of the first sector to its packet, 423.7 cycles per
+       (between sectors 3 and 23, which the model decodes alike), 7,410.0
+       cycles a sector from the first to the last packet, 5,355 cycles from
+       the last beat of the first sector to its packet, 426.3 cycles per
        iteration, every packet equal to the model
    * - 1, stream reads in joint mode
      - JointStream, 5 sectors at 6.25 dB without jitter, three of them with
        flagged stretches
      - as above
-     - 0 stall cycles, 7,372.8 input and 7,373.0 output cycles a sector,
+     - 0 stall cycles, 7,372.8 input and 7,372.8 output cycles a sector,
        every packet equal to the model
 
 Use case 4 is a run of the reference models alone and has no part in this
