@@ -476,7 +476,7 @@ the reader fields of the set that the sector or recovery job captured.
 
 A packet leaves a sector's decoding time after the sector's last beat, so
 the spacing of the first and the last packet of a stream also holds the
-difference of their decoding times, 424 cycles for each iteration more in
+difference of their decoding times, about 425 cycles for each iteration more in
 the last sector. The two stream tests therefore take the output rate between
 the two sectors farthest apart that the model decodes in the same passes and
 iterations, and require such a pair at least half the stream apart. They

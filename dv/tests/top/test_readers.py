@@ -86,7 +86,7 @@ class ReaderTest(SectorTest):
 
         # Packets leave a sector's decoding time after its last beat, so the output rate is taken between
         # two sectors with the same decoding work. Between any two sectors, each iteration more in the
-        # later one would add 424 cycles to the spacing without any sector waiting.
+        # later one would add about 425 cycles to the spacing without any sector waiting.
         left = [self.left_cycle(sector.tag) for sector in sectors]
         first, last = pair
         output_rate = ((left[last] - left[first]) / (last - first)
