@@ -5,8 +5,8 @@ module tb_gls_reset;
 
   `include "mt_params.vh"
 
-  localparam int IN_DATA_W = 8 * SAMPLE_W;
-  localparam int IN_USER_W = 9;
+  localparam int IN_DATA_W = READERS * 8 * SAMPLE_W;
+  localparam int IN_USER_W = 1 + READERS * 8;
   localparam int OUT_DATA_W = 128;
   localparam int OUT_KEEP_W = OUT_DATA_W / 8;
   localparam int ENC_DATA_W = 64;
