@@ -3,7 +3,7 @@
 # PNR_PARAMS_<block> gives parameters of its top as name=value words.
 PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_sbuf \
 	mt_cnu mt_shf mt_synd mt_lseq mt_det_engine mt_det_write mt_det_llr \
-	mt_det_delay
+	mt_det_delay mt_det_fetch
 
 # The decoder (some 270,000 cells) and the detector (some 1.5 million) are laid
 # out unit by unit, from the file list of their parent. Every other block is
@@ -16,6 +16,7 @@ PNR_LIST_mt_det_engine := rtl/mt_det.f
 PNR_LIST_mt_det_write := rtl/mt_det.f
 PNR_LIST_mt_det_llr := rtl/mt_det.f
 PNR_LIST_mt_det_delay := rtl/mt_det.f
+PNR_LIST_mt_det_fetch := rtl/mt_det.f
 
 # The delay line is laid out at its largest instance, the 14-bit metric delay
 # of seven stages in mt_det_llr.
