@@ -18,3 +18,8 @@ endif
 ifeq ($(PNR_UNIT),mt_shf)
 export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))../tools/mt_shf_routed_repair.tcl
 endif
+
+# timing repair of mt_sbuf after detailed routing
+ifeq ($(PNR_UNIT),mt_sbuf)
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))../tools/mt_sbuf_routed_repair.tcl
+endif
