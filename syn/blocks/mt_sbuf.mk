@@ -1,11 +1,13 @@
 # sample buffer
 PNR_LARGE_UNITS += mt_sbuf
 
-# The 204 macros take nine tenths of the area. They are fenced off a ring of
+# The 236 macros take nine tenths of the area. They are fenced off a ring of
 # 30 um along the die edge, where the port registers and their hold cells are
-# placed, and the core is grown to keep them at the same density.
-export CORE_UTILIZATION = 44
-export PLACE_DENSITY = 0.50
+# placed. The two-reader buffer has some 17,000 ends to hold against the clock
+# tree, and in a trial at 44% and a density of 0.5 the hold repair found the
+# rows beside them packed, so the core is grown and the cells spread further.
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.40
 export MT_SBUF_MACRO_RING = 30
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))mt_sbuf_macro_fence.tcl
 
