@@ -3,7 +3,7 @@
 # PNR_PARAMS_<block> gives parameters of its top as name=value words.
 PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_sbuf \
 	mt_cnu mt_shf mt_synd mt_lseq mt_det_engine mt_det_write mt_det_llr \
-	mt_det_delay mt_det_fetch
+	mt_det_delay mt_det_fetch mt_dec_queue
 
 # The decoder (some 270,000 cells) and the detector (some 1.5 million) are laid
 # out unit by unit, from the file list of their parent. Every other block is
@@ -12,6 +12,7 @@ PNR_LIST_mt_cnu := rtl/mt_dec.f
 PNR_LIST_mt_shf := rtl/mt_dec.f
 PNR_LIST_mt_synd := rtl/mt_dec.f
 PNR_LIST_mt_lseq := rtl/mt_dec.f
+PNR_LIST_mt_dec_queue := rtl/mt_dec.f
 PNR_LIST_mt_det_engine := rtl/mt_det.f
 PNR_LIST_mt_det_write := rtl/mt_det.f
 PNR_LIST_mt_det_llr := rtl/mt_det.f
@@ -21,3 +22,7 @@ PNR_LIST_mt_det_fetch := rtl/mt_det.f
 # The delay line is laid out at its largest instance, the 14-bit metric delay
 # of seven stages in mt_det_llr.
 PNR_PARAMS_mt_det_delay := WIDTH=14 DEPTH=7
+
+# The decoder's queue is laid out at its largest instance, the LLR write queue
+# of three stages in mt_lseq_ul.
+PNR_PARAMS_mt_dec_queue := WIDTH=1611 STAGES=3
