@@ -73,24 +73,38 @@ module mt_ram_sp #(
     end
   endfunction
 
-  // smallest total footprint, then fewest macros
+  // Fewest macros among the kinds within 2% of the smallest total footprint,
+  // then the smaller footprint. Many small macros cost the layout more than
+  // the percent of area that a few large ones waste.
+  function integer smallest_cost;
+    input integer kinds;
+    integer kind;
+    begin
+      smallest_cost = macro_tiles(0) * macro_area(0);
+      for (kind = 1; kind < kinds; kind = kind + 1) begin
+        if (macro_tiles(kind) * macro_area(kind) < smallest_cost) begin
+          smallest_cost = macro_tiles(kind) * macro_area(kind);
+        end
+      end
+    end
+  endfunction
+
   function integer best_kind;
     input integer kinds;
     integer kind;
     integer cost;
-    integer best_cost;
+    integer limit;
     begin
-      best_kind = 0;
-      best_cost = macro_tiles(0) * macro_area(0);
-      for (kind = 1; kind < kinds; kind = kind + 1) begin
+      limit = smallest_cost(kinds) * 102;
+      best_kind = -1;
+      for (kind = 0; kind < kinds; kind = kind + 1) begin
         cost = macro_tiles(kind) * macro_area(kind);
-        if ((cost < best_cost) || ((cost == best_cost) && (macro_tiles(
-                kind
-            ) < macro_tiles(
-                best_kind
-            )))) begin
-          best_kind = kind;
-          best_cost = cost;
+        if (cost * 100 <= limit) begin
+          if ((best_kind < 0) || (macro_tiles(kind) < macro_tiles(best_kind)) ||
+              ((macro_tiles(kind) == macro_tiles(best_kind)) &&
+               (cost < macro_tiles(best_kind) * macro_area(best_kind)))) begin
+            best_kind = kind;
+          end
         end
       end
     end
