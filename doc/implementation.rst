@@ -13,7 +13,10 @@ following. Slack is by the synthesis layout estimate, and synthesis sizes
 cells down until it is nearly zero. The headroom is the time that synthesis
 reports to spare for a build for speed, and the design rule for layout is at
 least 208 ps, a tenth of the period. No unit has a path from an input other
-than its reset to an output.
+than its reset to an output. The decoder's four units and its queue are
+synthesized on their own from the decoder's file list, so that a path from
+an input to an output inside the decoder fails the check. The RTL of each
+unit at the commit given is that of the current tree.
 
 .. list-table::
    :header-rows: 1
@@ -33,40 +36,75 @@ than its reset to an output.
      - 891
      - d49ec8a
    * - mt_sbuf
-     - 89,475
-     - 23,535
-     - 204
-     - +46.9
+     - 112,848
+     - 29,651
+     - 236
+     - +112.5
+     - 950
+     - d0e7e75
+   * - mt_lseq
+     - 109,370
+     - 22,927
+     - 0
+     - +12.9
+     - 952
+     - 252a7a4
+   * - mt_shf
+     - 46,769
+     - 7,441
+     - 97
+     - +20.7
      - 960
-     - d49ec8a
+     - 252a7a4
+   * - mt_cnu
+     - 174,327
+     - 37,914
+     - 36
+     - +17.4
+     - 855
+     - 252a7a4
+   * - mt_synd
+     - 5,942
+     - 748
+     - 0
+     - +95.5
+     - 1,035
+     - 252a7a4
+   * - mt_dec_queue
+     - 128
+     - 36
+     - 0
+     - +1,134.6
+     - 1,192
+     - 252a7a4
    * - mt_dec
-     - 273,784
-     - 52,437
+     - 297,720
+     - 57,430
      - 133
-     - +4.2
-     - 947
-     - d49ec8a
+     - +9.4
+     - 945
+     - 252a7a4
    * - mt_det
-     - 1,604,099
-     - 335,143
+     - 2,743,220
+     - 550,497
      - 80
-     - +6.3
-     - 895
-     - d49ec8a
+     - +9.5
+     - none given
+     - 397536a
    * - mt_reg
-     - 11,330
-     - 2,632
+     - 13,805
+     - 3,336
      - 0
-     - +58.3
-     - 569
-     - c2a838b
+     - +37.6
+     - 567
+     - d0e7e75
    * - mt_sched
-     - 9,358
-     - 2,261
+     - 12,602
+     - 3,213
      - 0
-     - +11.9
-     - 868
-     - d49ec8a
+     - +46.0
+     - 915
+     - 9df6659
    * - mt_out
      - 6,543
      - 1,714
@@ -75,29 +113,37 @@ than its reset to an output.
      - 1,051
      - d49ec8a
    * - mt_rec
-     - 24,096
-     - 7,264
+     - 44,871
+     - 13,156
      - 0
-     - +79.9
-     - 980
-     - d49ec8a
+     - +159.8
+     - 955
+     - 9df6659
    * - mt_top
-     - 1,988,044
-     - 422,281
-     - 427
-     - +4.1
-     - 1,016
-     - d945112
+     - 3,218,769
+     - 652,737
+     - 459
+     - +52.8
+     - none given
+     - d0e7e75
 
-Every unit has more than twice the headroom that the rule asks, so no unit
-was pipelined for it. The detector's alpha store was changed to avoid read
-and write collisions, and its recursion and the fan-out of its configuration
-were shortened on the way, which raised its headroom from 832 to 894 ps and
-its area by 9%. The unit figures come from one ``make synth`` run of every
-unit on the RTL of d49ec8a, which differs from the current RTL only in
-mt_reg's record interrupt (c2a838b), and mt_reg and the full design were
-synthesized again on the current RTL. The full design took 10.3 minutes with
-a peak of 12.7 GB.
+Every unit with a headroom figure has more than twice the 208 ps that the
+rule asks. The two-reader detector (mt_det) and the full design (mt_top)
+meet the clock by the layout estimate, with 9.5 and 52.8 ps of slack, but
+synthesis gives no headroom figure for them, so ``make synth`` stops at
+mt_det with a missing figure. A run of mt_det at a period of 1,875 ps
+(2,083 less 208) met that period by the layout estimate with 0.9 ps to
+spare, and missed it by 78 ps on the synthesis's own timing, on the release
+1.0 path from OSCALE to the scaling multiply of mt_det_llr. One engine
+alone (mt_det_engine, 166,727 cells) met 1,875 ps by the estimate with 6.7
+ps to spare. Synthesis of mt_det took 12.2 minutes with a peak of 10.9 GB,
+and of the full design 9.4 minutes.
+
+The decoder's elastic channels cost 5,000 registers over release 1.0, most
+of them the buffer of the finalized check state and of the shift commands.
+In the decoder synthesized whole the second entries of those buffers fold
+away, because their stops are constant, but in mt_cnu and mt_lseq
+synthesized alone the stops are ports and the entries stay.
 
 Layout
 ------
