@@ -287,19 +287,19 @@ Gate-level simulation
 The synthesized netlist of the full design is simulated in four states from
 unknown values, with the platform's cell models and the macro simulation
 models, without cell delays. The figures below come from the netlist of the
-current RTL (d945112, 1,988,044 cells).
+current RTL (d0e7e75, 3,218,769 cells).
 
 ``make gls-reset`` checks that ``s_axis_tready``, ``m_axis_tvalid``,
 ``m_axis_tlast``, ``m_axis_tuser``, ``pready``, ``pslverr``, ``irq``,
 ``s_axis_enc_tready``, ``m_axis_enc_tvalid`` and ``m_axis_enc_tlast`` are
-known two cycles after reset and for 64 idle cycles after that. It passed in
-20 s with a peak of 2.5 GB.
+known two cycles after reset and for 64 idle cycles after that. It passed.
 
 ``make gls-test`` runs ``dv/tests/gls/tb_gls_test.sv`` on the netlist. The
 testbench reads ID, loads and applies a parameter set and reads it back,
-pushes two jobs and sends two sectors at the full rate. It checks both
-264-beat packets beat by beat, then the status, interrupt, counter and
-record registers, against values that the model writes before the run. Any
-unknown bit on a compared output fails the test. It passed with seed 1 in
-3.0 minutes (13,511 cycles) with a peak of 3.8 GB, and with seeds 1 and 2 on
-the netlist of d49ec8a. The same testbench passes on the RTL in 17 s.
+pushes three jobs and sends three sectors at the full rate, the third in
+joint mode after both parameter blocks of the normal set are written, read
+back and applied. It checks the three 264-beat packets beat by beat, then
+the status, interrupt, counter and record registers, against values that the
+model writes before the run. Any unknown bit on a compared output fails the
+test. It passed with seed 1 in 18.8 minutes (22,380 cycles) with a peak of
+5.3 GB.
