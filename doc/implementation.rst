@@ -153,16 +153,24 @@ own parameters, the stock OpenROAD flow with the router named in ``tools/``
 and the sign-off checks of ``syn/signoff.tcl``, then proves the routed
 netlist equal to the RTL of the same parameters. Every block uses the one
 flow configuration ``syn/config.mk`` and the constraints
-``syn/constraints.sdc``. The decoder (about 270,000 cells) and the detector
-(about 1.6 million) are laid out unit by unit. mt_det_engine is one of the
-detector's 16 identical engines. The rest of the detector, its fetch and
-write units, sequencer and elastic buffers (about 100,000 cells), and the
-decoder's queue and top are not laid out. Every block is laid out at
-its shipped parameters, so no block was reduced. A block passes with every
-net routed, no violation in the router's DRC report, no negative setup or
-hold slack at the slow (WC) and fast (BC) corners, and the equivalence proof.
-Every block passes.
+``syn/constraints.sdc``. The decoder (about 300,000 cells) and the detector
+(about 2.7 million) are laid out unit by unit. mt_det_engine is one of the
+detector's 16 identical engines. mt_dec_queue is laid out at its largest
+instance (1,611 bits by 3 stages, the LLR write queue of the sequencer) and
+mt_det_delay at its largest (14 bits by 7 stages, in mt_det_llr). Every
+other block is laid out at its shipped parameters, and no block was reduced.
+A block passes with every net routed, no violation in the router's DRC
+report, no negative setup or hold slack at the slow (WC) and fast (BC)
+corners, and the equivalence proof. Every block of the table passes.
 ``scripts/pnr_report.py`` checks every block's reports and prints the table.
+
+mt_det's own logic (its sequencer, the engines' configuration copies and
+its elastic buffers) and mt_dec's own logic are not laid out. mt_dec holds
+no logic of its own beyond the wiring of its four units and one OR of two
+stops. mt_det's own logic can only be laid out with the 16 engines as
+abstracts, and the engine layout routes on M7, which leaves the parent no
+layer to reach the engine's M6 supply pins, so the engine must first be laid
+out again with its signals below M7.
 
 .. list-table::
    :header-rows: 1
@@ -182,26 +190,26 @@ Every block passes.
      - passes
      - b8b57e6
    * - mt_rec
-     - 24,096
+     - 44,871
      - 0
-     - +846.7 / +1,150.7
-     - +58.6 / +17.6
+     - +680.0 / +1,077.2
+     - +65.1 / +20.1
      - passes
-     - 967b4c2
+     - 9df6659
    * - mt_reg
-     - 11,330
+     - 13,805
      - 0
-     - +199.7 / +748.7
-     - +62.2 / +19.7
+     - +216.1 / +660.5
+     - +61.2 / +19.0
      - passes
-     - a5aad4d
+     - d0e7e75
    * - mt_sched
-     - 9,358
+     - 12,602
      - 0
-     - +360.8 / +921.2
-     - +64.1 / +18.4
+     - +396.8 / +943.8
+     - +60.3 / +20.2
      - passes
-     - beb8aea
+     - 0dd326b
    * - mt_out
      - 6,543
      - 0
@@ -210,47 +218,82 @@ Every block passes.
      - passes
      - dd58272
    * - mt_sbuf
-     - 89,475
-     - 204
-     - +9.3 / +808.5
-     - +56.1 / +10.0
+     - 112,848
+     - 236
+     - +7.0 / +771.0
+     - +47.5 / +17.4
      - passes
-     - 9a01fa4
+     - 0dd326b
    * - mt_lseq
-     - 104,728
+     - 109,370
      - 0
-     - +142.2 / +529.9
-     - +46.2 / +13.2
+     - +138.8 / +858.6
+     - +40.2 / +12.5
      - passes
-     - beb8aea
+     - 252a7a4
    * - mt_cnu
-     - 139,979
+     - 174,327
      - 36
-     - +1.8 / +475.5
-     - +78.4 / +15.7
+     - +9.5 / +717.6
+     - +54.4 / +7.0
      - passes
-     - d2b5327
+     - 252a7a4
    * - mt_shf
-     - 36,475
+     - 46,769
      - 97
-     - +15.7 / +747.1
-     - +53.3 / +5.5
+     - +99.7 / +787.9
+     - +59.5 / +13.8
      - passes
-     - 201d591
+     - 252a7a4
    * - mt_synd
-     - 7,023
+     - 5,942
      - 0
-     - +553.7 / +1,000.7
-     - +32.3 / +11.4
+     - +637.6 / +1,050.3
+     - +33.7 / +11.1
      - passes
-     - dd58272
+     - 252a7a4
+   * - mt_dec_queue
+     - 30,753
+     - 0
+     - +922.1 / +1,145.9
+     - +65.9 / +20.7
+     - passes
+     - 252a7a4
    * - mt_det_engine
-     - 93,941
+     - 166,727
      - 5
-     - +480.8 / +1,115.9
-     - +37.0 / +2.6
+     - +404.5 / +1,029.7
+     - +32.3 / +8.8
      - passes
-     - d2b5327
+     - 397536a
+   * - mt_det_fetch
+     - 21,263
+     - 0
+     - +267.3 / +563.5
+     - +25.9 / +13.6
+     - passes
+     - 9df6659
+   * - mt_det_write
+     - 35,510
+     - 0
+     - +375.1 / +681.6
+     - +31.7 / +13.7
+     - passes
+     - cf83ff1
+   * - mt_det_llr
+     - 7,483
+     - 0
+     - +161.1 / +811.8
+     - +47.2 / +11.9
+     - passes
+     - 0dd326b
+   * - mt_det_delay
+     - 197
+     - 0
+     - +1,189.8 / +1,304.8
+     - +37.1 / +15.9
+     - passes
+     - cf83ff1
 
 Port inputs reach their first register before the clock does, by the
 insertion delay of the tree, so hold repair pads the inputs after the clock
@@ -259,15 +302,19 @@ mt_sbuf, mt_cnu, mt_shf and mt_det_engine) build their clock tree to a 30 ps
 skew limit, and their hold repair may use the kit's delay cells. The
 settings of one block are kept in ``syn/blocks/<block>.mk``:
 
-- mt_sbuf places its 204 macros at full size inside a 30 um ring along the
+- mt_sbuf places its 236 macros at full size inside a 30 um ring along the
   die edge, where its port registers and their hold cells sit, and takes its
   clock on M7 at the centre of the die. That pin cut the latest clock latency
   from 787 to about 500 ps. The parent must bring the clock down to M7 at the
-  middle of the block.
+  middle of the block. Its core runs at 40% utilization and a placement
+  density of 0.40, so that the hold cells of the wider two-reader ports find
+  room.
 - mt_cnu runs on a 60% die, which shortens its tree, and lets the hold hook
-  place delay cells first. mt_cnu and mt_shf repair their timing once more
-  on the extracted wires after detailed routing, where the sign-off had
-  found paths 10 to 27 ps worse than global routing had estimated.
+  place delay cells first. mt_cnu, mt_shf and mt_sbuf repair their timing
+  once more on the extracted wires after detailed routing, where the
+  sign-off had found paths 10 to 27 ps worse than global routing had
+  estimated. The first layout of the two-reader mt_sbuf missed setup at WC
+  by 17.4 ps without that repair.
 - The register files of mt_cnu, mt_shf and mt_det_engine have 24 nm pin
   stubs beside the macro's own supply straps. mt_cnu and mt_det_engine move
   each register file by at most 72 nm so that its pins lie between the M5
@@ -275,11 +322,16 @@ settings of one block are kept in ``syn/blocks/<block>.mk``:
   columns during detailed routing.
 - mt_shf keeps its macros 25 um inside the die edge, so that the routes from
   its 8,000 pins have room.
+- mt_det_fetch runs at 20% utilization with pins on M4 to M7, because its
+  10,000 pins did not fit the edge of a 40% die.
 
-The slow-corner setup slack of mt_sbuf (+9.3 ps), mt_cnu (+1.8 ps) and
-mt_shf (+15.7 ps) is thin, so a change of their netlists can turn it
-negative. The RTL of each block is unchanged from the commit named to the
-current tree. A run took 1.7 to 30 minutes and at most 4 GB.
+The slow-corner setup slack of mt_sbuf (+7.0 ps) and mt_cnu (+9.5 ps) is
+thin, so a change of their netlists can turn it negative. The RTL of each
+block is unchanged from the commit named to the current tree (d0e7e75).
+mt_enc and mt_out were not laid out again, because neither their RTL nor the
+definitions they use changed. Synthesized alone, mt_det_fetch has 200 paths
+from an input to an output and mt_det_write 4, which inside mt_det end in
+elastic buffers, so mt_det has none. A run took 1 to 31 minutes.
 
 Gate-level simulation
 ---------------------
