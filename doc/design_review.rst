@@ -99,7 +99,7 @@ Findings
      - 1R1W register-file macros for every memory read and written in one
        cycle.
      - synthesis of mt_dec with the register-file macros (``make synth``), cycles per iteration at the top level
-     - met, 423.7 cycles
+     - met, 426.2 cycles
    * - R11
      - In in-order mode a hard sector at its caps fills the six slots and
        the input waits about one sector.

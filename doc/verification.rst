@@ -958,8 +958,8 @@ Use cases
    * - 3, decoder budget
      - every test, from the layer counters
      - at most 480 cycles per iteration
-     - 423.7 over 1,980 layers in StreamLineRate (long set), 420.9 to
-       423.8 in every other test
+     - 426.2 over 1,980 layers in StreamLineRate (long set), 421.8 to
+       426.5 in every other test, with the decoder's elastic channels
    * - 5, recovery
      - RecoveryWindows, RecoveryTwoWindows
      - recovers whenever the model does
