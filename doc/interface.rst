@@ -342,6 +342,10 @@ An ABORT write names a tag.
      - the packet ends at its next beat, which has TLAST and status ABORTED
    * - held
      - the slot is released, no packet
+   * - bound to a sector already aborted by an earlier ABORT, from the
+       access after that ABORT until its packet has left
+     - IRQ_STATUS.ABORT_UNKNOWN, nothing else. The sector leaves once, as
+       the first ABORT decided, and no counter changes
    * - reserved after a queued abort, whether or not its ABORTED packet has
        left
      - IRQ_STATUS.ABORT_UNKNOWN, the tag stays reserved
@@ -355,6 +359,11 @@ the same tag may end in either of the first two rows, and the tag leaves
 exactly once as ABORTED in both. An abort that meets the completion or the
 last beat of its sector may end in any row that matches a state the tag
 passes through, and the tag leaves exactly once.
+
+An ABORT never ends a sector twice. Once the packet of an aborted sector has
+left, or a held tag has been released, the tag is not in use, and a further
+ABORT of it sets ABORT_UNKNOWN, also within the 8 cycles after the last beat
+in which the tag becomes free.
 
 Recovery
 --------
@@ -689,6 +698,10 @@ Meeting requests
      - order free, one ABORTED packet either way
    * - abort and the completion, release or last beat of its sector
      - order free, the tag leaves once
+   * - second ABORT of a tag and the kill or the ABORTED packet of the
+       first
+     - the second ABORT sets ABORT_UNKNOWN in either order and has no
+       other effect
    * - push of a tag and the last beat of its previous packet within 8
        cycles
      - order free, accepted or rejected
