@@ -776,6 +776,10 @@ class TopModel:
         self.count("PASSES", last["passes"])
         held = (sector.job is not None and sector.job.hold and status in (FAILED, MISCORRECTED)
                 and not sector.slotless)
+        # an abort that met the last beat takes the held row, so the slot is released at once
+        if held and sector.abort_cycle is not None:
+            held = False
+            self.released[tag] = packet.last_cycle
         if held:
             self.held[tag] = packet.last_cycle
             self.held_sectors[tag] = sector
