@@ -181,9 +181,9 @@ module mt_reg_tags #(
   wire release_ok = write_release;
   wire recover_ok = write_recover;
 
-  // a reserved tag has no job left to abort, so its abort is flagged like
-  // that of a tag not in use
-  assign abort_unknown = write_abort && !wr_queued && !wr_held && !wr_bound;
+  // a reserved tag, or a bound one whose kill is already sent, has no job left to abort
+  assign abort_unknown = write_abort && !wr_queued && !wr_held &&
+      (!wr_bound || |(wr_bound_hit & abort_sent_q));
 
   // first free queue entry
   reg [QUEUE_INDEX_W-1:0] push_index;
