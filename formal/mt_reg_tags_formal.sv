@@ -238,6 +238,7 @@ module mt_reg_tags_formal #(
   logic [4:0] rtl_aborted;
   logic [2:0] rtl_bound;
   logic [2:0] rtl_held;
+  logic rtl_killed;
 
   // the watched tag waits in at most one queue entry
   logic [QUEUE_DEPTH-1:0] watch_queued;
@@ -261,6 +262,7 @@ module mt_reg_tags_formal #(
     rtl_aborted = '0;
     rtl_bound = '0;
     rtl_held = '0;
+    rtl_killed = 1'b0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       if (u_tags.queue_used_q[i] && u_tags.queue_aborted_q[i] &&
           u_tags.queue_tag_q[i] == watch_tag) begin
@@ -280,6 +282,9 @@ module mt_reg_tags_formal #(
       if (u_tags.held_q[s] && u_tags.held_tag_q[s] == watch_tag) begin
         rtl_held = rtl_held + 1'b1;
       end
+      if (u_tags.bound_q[s] && u_tags.bound_tag_q[s] == watch_tag && u_tags.abort_sent_q[s]) begin
+        rtl_killed = 1'b1;
+      end
     end
   end
 
@@ -289,6 +294,7 @@ module mt_reg_tags_formal #(
       l_aborted : assert (rtl_aborted == 5'(u_chk.aborted_q[0]));
       l_bound : assert (rtl_bound == 3'(u_chk.bound_q[0]));
       l_held : assert (rtl_held == 3'(u_chk.held_q[0]));
+      l_killed : assert (rtl_killed == u_chk.killed_q[0]);
       l_reserved : assert (u_tags.reserved_q[watch_tag] == u_chk.reserved_q[0]);
       l_single : assert (3'(u_chk.queued_q[0]) + 3'(u_chk.bound_q[0]) + 3'(u_chk.held_q[0]) <=
                          3'd1);
@@ -443,6 +449,7 @@ module mt_reg_tags_formal #(
       c_slotless : cover (reg_qab_valid && !reg_qab_stop && reg_qab_data == watch_tag);
       c_recover : cover (rcmd_xfer && rcmd_tag == watch_tag);
       c_held : cover (rec_keep_held && rec_tag == watch_tag);
+      c_abort_again : cover (write_abort && wr_tag == watch_tag && u_chk.killed_q[0]);
     end
   end
 
@@ -459,6 +466,7 @@ module mt_reg_tags_formal #(
       .write_release(write_release),
       .write_recover(write_recover),
       .write_unreserve(write_unreserve),
+      .abort_unknown(abort_unknown),
       .lkp_valid(sch_lkp_valid),
       .lkp_stop(sch_lkp_stop),
       .lkp_tag(lkp_tag),

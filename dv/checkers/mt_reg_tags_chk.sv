@@ -14,6 +14,7 @@ module mt_reg_tags_chk #(
     input wire write_release,
     input wire write_recover,
     input wire write_unreserve,
+    input wire abort_unknown,
     input wire lkp_valid,
     input wire lkp_stop,
     input wire [7:0] lkp_tag,
@@ -44,6 +45,8 @@ module mt_reg_tags_chk #(
   logic [1:0] bound_q[TRACKED];
   logic [TRACKED-1:0] reserved_q;
   logic [TRACKED-1:0] held_q;
+  // bound and aborted since the binding, so the kill is on its way
+  logic [TRACKED-1:0] killed_q;
 
   function automatic int index(input logic [7:0] tag);
     return WATCH_ONE ? 0 : int'(tag);
@@ -70,12 +73,15 @@ module mt_reg_tags_chk #(
       end
       reserved_q <= '0;
       held_q <= '0;
+      killed_q <= '0;
     end else begin
       for (int t = 0; t < TRACKED; t++) begin
         automatic logic [7:0] tag = WATCH_ONE ? watch_tag : 8'(t);
         automatic logic abort_queued = write_abort && wr_tag == tag && queued_q[t] != '0;
         automatic logic abort_held = write_abort && wr_tag == tag && queued_q[t] == '0 &&
             held_q[t];
+        automatic logic abort_bound = write_abort && wr_tag == tag && queued_q[t] == '0 &&
+            !held_q[t] && bound_q[t] != '0;
         automatic logic pop = lkp_job && lkp_tag == tag || abort_queued;
         queued_q[t] <= queued_q[t] + (write_push && wr_tag == tag) - pop;
         aborted_q[t] <= aborted_q[t] + abort_queued - (qab_xfer && qab_tag == tag);
@@ -92,6 +98,13 @@ module mt_reg_tags_chk #(
         end
         if (rec_keep_held && rec_tag == tag) begin
           held_q[t] <= 1'b1;
+        end
+        if (abort_bound) begin
+          killed_q[t] <= 1'b1;
+        end
+        if (lkp_job && lkp_tag == tag || write_recover && wr_new_tag == tag ||
+            rec_take && rec_slotted && rec_tag == tag) begin
+          killed_q[t] <= 1'b0;
         end
       end
     end
@@ -120,6 +133,13 @@ module mt_reg_tags_chk #(
   a_rec_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(rec_take && rec_slotted && follows(rec_tag)) || bound_q[index(rec_tag)] == 2'd1);
+
+  // an ABORT finds a job to end only in the queue, in a slot not yet
+  // aborted, or held
+  a_abort_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(write_abort && follows(wr_tag)) || abort_unknown == (queued_q[index(wr_tag)] == '0 &&
+    !held_q[index(wr_tag)] && (bound_q[index(wr_tag)] == '0 || killed_q[index(wr_tag)])));
 
 endmodule
 

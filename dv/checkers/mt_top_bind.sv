@@ -370,6 +370,7 @@ bind mt_reg_tags mt_reg_tags_chk u_tags_chk (
     .write_release(write_release),
     .write_recover(write_recover),
     .write_unreserve(write_unreserve),
+    .abort_unknown(abort_unknown),
     .lkp_valid(sch_lkp_valid),
     .lkp_stop(sch_lkp_stop),
     .lkp_tag(sch_lkp_data[LKP_TAG_LSB+:TAG_W]),
