@@ -1,6 +1,8 @@
 """Control cluster tests: mt_reg, mt_sched and mt_out with stand-ins for the
 sample buffer, the detector, the decoder and the hard-decision reads."""
 
+import collections
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -489,6 +491,223 @@ async def test_abort_states(dut):
         if not env.events[kind]:
             env.error(f"no {kind} seen")
     env.check_all(aborted=aborted)
+    env.finish()
+
+
+@cocotb.test()
+async def test_abort_again(dut):
+    """A second ABORT of an aborted sector sets ABORT_UNKNOWN and nothing else, in every state."""
+    env = await start_env(dut, poll=False, timeout=200000)
+    aborted = set()
+    either = set()
+    kills = collections.Counter()
+
+    async def count_kills():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.reg_cmd_valid.value) or int(dut.reg_cmd_stop.value):
+                continue
+            data = int(dut.reg_cmd_data.value)
+            if bits(data, P["CMD_KIND_LSB"], 2) == P["CMD_ABORT"]:
+                kills[bits(data, P["CMD_TAG_LSB"], 8)] += 1
+
+    cocotb.start_soon(count_kills())
+
+    async def abort(tag, first, clear=True):
+        if clear:
+            await env.write(IRQ_STATUS, IRQ_ABORT_UNKNOWN)
+        _, slverr, cycle = await env.apb(ABORT, True, tag)
+        if slverr:
+            env.error(f"ABORT {tag} with PSLVERR")
+        unknown = bool(await irq_bits(env) & IRQ_ABORT_UNKNOWN)
+        if first is not None and unknown != (not first):
+            env.error(f"tag {tag}: {'first' if first else 'second'} ABORT left ABORT_UNKNOWN {int(unknown)}")
+        return cycle
+
+    async def twice(tag):
+        await abort(tag, True)
+        await abort(tag, False)
+        aborted.add(tag)
+
+    # arriving: the second ABORT meets the kill of the sample buffer
+    await env.push(170)
+    env.add_sector(Sector(tag=170, fill=600))
+    await env.until(lambda: env.sectors[170].started, what="tag 170 start")
+    await env.cycles(20)
+    await twice(170)
+    await env.cycles(40)
+    await abort(170, False)
+
+    # waiting for and inside the detector
+    await env.push(171)
+    await env.push(172)
+    env.add_sector(Sector(tag=171, fill=5, det_latency=500))
+    env.add_sector(Sector(tag=172, fill=5, det_latency=10))
+    await env.until(lambda: env.sectors[172].filled and env.det_job and env.det_job["tag"] == 171,
+                    what="tag 172 waiting")
+    await env.cycles(10)
+    await twice(172)
+    await twice(171)
+    await env.cycles(30)
+    await abort(171, False)
+
+    # waiting for and inside the decoder
+    await env.push(173)
+    await env.push(174)
+    env.add_sector(Sector(tag=173, fill=5, det_latency=5, dec_latency=500))
+    env.add_sector(Sector(tag=174, fill=5, det_latency=5))
+    await env.until(lambda: env.dec_job and env.dec_job["tag"] == 173 and env.det_job is None
+                    and getattr(env.sectors[174], "det_passes", 0) == 1, what="tag 174 waiting")
+    await env.cycles(20)
+    await twice(174)
+    await twice(173)
+    await env.settle()
+    await abort(173, False)
+    await env.drain_records()
+
+    # completed, ABORTED beat not started while another packet holds the output
+    env.tready_chance = 0.0
+    await env.push(175)
+    await env.push(176)
+    env.add_sector(Sector(tag=175, fill=5))
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="tag 175 output")
+    env.add_sector(Sector(tag=176, fill=5))
+    await env.until(lambda: env.sectors[176].done_cycle is not None, what="tag 176 decoded")
+    await env.cycles(10)
+    await twice(176)
+    await env.cycles(20)
+    await abort(176, False)
+    env.tready_chance = 0.9
+    await env.settle()
+    if len(env.packets_of(176)) != 1 or len(env.packets_of(176)[0].beats) != 1:
+        env.error("tag 176 should leave as one status-only beat")
+
+    # packet in progress, and its cut beat stalled by backpressure
+    env.tready_chance = 0.3
+    await env.push(177)
+    env.add_sector(Sector(tag=177, fill=5))
+    await env.until(lambda: len(env.beats) > 20, what="tag 177 in progress")
+    await abort(177, True)
+    env.tready_chance = 0.0
+    await abort(177, False)
+    await env.cycles(20)
+    await abort(177, False)
+    aborted.add(177)
+    env.tready_chance = 0.9
+    await env.settle()
+    cut = env.packets_of(177)
+    if len(cut) != 1 or not 20 < len(cut[0].beats) < 264 or cut[0].first_status != GOOD:
+        env.error("tag 177 should be cut short once")
+
+    # after the ABORTED packet has left, and within its free window
+    await env.push(178)
+    env.add_sector(Sector(tag=178, fill=5, det_latency=300))
+    await env.until(lambda: env.det_job and env.det_job["tag"] == 178, what="tag 178 detector")
+    await twice(178)
+    await env.settle()
+    await env.cycles(20)
+    await abort(178, False)
+    env.tready_chance = 1.0
+    await env.push(179)
+    env.add_sector(Sector(tag=179, fill=5, det_latency=300))
+    await env.until(lambda: env.det_job and env.det_job["tag"] == 179, what="tag 179 detector")
+    await twice(179)
+    await env.write(IRQ_STATUS, IRQ_ABORT_UNKNOWN)
+    await env.until(lambda: env.packets_of(179), what="tag 179 packet")
+    cycle = await abort(179, False, clear=False)
+    if cycle - env.packets_of(179)[0].cycle > 8:
+        env.error(f"ABORT of tag 179 {cycle - env.packets_of(179)[0].cycle} cycles after its last beat")
+    env.tready_chance = 0.9
+    await env.settle()
+    await env.drain_records()
+
+    # held: the first ABORT releases the slot, a second finds nothing
+    await env.push(180, hold=True)
+    env.add_sector(Sector(tag=180, script=[("conv", 3, False)]))
+    await env.settle()
+    await abort(180, True)
+    await abort(180, False)
+    await env.cycles(20)
+    await abort(180, False)
+    status, _ = await env.read(STATUS)
+    if status >> 16 & 0xFF:
+        env.error(f"STATUS {status:#x} after aborting a held tag twice")
+    if not await env.write(RELEASE, 180):
+        env.error("RELEASE of tag 180 accepted after its ABORT")
+
+    # queued: the tag stays reserved, before and after its slotless packet
+    await env.push(181)
+    await abort(181, True)
+    await abort(181, False)
+    await env.push(181, expect_ok=False)
+    await env.until(lambda: env.packets_of(181), what="slotless abort packet")
+    await abort(181, False)
+    await env.push(181, expect_ok=False)
+    await env.write(TAG_UNRESERVE, 181)
+    await env.settle()
+    slotless = env.packets_of(181)
+    if len(slotless) != 1 or slotless[0].status != ABORTED or not slotless[0].status_only:
+        env.error("tag 181 should leave once as a slotless abort")
+    await env.drain_records()
+
+    # the first ABORT meets the binding, the second follows at once
+    for offset in range(-6, 4):
+        tag = 190 + offset
+        await env.push(tag)
+        await env.until(lambda: env.granted is not None and env.filling is None, what="grant")
+        await ReadOnly()
+        env.add_sector(Sector(tag=tag, fill=30, start_at=env.cycle + 12))
+        await env.cycles(max(12 + offset - 4, 0))
+        await abort(tag, None)
+        await abort(tag, False)
+        aborted.add(tag)
+        await env.settle()
+        await env.drain_records()
+
+    # the first ABORT meets a done, a completion or the last beat, of held sectors too
+    env.tready_chance = 1.0
+    tag = 200
+    for kind in ("ddone", "cdone", "rel"):
+        for offset in range(-3, 4):
+            for hold in (False, True):
+                tag += 1
+                await env.push(tag, hold=hold)
+                sector = env.add_sector(Sector(tag=tag, fill=40, det_latency=40, dec_latency=40,
+                                               script=[("conv", 2, hold)]))
+                if kind == "ddone":
+                    await env.until(lambda: env.det_job and env.det_job["tag"] == sector.tag, what="det go")
+                    delay = 40 - 6 + offset
+                elif kind == "cdone":
+                    await env.until(lambda: env.dec_job and env.dec_job["tag"] == sector.tag, what="dec go")
+                    delay = 40 - 6 + offset
+                else:
+                    await env.until(lambda: env.beats and env.beats[0][1] & 0xFF == sector.tag,
+                                    what="first beat")
+                    delay = 263 - 3 + offset
+                await env.cycles(max(delay, 0))
+                await abort(tag, None)
+                await abort(tag, False)
+                either.add(tag)
+                await env.settle()
+                status, _ = await env.read(STATUS)
+                if status >> 16 & 0xFF:
+                    env.error(f"tag {tag}: STATUS {status:#x}, a slot is held after its ABORT")
+                if not await env.write(RELEASE, tag):
+                    env.error(f"RELEASE of tag {tag} accepted after its ABORT")
+                await env.drain_records()
+
+    # one kill per bound sector, whatever the number of ABORTs
+    for tag, count in sorted(kills.items()):
+        if count > 1:
+            env.error(f"tag {tag}: {count} kills sent")
+    for tag in (170, 171, 172, 173, 174, 176, 177, 178, 179):
+        if kills[tag] != 1:
+            env.error(f"tag {tag}: {kills[tag]} kills sent, expected one")
+    env.check_all(aborted=aborted, either=either)
+    if len(env.packets_of(180)) != 1 or env.packets_of(180)[0].status != MISCORRECTED:
+        env.error("tag 180 should leave once as MISCORRECTED")
+    await env.check_counters()
     env.finish()
 
 
