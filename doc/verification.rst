@@ -101,7 +101,8 @@ every allowed outcome within 16 cycles of the meeting requests: a push of a
 tag whose packet has just left, a full queue that has just drained, an
 abort that meets the binding of its tag (either row, with SECTORS counted
 or not), and an abort that meets a completion or a packet (a status-only
-ABORTED beat, a packet cut at its next beat, or the whole packet). A push
+ABORTED beat, a packet cut at its next beat, or the whole packet, after
+which a sector with hold-on-fail is released rather than held). A push
 within 16 cycles of the start beat of its own sector is a fault of the
 stimulus, and the model stops the test. SECTORS is checked to count bound
 sectors only, never a recovery job. Every read is checked to have no bit set
@@ -829,15 +830,23 @@ checker follows tags.
        only)
      - unbounded
      - smtbmc bitwuzla, k-induction
+   * - mt_reg_tags
+     - an ABORT sets ABORT_UNKNOWN exactly when its tag is not queued, not
+       held, and not bound to a sector that no earlier ABORT has aborted
+     - ``a_abort_unknown``
+     - unbounded
+     - smtbmc bitwuzla, k-induction
 
 Each script also has a cover task that reaches a held slot, a recovery, a
 slotless abort, a cut packet, a start of a killed entry, two in-order
-entries waiting together, and a tag pushed again after it was released from
-its slot or after its slotless abort left. Each checker was seen to fire in the
+entries waiting together, a tag pushed again after it was released from
+its slot or after its slotless abort left, and a second ABORT of a bound
+sector already aborted. Each checker was seen to fire in the
 control-cluster unit test on a fault planted in a scratch copy:
 ``a_killed_beat`` when the output unit kept the status of a killed entry,
-``a_unknown_not_queued`` when a queue entry never matched a lookup, and
-``a_push_free`` when a push ignored a reserved tag.
+``a_unknown_not_queued`` when a queue entry never matched a lookup,
+``a_push_free`` when a push ignored a reserved tag, and ``a_abort_unknown``
+when a second ABORT of a bound sector left ABORT_UNKNOWN clear.
 
 Running
 -------
