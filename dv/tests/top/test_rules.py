@@ -4,7 +4,7 @@ from cocotb.triggers import RisingEdge
 
 from encoder import SHORT
 from mtmodel import tlm
-from mtmodel.sector import FAILED, GOOD, MISCORRECTED as MISCORRECTED_STATUS, run_sector
+from mtmodel.sector import ABORTED, FAILED, GOOD, MISCORRECTED as MISCORRECTED_STATUS, run_sector
 from stimulus import MISCORRECTED, NOISE
 from stream import FULL
 from test_top import ALL_SLOTS, NUM_SLOTS, PUSH_LEAD, EncoderTest
@@ -604,3 +604,263 @@ class CounterWrap(RuleTest):
         await self.read(tlm.IRQ_STATUS)
         for tag in aborted:
             await self.write(tlm.TAG_UNRESERVE, tag)
+
+
+@pyuvm.test()
+class AbortTwice(RuleTest):
+    """A second ABORT of an aborted sector, on the next access, while the kill is in flight and after the packet left."""
+
+    tag = 90
+    # beats taken before an abort that meets the sector arriving
+    arriving_beats = 1000
+    # cycles after the last beat, with the sector in the detector or the decoder
+    decoding_delay = 100
+    # cycles between the two ABORTs while the output is held
+    held_gap = 200
+    # beats of the data packet taken before an abort that meets it in progress
+    packet_beats = 8
+    # a sector whose packet is held at the output ahead of the aborted one
+    blocker_tag = 91
+    # cycles after the last beat by which the sector has long finished decoding; it needs about 3,800
+    decoded_delay = 8000
+
+    def log_abort_unknown(self):
+        """Keeps the model's ABORT_UNKNOWN after every access, by the edge that ended the access."""
+        self.unknown_after = {}
+        scoreboard = self.env.scoreboard
+        check = scoreboard.apb_in.target
+
+        def logged(item):
+            check(item)
+            self.unknown_after[item.cycle] = int(bool(self.model.irq_status & tlm.IRQ_ABORT_UNKNOWN))
+
+        scoreboard.apb_in.target = logged
+
+    def ready(self, value):
+        # the sink at probability one never drives m_axis_tready, so the test does
+        self.dut.m_axis_tready.value = int(value)
+
+    def bound(self):
+        sectors = [sector for sector in self.model.sectors if sector.tag == self.tag]
+        return sectors[-1] if sectors else None
+
+    async def read_counters(self):
+        values = {}
+        for index, name in enumerate(tlm.COUNTER_NAMES):
+            values[name] = (await self.read(tlm.COUNTERS + 4 * index)).rdata
+        return values
+
+    async def begin(self, name):
+        """Reads the counters with the block idle, then pushes the tag again."""
+        await self.quiesce()
+        self.counts = await self.read_counters()
+        self.model_counts = {counter: self.model.counters[counter][0] for counter in tlm.COUNTER_NAMES}
+        self.cleared = await self.write(tlm.IRQ_STATUS, tlm.IRQ_MASK)
+        self.expect(self.model.tag_in_use(self.tag, cycle_now()) is False,
+                    f"{name}: the model holds tag {self.tag} in use before it is pushed again")
+        await self.push(self.tag, expect=True)
+        await self.cycles(PUSH_LEAD)
+        self.first_packet = len(self.env.scoreboard.packets)
+        self.logger.info(f"case {name}")
+        return self.stim.sector(self.tag, label=name)
+
+    async def arriving(self, sector):
+        await self.wait_for(lambda: sector.accepted >= self.arriving_beats)
+
+    async def decoding(self, sector):
+        await self.wait_for(lambda: sector.last_cycle is not None)
+        await self.cycles(self.decoding_delay)
+
+    def check_irq(self, name, first, second):
+        """irq with ABORT_UNKNOWN alone enabled, against the model, and the model against the rule."""
+        clear = self.unknown_after.get(self.cleared.cycle)
+        after_first = self.unknown_after.get(first.cycle)
+        after_second = self.unknown_after.get(second.cycle)
+        self.expect((clear, after_first, after_second) == (0, 0, 1),
+                    f"{name}: the model's ABORT_UNKNOWN is {clear} after the clear, {after_first} after the first "
+                    f"ABORT and {after_second} after the second, expected 0, 0 and 1")
+        expected = {first.cycle: clear}
+        expected.update({cycle: after_first for cycle in range(first.cycle + 1, second.cycle + 1)})
+        expected[second.cycle + 1] = after_second
+        wrong = [(cycle, self.irq_log.get(cycle), value) for cycle, value in sorted(expected.items())
+                 if self.irq_log.get(cycle) != value]
+        self.expect(not wrong, f"{name}: ABORTs end at cycles {first.cycle} and {second.cycle}, irq (cycle, seen, "
+                               f"expected) {wrong[:4]}")
+
+    async def end(self, name, first, second, others=None):
+        """The tag left once as ABORTED, and irq, IRQ_STATUS, counters and records follow the model.
+
+        others gives the counts of the packets of other tags in the case.
+        """
+        others = others or {}
+        await self.quiesce()
+        self.check_irq(name, first, second)
+        packets = [packet for packet in self.env.scoreboard.packets[self.first_packet:] if packet[2] & 0xFF == self.tag]
+        statuses = [tlm.tuser_fields(user)["status"] for _, _, user, _ in packets]
+        self.expect(statuses == [ABORTED], f"{name}: tag {self.tag} left with statuses {statuses}, expected one "
+                                           f"ABORTED packet")
+        self.logger.info(f"{name}: ABORTs at cycles {first.cycle} and {second.cycle}, packets (first cycle, last cycle, "
+                         f"beats, last TUSER) {[(start, stop, beats, hex(user)) for start, stop, user, beats in packets]}")
+
+        # the model compares whole registers while the block is idle
+        self.require(self.model.quiescent, f"{name}: the model is not idle")
+        await self.read(tlm.IRQ_STATUS)
+        await self.read(tlm.STATUS)
+        counts = await self.read_counters()
+        for counter in tlm.COUNTER_NAMES:
+            seen = (counts[counter] - self.counts[counter]) & tlm.MASK32
+            modelled = self.model.counters[counter][0] - self.model_counts[counter]
+            self.expect(seen == modelled, f"{name}: {counter} went up by {seen}, the model by {modelled}")
+            if counter not in ("ITERATIONS", "PASSES"):
+                rule = int(counter in ("SECTORS", "ABORTED")) + others.get(counter, 0)
+                self.expect(modelled == rule, f"{name}: the model counts {modelled} in {counter}, expected {rule}")
+        for _ in range(2 + sum(others.values())):
+            item = await self.read(tlm.REC0)
+            if not item.rdata >> 31:
+                break
+            await self.read(tlm.REC1)
+            await self.write(tlm.REC_POP, 0)
+        self.expect(not self.model.records, f"{name}: {len(self.model.records)} records left in the model")
+
+    async def consecutive(self, name, wait):
+        sector = await self.begin(name)
+        sender = self.start_send([sector])
+        await wait(sector)
+        first = await self.abort(self.tag)
+        second = await self.abort(self.tag, gap=0)
+        self.expect_consecutive(first, second, name)
+        self.require(self.bound().first_cycle is None, f"{name}: the packet started before the second ABORT")
+        await sender
+        await self.end(name, first, second)
+
+    async def held(self, name, wait):
+        """Both ABORTs while the output is held, so the ABORTED packet cannot leave between them."""
+        sector = await self.begin(name)
+        self.ready(0)
+        sender = self.start_send([sector])
+        await wait(sector)
+        first = await self.abort(self.tag)
+        await self.cycles(self.held_gap)
+        second = await self.abort(self.tag)
+        self.require(self.bound().first_cycle is None, f"{name}: the packet started before the second ABORT")
+        if wait == self.arriving:
+            self.require(sector.last_cycle is None, f"{name}: the sector ended before the second ABORT")
+        self.ready(1)
+        await sender
+        await self.end(name, first, second)
+
+    async def offered(self, name):
+        """The data packet is offered and held at a closed output, then both ABORTs."""
+        dut = self.dut
+        sector = await self.begin(name)
+        self.ready(0)
+        await self.send([sector])
+
+        def offered():
+            if dut.m_axis_tvalid.value != 1:
+                return False
+            user = int(dut.m_axis_tuser.value)
+            return user & 0xFF == self.tag and not tlm.tuser_fields(user)["status_only"]
+
+        await self.wait_for(offered)
+        self.logger.info(f"{name}: TUSER 0x{int(dut.m_axis_tuser.value):09X} offered at cycle {cycle_now()}, the last "
+                         f"beat of the sector at cycle {sector.last_cycle}")
+        self.require(self.model.mark_completed(self.tag), f"{name}: tag {self.tag} is not completed in the model")
+        first = await self.abort(self.tag)
+        await self.cycles(self.held_gap)
+        second = await self.abort(self.tag)
+        self.require(self.bound().first_cycle is None, f"{name}: a beat of the packet left before the second ABORT")
+        self.ready(1)
+        await self.end(name, first, second)
+
+    async def behind(self, name):
+        """The sector's packet waits behind another packet held at a closed output, then both ABORTs."""
+        sector = await self.begin(name)
+        blocker = self.stim.sector(self.blocker_tag, label="blocker")
+        status = self.model_result(blocker).status
+        self.require(status == GOOD, f"{name}: the sector ahead is {status}, expected GOOD")
+        await self.push(self.blocker_tag, expect=True)
+        await self.cycles(PUSH_LEAD)
+        self.ready(0)
+        await self.send([blocker, sector])
+        await self.cycles(self.decoded_delay)
+        user = int(self.dut.m_axis_tuser.value)
+        self.require(self.dut.m_axis_tvalid.value == 1 and user & 0xFF == self.blocker_tag,
+                     f"{name}: m_axis does not offer the packet of tag {self.blocker_tag}")
+        first = await self.abort(self.tag)
+        await self.cycles(self.held_gap)
+        second = await self.abort(self.tag)
+        self.require(self.bound().first_cycle is None, f"{name}: the packet started before the second ABORT")
+        self.ready(1)
+        await self.end(name, first, second, {"SECTORS": 1, "GOOD": 1})
+
+    async def in_progress(self, name):
+        """A few beats of the data packet leave, the output closes, then both ABORTs."""
+        sector = await self.begin(name)
+        self.ready(1)
+        await self.send([sector])
+        await self.wait_for(lambda: self.bound().first_cycle is not None)
+        beats = self.env.output.monitor.beats
+        await self.wait_for(lambda: self.env.output.monitor.beats >= beats + self.packet_beats)
+        self.ready(0)
+        first = await self.abort(self.tag)
+        await self.cycles(self.held_gap)
+        second = await self.abort(self.tag)
+        self.require(self.bound().first_cycle is not None and not self.bound().left,
+                     f"{name}: the packet was not in progress at the second ABORT")
+        self.ready(1)
+        await self.end(name, first, second)
+
+    async def after_left(self, name, soon):
+        """The second ABORT right after the ABORTED packet left, within the tag's free window, or long after."""
+        sector = await self.begin(name)
+        sender = self.start_send([sector])
+        if soon:
+            await self.arriving(sector)
+        else:
+            await self.decoding(sector)
+        first = await self.abort(self.tag)
+        await self.wait_for(lambda: self.bound().left)
+        if not soon:
+            await sender
+            await self.quiesce()
+        second = await self.abort(self.tag, gap=0)
+        lag = second.cycle - self.bound().left_cycle
+        if soon:
+            self.require(lag <= tlm.TAG_FREE_DELAY, f"{name}: second ABORT {lag} cycles after the packet left")
+        else:
+            self.require(lag > tlm.TAG_FREE_DELAY, f"{name}: second ABORT only {lag} cycles after the packet left")
+        await sender
+        await self.end(name, first, second)
+
+    async def body(self):
+        await self.setup_channel()
+        self.source.pacing = FULL
+        self.env.output.sink.ready_probability = 1.0
+        self.start_irq_log()
+        self.log_abort_unknown()
+        await self.write(tlm.IRQ_ENABLE, tlm.IRQ_ABORT_UNKNOWN)
+
+        # on the access right after the first ABORT
+        await self.consecutive("next access, arriving", self.arriving)
+        await self.consecutive("next access, decoding", self.decoding)
+
+        # while the kill is in flight
+        await self.held("arriving, output held", self.arriving)
+        await self.held("decoding, output held", self.decoding)
+        await self.behind("decoded, behind a held packet")
+        await self.offered("packet offered, output held")
+        await self.in_progress("packet in progress, output held")
+
+        # after the ABORTED packet left
+        await self.after_left("packet left, free window", soon=True)
+        await self.after_left("packet left, long after", soon=False)
+
+        # the tag is pushed once more and decodes
+        sector = await self.begin("pushed again")
+        await self.send([sector])
+        await self.quiesce()
+        users = [user for _, _, user, _ in self.env.scoreboard.packets[self.first_packet:] if user & 0xFF == self.tag]
+        expected = self.model_result(sector).status
+        self.expect([tlm.tuser_fields(user)["status"] for user in users] == [expected],
+                    f"tag {self.tag} pushed again left as {users}, expected one packet with status {expected}")
