@@ -1,6 +1,9 @@
+import copy
 import random
 
+import cocotb
 import pyuvm
+from cocotb.triggers import Event, RisingEdge
 
 from env import cover, save_metrics
 from mtmodel import tlm
@@ -415,3 +418,116 @@ class ResetUnderTrafficJoint(ReaderTest):
         await self.run_jobs([(50, True, False), (57, False, False)], FULL)
         await self.send([self.stim.sector(50), self.stim.sector(57, flagged=((1, 100, ERASURE_LENGTH),))])
         await self.quiesce()
+
+
+@pyuvm.test()
+class ApplyModeEdge(ReaderTest):
+    """APPLY of a new reader mode and reader 1 block ending one edge after, on, and one edge before a start beat."""
+
+    snr_db = 9.0
+    caps = (4, 16, 5)
+    # start beat edge minus APPLY edge, and the SNR of the sector, which needs two passes or more with its set
+    cases = ((-1, 6.0), (0, 9.0), (1, 9.0))
+    first_tag = 20
+
+    def sets(self):
+        """Active sets in turn, each with another reader mode and another reader 1 target or DSHIFT."""
+        joint = self.stim.capped_params(*self.caps)
+        taps = joint.taps1
+
+        def variant(mode, taps1, dshift1):
+            params = copy.deepcopy(joint)
+            params.mode = mode
+            params.taps1 = taps1
+            params.dshift1 = dshift1
+            return params
+
+        return [joint, variant(MODE_READER1, list(taps), 0),
+                variant(MODE_JOINT, [taps[0] + 1, taps[1], taps[2] + 2, 0, 1], 2),
+                variant(MODE_READER1, [taps[0], taps[1] + 1, taps[2] + 1, 1, 0], joint.dshift1)]
+
+    @staticmethod
+    def with_mode_of(params, other):
+        changed = copy.deepcopy(params)
+        changed.mode = other.mode
+        return changed
+
+    @staticmethod
+    def with_reader1_of(params, other):
+        changed = copy.deepcopy(params)
+        changed.taps1 = list(other.taps1)
+        changed.np1 = [list(pair) for pair in other.np1]
+        changed.dshift1 = other.dshift1
+        return changed
+
+    def check_stimulus(self, sector, expected, other):
+        """The sector's set gives a result of two passes or more that the other set, its mode or its block would change."""
+        result = self.model_result(sector, expected)
+        self.require(result.passes >= 2, f"tag {sector.tag} {result.status_name} after {result.passes} passes")
+        others = {"the other set": other, "the other mode": self.with_mode_of(expected, other),
+                  "the other reader 1 block": self.with_reader1_of(expected, other)}
+        for name, params in others.items():
+            self.require(self.differs(result, self.model_result(sector, params)),
+                         f"tag {sector.tag} gives the same result with {name}")
+        return result
+
+    async def start_at(self, sector, offset):
+        """APPLY ends two edges after it starts, and the start beat is taken one edge after the gate opens."""
+        sector.gate = Event()
+        sender = self.start_send([sector])
+        await self.wait_for(lambda: self.dut.s_axis_tready.value == 1)
+        await RisingEdge(self.dut.clk)
+        apply_task = cocotb.start_soon(self.write(tlm.APPLY, 1, gap=0))
+        for _ in range(1 + offset):
+            await RisingEdge(self.dut.clk)
+        sector.gate.set()
+        item = await apply_task
+        await sender
+        return item
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        self.source.pacing = FULL
+        sets = self.sets()
+        tags = [self.first_tag + index for index in range(len(self.cases))]
+        sectors = [self.stim.sector(tag, snr_db=snr) for tag, (_, snr) in zip(tags, self.cases)]
+        results = []
+        for index, (sector, (offset, _)) in enumerate(zip(sectors, self.cases)):
+            old, new = sets[index], sets[index + 1]
+            expected, other = (new, old) if offset > 0 else (old, new)
+            results.append((expected, self.check_stimulus(sector, expected, other)))
+
+        await self.set_params(sets[0])
+        await self.run_jobs([(tag, False, False) for tag in tags], FULL)
+        for index, (sector, (offset, _)) in enumerate(zip(sectors, self.cases)):
+            expected, result = results[index]
+            await self.write_set(sets[index + 1], apply=False)
+            await self.quiesce()
+            item = await self.start_at(sector, offset)
+
+            # the edges as the monitors saw them
+            bound = [entry for entry in self.model.sectors if entry.tag == sector.tag]
+            apply_edge = self.model.active_history[-1][0]
+            start_edge = bound[-1].start_cycle if bound else None
+            self.require(apply_edge == item.cycle and start_edge is not None and start_edge - apply_edge == offset,
+                         f"tag {sector.tag}: APPLY ended at cycle {apply_edge}, start beat taken at cycle "
+                         f"{start_edge}, expected {offset} edges apart")
+            cover("apply_offset", offset)
+            which = "new" if offset > 0 else "old"
+            self.expect(bound and bound[-1].params == expected,
+                        f"tag {sector.tag}: the model does not give the sector the {which} set, with the start beat "
+                        f"{offset} edges from APPLY")
+            await self.quiesce()
+
+            user = self.packet_user(sector.tag)
+            seen = None if user is None else tlm.tuser_fields(user)
+            want = {"status": result.status, "passes": result.passes, "iterations": result.iterations,
+                    "unsat": result.unsat}
+            self.expect(seen is not None and {key: seen[key] for key in want} == want,
+                        f"tag {sector.tag}, start beat {offset} edges from APPLY: packet {seen}, expected {want} "
+                        f"with the {which} set")
+            self.logger.info(f"tag {sector.tag}: APPLY at cycle {item.cycle}, start beat at cycle {start_edge}, "
+                             f"mode {bound[-1].params.mode if bound else None}, {result.status_name} after "
+                             f"{result.passes} passes and {result.iterations} iterations")
+        for index in range(READER_BLOCK_REGS):
+            await self.read(tlm.READER1_ACTIVE_NORMAL + 4 * index)
