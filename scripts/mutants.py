@@ -9,6 +9,7 @@ wall-clock time-out is no kill.
 """
 
 import argparse
+import bisect
 import concurrent.futures
 import os
 import pathlib
@@ -67,6 +68,11 @@ OPERATORS = [
     ("bitor-bitand", r" \| ", " & "),
     ("xor-xnor", r" \^ ", " ~^ "),
 ]
+
+# Operators never applied inside the count of a replication {N{...}}. A larger
+# count only widens a sign or zero extension that the assignment truncates
+# back, so such a row is equivalent by construction and tests nothing.
+OUTSIDE_COUNTS = {"minus-plus"}
 
 SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|genvar|"
                   r"localparam|parameter|module|endmodule|function|endfunction|"
@@ -255,18 +261,71 @@ def changed_lines(since):
     return changed
 
 
+def blank_comments(source):
+    """The source with comments and strings turned into spaces, every offset kept."""
+    def spaces(match):
+        return re.sub(r"[^\n]", " ", match.group(0))
+    return re.sub(r'//[^\n]*|/\*.*?\*/|"(\\.|[^"\\\n])*"', spaces, source, flags=re.DOTALL)
+
+
+def replication_counts(source):
+    """Offsets of every character inside the count of a replication {N{...}} of a source text."""
+    text = blank_comments(source)
+    inside = set()
+    for start in (m.start() for m in re.finditer(r"\{", text)):
+        depth = 0
+        for position in range(start + 1, len(text)):
+            char = text[position]
+            if char in "([":
+                depth += 1
+            elif char in ")]":
+                depth -= 1
+                if depth < 0:
+                    break
+            elif depth == 0 and char in ",};":
+                break
+            elif depth == 0 and char == "{":
+                # a concatenation that opens on a nested one has no count
+                if text[start + 1:position].strip():
+                    inside.update(range(start + 1, position))
+                break
+    return inside
+
+
+def count_columns(source):
+    """Columns inside replication counts, for each line of a source text by its index."""
+    columns = {}
+    line_starts = [0] + [m.end() for m in re.finditer(r"\n", source)]
+    for offset in replication_counts(source):
+        index = bisect.bisect_right(line_starts, offset) - 1
+        columns.setdefault(index, set()).add(offset - line_starts[index])
+    return columns
+
+
+def operator_match(operator, body, counts):
+    """First place of an operator on a line body, outside replication counts where the operator asks."""
+    name, pattern, _ = operator
+    for match in re.finditer(pattern, body):
+        if name not in OUTSIDE_COUNTS or not counts.intersection(range(match.start(), match.end())):
+            return match
+    return None
+
+
 def candidates(patterns, changed=None):
     rows = []
     paths = sorted({p for pattern in patterns for p in ROOT.glob(pattern)})
     for path in paths:
         rel = path.relative_to(ROOT).as_posix()
-        for number, text in enumerate(path.read_text().splitlines(), 1):
+        source = path.read_text()
+        columns = count_columns(source)
+        for number, text in enumerate(source.splitlines(), 1):
             body = text.split("//")[0]
             if not body.strip() or SKIP.match(text):
                 continue
             if changed is not None and number not in changed.get(rel, ()):
                 continue
-            if any(re.search(op[1], body) for op in OPERATORS):
+            counts = columns.get(number - 1, set())
+            if any(operator_match(op, body, counts) for op in OPERATORS):
                 rows.append(f"{rel}:{number}")
     return rows
 
@@ -283,13 +342,17 @@ def shuffled(lines, work):
     return result.stdout.split()
 
 
-def mutate(text, salt):
+def mutate(text, salt, counts=None):
+    """Operator and mutated text of a line; counts holds its columns inside replication counts,
+    found on the line alone when not given."""
     body = text.split("//")[0]
+    if counts is None:
+        counts = count_columns(text).get(0, set())
     for step in range(len(OPERATORS)):
-        name, pattern, repl = OPERATORS[(salt + step) % len(OPERATORS)]
-        match = re.search(pattern, body)
+        operator = OPERATORS[(salt + step) % len(OPERATORS)]
+        match = operator_match(operator, body, counts)
         if match:
-            return name, text[:match.start()] + repl + text[match.end():]
+            return operator[0], text[:match.start()] + operator[2] + text[match.end():]
     return None, None
 
 
@@ -319,8 +382,10 @@ def draw(args):
             file, line = place.split(":")
             if (file, line) in taken:
                 continue
-            text = (ROOT / file).read_text().splitlines()[int(line) - 1]
-            name, new = mutate(text, len(rows) + len(added))
+            source = (ROOT / file).read_text()
+            text = source.splitlines()[int(line) - 1]
+            counts = count_columns(source).get(int(line) - 1, set())
+            name, new = mutate(text, len(rows) + len(added), counts)
             if name is None:
                 continue
             unit = unit_of[place]
