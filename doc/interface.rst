@@ -336,9 +336,9 @@ An ABORT write names a tag.
        beat, one status-only ABORTED packet
    * - bound, waiting for or inside the detector or decoder
      - work is abandoned, one status-only ABORTED packet
-   * - completed, packet not started
+   * - completed, first beat of the packet not yet offered
      - the packet becomes one status-only ABORTED beat
-   * - packet in progress
+   * - packet in progress, from the cycle its first beat is offered
      - the packet ends at its next beat, which has TLAST and status ABORTED
    * - held
      - the slot is released, no packet
@@ -359,6 +359,10 @@ the same tag may end in either of the first two rows, and the tag leaves
 exactly once as ABORTED in both. An abort that meets the completion or the
 last beat of its sector may end in any row that matches a state the tag
 passes through, and the tag leaves exactly once.
+
+A beat on offer is held until it transfers, so a packet is in progress from
+the cycle that its first beat is offered. The beat on offer leaves unchanged
+and the beat after it ends the packet.
 
 An ABORT never ends a sector twice. Once the packet of an aborted sector has
 left, or a held tag has been released, the tag is not in use, and a further

@@ -749,7 +749,8 @@ class TopModel:
         if sector is None:
             fail("no job with this tag is expecting a packet")
             return found
-        sector.first_cycle = packet.first_cycle
+        if sector.first_cycle is None:
+            sector.first_cycle = packet.first_cycle
         sector.left_cycle = packet.last_cycle
 
         if not sector.slotless and sector.in_order:
@@ -835,7 +836,7 @@ class TopModel:
         last = tuser_fields(packet.user[-1])
         beats = len(packet.data)
         abort = sector.abort_cycle
-        late = abort is not None and packet.first_cycle <= abort + MEET_WINDOW
+        late = abort is not None and sector.first_cycle <= abort + MEET_WINDOW
 
         # aborted before its packet could start, one status-only beat
         if abort is not None and beats == 1 and last["status"] == ABORTED and last["status_only"]:

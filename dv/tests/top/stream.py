@@ -187,6 +187,7 @@ class OutputMonitor(uvm_monitor):
         dut = self.dut
         data, user, keep, cycles = [], [], [], []
         held = None
+        offered = False
         while True:
             if not data and held is None and dut.m_axis_tvalid.value != 1:
                 await RisingEdge(dut.m_axis_tvalid)
@@ -197,6 +198,7 @@ class OutputMonitor(uvm_monitor):
                     self.dropped += 1
                 data, user, keep, cycles = [], [], [], []
                 held = None
+                offered = False
                 continue
             valid = dut.m_axis_tvalid.value == 1
             if held is not None:
@@ -210,13 +212,15 @@ class OutputMonitor(uvm_monitor):
                 held = None
             if not valid:
                 continue
+            # a packet starts when its first beat is offered, because an offered beat cannot be withdrawn
+            if not offered:
+                offered = True
+                self.started.write((cycle_now(), dut.m_axis_tuser.value.to_unsigned() & 0xFF))
             if dut.m_axis_tready.value != 1:
                 held = (dut.m_axis_tdata.value.to_unsigned(), dut.m_axis_tuser.value.to_unsigned(),
                         int(dut.m_axis_tlast.value))
                 continue
             self.beats += 1
-            if not data:
-                self.started.write((cycle_now(), dut.m_axis_tuser.value.to_unsigned() & 0xFF))
             data.append(dut.m_axis_tdata.value.to_unsigned())
             user.append(dut.m_axis_tuser.value.to_unsigned())
             keep.append(dut.m_axis_tkeep.value.to_unsigned())
@@ -224,6 +228,7 @@ class OutputMonitor(uvm_monitor):
             if dut.m_axis_tlast.value == 1:
                 self.ap.write(Packet(data, user, keep, cycles))
                 data, user, keep, cycles = [], [], [], []
+                offered = False
 
 
 class OutputAgent(uvm_agent):

@@ -739,10 +739,11 @@ class AbortTwice(RuleTest):
         self.ready(0)
         sender = self.start_send([sector])
         await wait(sector)
+        beats = self.env.output.monitor.beats
         first = await self.abort(self.tag)
         await self.cycles(self.held_gap)
         second = await self.abort(self.tag)
-        self.require(self.bound().first_cycle is None, f"{name}: the packet started before the second ABORT")
+        self.require(self.env.output.monitor.beats == beats, f"{name}: a beat left before the second ABORT")
         if wait == self.arriving:
             self.require(sector.last_cycle is None, f"{name}: the sector ended before the second ABORT")
         self.ready(1)
@@ -765,11 +766,12 @@ class AbortTwice(RuleTest):
         await self.wait_for(offered)
         self.logger.info(f"{name}: TUSER 0x{int(dut.m_axis_tuser.value):09X} offered at cycle {cycle_now()}, the last "
                          f"beat of the sector at cycle {sector.last_cycle}")
-        self.require(self.model.mark_completed(self.tag), f"{name}: tag {self.tag} is not completed in the model")
+        beats = self.env.output.monitor.beats
         first = await self.abort(self.tag)
         await self.cycles(self.held_gap)
         second = await self.abort(self.tag)
-        self.require(self.bound().first_cycle is None, f"{name}: a beat of the packet left before the second ABORT")
+        self.require(self.bound().first_cycle is not None, f"{name}: the model does not see the offered packet as started")
+        self.require(self.env.output.monitor.beats == beats, f"{name}: a beat of the packet left before the second ABORT")
         self.ready(1)
         await self.end(name, first, second)
 
