@@ -217,35 +217,57 @@ SYNTH_SUMMARIES := $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/summary.tsv)
 # speed, so that layout and later changes have room.
 SYNTH_HEADROOM_PS := 208
 
+# Where synthesis gives no headroom figure, the unit is synthesized a second
+# time at the period less the headroom, with the constraints otherwise as they
+# are, and that tight run must meet its clock in every figure.
+SYNTH_TIGHT_COLUMNS := headroom_by tight_wns_ps tight_wns_ideal_ps tight_tns_ideal_ps tight_port_to_port
+
 # one synthesis at a time
 .NOTPARALLEL: synth pnr
 
-# $(call synth_block,file list,top,folder,parameters), run from the folder of the sources
+# $(call synth_block,file list,top,folder,parameters[,constraints]), run from the
+# folder of the sources, with SYNTH_SDC unless other constraints are given
 synth_block = rm -rf $(3) && mkdir -p $(3) && \
 	{ test -f $(1) || { echo "synth: no file list $(1)"; exit 1; }; } && \
 	{ git log -1 --format='commit %H %cI'; git status --short -uall -- rtl | awk '{ print $$2 }' \
 		| xargs -r stat -c 'uncommitted %y %n'; } > $(3)/sources.txt && \
 	start=$$(date +%s) && \
-	{ $(call SYNTH_TIMED_RUN,$(1),$(2),$(abspath $(SYNTH_SDC)),$(3),$(3)/synth.log,$(4)) \
+	{ $(call SYNTH_TIMED_RUN,$(1),$(2),$(or $(5),$(abspath $(SYNTH_SDC))),$(3),$(3)/synth.log,$(4)) \
 		|| { tail -n 20 $(3)/synth.log; echo "synth: $(2) failed, see $(3)/synth.log"; exit 1; }; } && \
 	echo $$(( $$(date +%s) - start )) > $(3)/seconds
 
 # The slack by the layout estimate decides. The ideal-clock figure leaves wide
-# nets unbuffered and is kept for reference only.
+# nets unbuffered and is kept for reference only, except in a tight run. The
+# headroom of a unit is the spare time that synthesis gives, or else the tight
+# run, whose slacks must all be positive.
 synth: $(SYNTH_SUMMARIES)
-	@{ echo "$(SYNTH_SUMMARY_COLUMNS) minutes"; \
+	@{ echo "$(SYNTH_SUMMARY_COLUMNS) $(SYNTH_TIGHT_COLUMNS) minutes"; \
 		for u in $(SYNTH_UNITS); do \
-			printf '%s\t%s\n' "$$(cat $(BUILD)/syn/$$u/summary.tsv)" \
-				"$$(awk '{ printf "%.1f", $$1 / 60 }' $(BUILD)/syn/$$u/seconds)"; \
+			printf '%s\t%s\t%s\n' "$$(cat $(BUILD)/syn/$$u/summary.tsv)" "$$(cat $(BUILD)/syn/$$u/headroom.tsv)" \
+				"$$({ cat $(BUILD)/syn/$$u/seconds; [ ! -d $(BUILD)/syn/$$u/tight ] || cat $(BUILD)/syn/$$u/tight/seconds; } \
+					| awk '{ total += $$1 } END { printf "%.1f", total / 60 }')"; \
 		done; } | column -t > $(BUILD)/syn/summary.txt
 	@{ echo "$(SYNTH_PATH_COLUMNS)"; cat $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/worst_paths.tsv); } \
 		| column -t > $(BUILD)/syn/worst_paths.txt
+	@{ echo "$(SYNTH_PATH_COLUMNS)"; cat $(wildcard $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/tight/worst_paths.tsv)) \
+		/dev/null; } | column -t > $(BUILD)/syn/tight_paths.txt
 	@cat $(BUILD)/syn/summary.txt
-	@awk 'NR > 1 && NF != 11 { print "synth: " $$1 " has a summary of " NF " columns"; failed = 1; next } \
+	@awk 'function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?$$/ } \
+		NR > 1 && NF != 16 { print "synth: " $$1 " has a summary of " NF " columns"; failed = 1; next } \
 		NR > 1 && $$6 < 0 { miss = -$$6; print "synth: " $$1 " misses the clock by " miss " ps"; failed = 1 } \
 		NR > 1 && $$9 > 0 { print "synth: " $$1 " has " $$9 " paths from an input to an output"; failed = 1 } \
-		NR > 1 && $$10 !~ /^[0-9]+$$/ { print "synth: " $$1 " has no headroom figure"; failed = 1; next } \
-		NR > 1 && $$10 < $(SYNTH_HEADROOM_PS) { print "synth: " $$1 " has " $$10 " ps of headroom, under $(SYNTH_HEADROOM_PS) ps"; failed = 1 } \
+		NR > 1 && $$11 == "spare" && $$10 !~ /^[0-9]+$$/ { print "synth: " $$1 " has no headroom figure"; failed = 1; next } \
+		NR > 1 && $$11 == "spare" && $$10 < $(SYNTH_HEADROOM_PS) { \
+			print "synth: " $$1 " has " $$10 " ps of headroom, under $(SYNTH_HEADROOM_PS) ps"; failed = 1 } \
+		NR > 1 && $$11 == "tight" && !(number($$12) && number($$13) && number($$14) && $$15 ~ /^[0-9]+$$/) { \
+			print "synth: " $$1 " has an unparsed tight run"; failed = 1; next } \
+		NR > 1 && $$11 == "tight" && ($$12 < 0 || $$13 < 0 || $$14 < 0) { \
+			print "synth: " $$1 " misses the period less $(SYNTH_HEADROOM_PS) ps, with a slack of " $$12 " ps by the estimate and " \
+				$$13 " ps (" $$14 " ps in all) by the ideal clock"; failed = 1 } \
+		NR > 1 && $$11 == "tight" && $$15 > 0 { \
+			print "synth: " $$1 " has " $$15 " paths from an input to an output in the tight run"; failed = 1 } \
+		NR > 1 && $$11 != "spare" && $$11 != "tight" { \
+			print "synth: " $$1 " has neither a headroom figure nor a tight run"; failed = 1 } \
 		END { exit failed }' $(BUILD)/syn/summary.txt
 	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock with $(SYNTH_HEADROOM_PS) ps of headroom, see $(BUILD)/syn/worst_paths.txt"
 
@@ -257,9 +279,28 @@ SYNTH_LIST_mt_synd := rtl/mt_dec.f
 SYNTH_LIST_mt_dec_queue := rtl/mt_dec.f
 synth_list = $(or $(SYNTH_LIST_$(1)),rtl/$(1).f)
 
+# $(call synth_tight_sdc,file): SYNTH_SDC with the period of its clock less the
+# headroom, which shortens the period and nothing else
+synth_tight_sdc = sed 's/^\(create_clock .*-period \)\$$clock_period /\1[expr {$$clock_period - $(SYNTH_HEADROOM_PS)}] /' \
+	$(SYNTH_SDC) > $(1) && \
+	{ [ "$$(grep -c '^create_clock ' $(1))" = 1 ] && \
+		[ "$$(grep -c -F -- '-period [expr {$$clock_period - $(SYNTH_HEADROOM_PS)}] ' $(1))" = 1 ] \
+		|| { echo "synth: no single clock period to shorten in $(SYNTH_SDC)"; exit 1; }; }
+
+# The headroom file holds the way the headroom was measured and the slacks of
+# the tight run, or dashes where the spare time was given.
 $(BUILD)/syn/%/summary.tsv: FORCE
 	@echo "synth: $*"
 	@$(call synth_block,$(call synth_list,$*),$*,$(@D))
+	@rm -f $(@D)/headroom.tsv
+	@if [ "$$(cut -f 10 $@)" = "-" ]; then \
+		echo "synth: $* gives no headroom figure, synthesis again at the period less $(SYNTH_HEADROOM_PS) ps"; \
+		$(call synth_tight_sdc,$(@D)/tight.sdc) && \
+		$(call synth_block,$(call synth_list,$*),$*,$(@D)/tight,,$(abspath $(@D))/tight.sdc) && \
+		cut -f 6-9 $(@D)/tight/summary.tsv | sed 's/^/tight\t/' > $(@D)/headroom.tsv; \
+	else \
+		printf 'spare\t-\t-\t-\t-\n' > $(@D)/headroom.tsv; \
+	fi
 
 # Layout of one block at a time, each from a netlist synthesized with the
 # block's parameters and the same constraints. The stock flow runs with the
