@@ -58,6 +58,7 @@ module mt_det_bm (
   wire [READERS-1:0] erased;
 
   reg signed [AMETRIC_W-1:0] ametric_q[0:AMETRIC_STAGES-1];
+  reg [READERS*SHIFT_W-1:0] dshift_q;
   reg [DISTANCE_W-1:0] distance_s6[0:BRANCHES-1];
   reg signed [GAMMA_W-1:0] gamma_s7[0:BRANCHES-1];
   reg signed [DIFFERENCE_W-1:0] difference_s7[0:STATES-1];
@@ -96,6 +97,12 @@ module mt_det_bm (
 
   assign ametric_s6 = ametric_q[AMETRIC_STAGES-1];
 
+  // The distance shifts change only between passes, and each branch metric
+  // unit registers its own copy, which splits their loads three ways.
+  always @(posedge clk) begin
+    dshift_q <= dshift;
+  end
+
   // A reader left out by the mode or erased at this bit adds nothing, so the
   // reader-0 mode gives the single-reader distance whatever reader 1 carries.
   generate
@@ -104,9 +111,9 @@ module mt_det_bm (
       wire [SQUARE_W-1:0] part_1;
 
       assign part_0 = (reader_enable[0] && !erased[0]) ?
-          square[b*SQUARE_W+:SQUARE_W] >> dshift[0+:SHIFT_W] : {SQUARE_W{1'b0}};
+          square[b*SQUARE_W+:SQUARE_W] >> dshift_q[0+:SHIFT_W] : {SQUARE_W{1'b0}};
       assign part_1 = (reader_enable[1] && !erased[1]) ?
-          square[READER_SQUARE_W+b*SQUARE_W+:SQUARE_W] >> dshift[SHIFT_W+:SHIFT_W] :
+          square[READER_SQUARE_W+b*SQUARE_W+:SQUARE_W] >> dshift_q[SHIFT_W+:SHIFT_W] :
           {SQUARE_W{1'b0}};
 
       always @(posedge clk) begin

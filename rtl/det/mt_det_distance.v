@@ -54,8 +54,8 @@ module mt_det_distance (
   reg signed [NOISE_W-1:0] noise2_s1[0:SETS2-1];
   reg erased_s1;
 
-  (* keep *) reg [NP_SETS*COEF_W-1:0] coef1_q;
-  (* keep *) reg [NP_SETS*COEF_W-1:0] coef2_q;
+  reg [NP_SETS*COEF_W-1:0] coef1_q;
+  reg [NP_SETS*COEF_W-1:0] coef2_q;
   reg signed [PROD_W-1:0] prod1_s2[0:BRANCHES-1];
   reg signed [PROD_W-1:0] prod2_s2[0:BRANCHES-1];
   reg signed [NOISE_W-1:0] noise0_s2[0:BRANCHES-1];
