@@ -78,6 +78,7 @@ module mt_det_fetch (
   output wire idle;
 
   reg [ACCESS_W-1:0] issued_q;
+  reg [INFO_W-1:0] issue_info_q;
   reg [ACCESS_W-1:0] sample_done_q;
   reg [ACCESS_W-1:0] llr_done_q;
 
@@ -140,7 +141,7 @@ module mt_det_fetch (
   endfunction
 
   // request issue
-  assign issue_info = access_info(issued_q);
+  assign issue_info = issue_info_q;
   assign issue_subwindow = (issued_q - START_ACCESSES) >> 2;
   assign permitted = (issued_q < START_ACCESSES + 8) ||
       (issue_subwindow <= {{(ACCESS_W - PERIOD_W) {1'b0}}, periods_started});
@@ -165,6 +166,18 @@ module mt_det_fetch (
   assign sample_req_data = {blocks, enables, slot};
   assign llr_req_valid = issue && !zero_apriori;
   assign llr_req_data = {blocks, enables, slot};
+
+  // The access of the next request is looked up as the count moves, which
+  // keeps the lookup out of the path to the request buffers.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_info_q <= access_info({ACCESS_W{1'b0}});
+    end else if (start) begin
+      issue_info_q <= access_info({ACCESS_W{1'b0}});
+    end else if (issue) begin
+      issue_info_q <= access_info(issued_q + 1'b1);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
