@@ -10,13 +10,27 @@ Synthesis
 
 Synthesis at the slow corner (``make synth``, one unit at a time) gives the
 following. Slack is by the synthesis layout estimate, and synthesis sizes
-cells down until it is nearly zero. The headroom is the time that synthesis
-reports to spare for a build for speed, and the design rule for layout is at
-least 208 ps, a tenth of the period. No unit has a path from an input other
+cells down until it is nearly zero. No unit has a path from an input other
 than its reset to an output. The decoder's four units and its queue are
 synthesized on their own from the decoder's file list, so that a path from
 an input to an output inside the decoder fails the check. The RTL of each
 unit at the commit given is that of the current tree.
+
+The design rule for layout is a headroom of at least 208 ps, a tenth of the
+period, and ``make synth`` measures it in one of two ways. Where synthesis
+reports the time that a build for speed would have to spare, that time is the
+headroom and must reach 208 ps (``spare``). Where synthesis reports none, the
+unit is synthesized a second time at a period of 1,875 ps (2,083 less 208),
+with the constraints otherwise as in ``syn/constraints.sdc`` and the port
+budgets unchanged at 625 ps (``tight run``). The tight run passes only if it
+shows no negative slack by the layout estimate, none by the ideal-clock timing
+of synthesis, worst or total, and no path from an input to an output. The
+ideal-clock figures count there because every path is sized down to the
+estimate, which takes wide nets as buffered. ``build/syn/summary.txt`` names
+the way in its column ``headroom_by`` and gives the tight run's slacks, and
+``build/syn/tight_paths.txt`` lists the tight run's worst paths. The constraints
+of a tight run are derived in the unit's build folder, and a unit with
+neither figure fails.
 
 .. list-table::
    :header-rows: 1
@@ -27,6 +41,8 @@ unit at the commit given is that of the current tree.
      - macros
      - worst slack (ps)
      - headroom (ps)
+     - headroom by
+     - tight run, estimate / ideal clock (ps)
      - commit
    * - mt_enc
      - 38,881
@@ -34,6 +50,8 @@ unit at the commit given is that of the current tree.
      - 10
      - +19.7
      - 891
+     - spare
+     -
      - d49ec8a
    * - mt_sbuf
      - 112,848
@@ -41,6 +59,8 @@ unit at the commit given is that of the current tree.
      - 236
      - +112.5
      - 950
+     - spare
+     -
      - d0e7e75
    * - mt_lseq
      - 109,370
@@ -48,6 +68,8 @@ unit at the commit given is that of the current tree.
      - 0
      - +12.9
      - 952
+     - spare
+     -
      - 252a7a4
    * - mt_shf
      - 46,769
@@ -55,6 +77,8 @@ unit at the commit given is that of the current tree.
      - 97
      - +20.7
      - 960
+     - spare
+     -
      - 252a7a4
    * - mt_cnu
      - 174,327
@@ -62,6 +86,8 @@ unit at the commit given is that of the current tree.
      - 36
      - +17.4
      - 855
+     - spare
+     -
      - 252a7a4
    * - mt_synd
      - 5,942
@@ -69,6 +95,8 @@ unit at the commit given is that of the current tree.
      - 0
      - +95.5
      - 1,035
+     - spare
+     -
      - 252a7a4
    * - mt_dec_queue
      - 128
@@ -76,6 +104,8 @@ unit at the commit given is that of the current tree.
      - 0
      - +1,134.6
      - 1,192
+     - spare
+     -
      - 252a7a4
    * - mt_dec
      - 297,720
@@ -83,20 +113,26 @@ unit at the commit given is that of the current tree.
      - 133
      - +9.4
      - 945
+     - spare
+     -
      - 252a7a4
    * - mt_det
-     - 2,743,220
-     - 550,497
+     - 2,812,711
+     - 561,328
      - 80
-     - +9.5
+     - +1.7
      - none given
-     - 397536a
+     - tight run
+     - +5.1 / -65.6
+     - 2d418ee
    * - mt_reg
      - 13,805
      - 3,336
      - 0
      - +37.6
      - 567
+     - spare
+     -
      - d0e7e75
    * - mt_sched
      - 12,602
@@ -104,6 +140,8 @@ unit at the commit given is that of the current tree.
      - 0
      - +46.0
      - 915
+     - spare
+     -
      - 9df6659
    * - mt_out
      - 6,543
@@ -111,6 +149,8 @@ unit at the commit given is that of the current tree.
      - 0
      - +525.7
      - 1,051
+     - spare
+     -
      - d49ec8a
    * - mt_rec
      - 44,871
@@ -118,26 +158,60 @@ unit at the commit given is that of the current tree.
      - 0
      - +159.8
      - 955
+     - spare
+     -
      - 9df6659
    * - mt_top
-     - 3,218,769
-     - 652,737
+     - 3,282,136
+     - 663,583
      - 459
-     - +52.8
+     - +12.0
      - none given
-     - d0e7e75
+     - tight run
+     - +5.0 / -547.9
+     - 2d418ee
 
 Every unit with a headroom figure has more than twice the 208 ps that the
-rule asks. The two-reader detector (mt_det) and the full design (mt_top)
-meet the clock by the layout estimate, with 9.5 and 52.8 ps of slack, but
-synthesis gives no headroom figure for them, so ``make synth`` stops at
-mt_det with a missing figure. A run of mt_det at a period of 1,875 ps
-(2,083 less 208) met that period by the layout estimate with 0.9 ps to
-spare, and missed it by 78 ps on the synthesis's own timing, on the release
-1.0 path from OSCALE to the scaling multiply of mt_det_llr. One engine
-alone (mt_det_engine, 166,727 cells) met 1,875 ps by the estimate with 6.7
-ps to spare. Synthesis of mt_det took 12.2 minutes with a peak of 10.9 GB,
-and of the full design 9.4 minutes.
+rule asks. The two-reader detector (mt_det) meets the clock by the layout
+estimate, but synthesis gives it no headroom figure, and its tight run fails:
+it meets 1,875 ps by the estimate with 5.1 ps to spare, and misses it on the
+ideal-clock timing by 65.6 ps (1,377 ps in all, 42 endpoints). Every endpoint
+that misses is a data register of the two load request buffers (u_srd_eb and
+u_lrd_eb), reached from the next access of mt_det_fetch (bank and block
+arithmetic) or from the kill input through the request valid, which enables
+about a hundred data bits of each buffer. At 2,083 ps the same paths show
+-95.1 ps on the ideal-clock timing, which ``make synth`` does not judge
+outside a tight run. mt_det took 13.4 minutes and its tight run 7.9, with a
+peak of 11.5 GB each.
+
+The full design (mt_top) meets the clock by the estimate with 12.0 ps to
+spare and gives no headroom figure either. Its ideal-clock timing misses by
+339.9 ps already at 2,083 ps, with more than 1,000 endpoints below zero, all
+outside the detector: the write addresses of the decoder's shifter macros
+from mt_lseq (448 endpoints, -339.9 ps), the register read data from the
+write data input in mt_reg (-209.4 ps), the input queue of mt_sbuf into its
+sector event buffer (-160.5 ps), a count of mt_lseq's reader (-121.6 ps) and
+the addresses of mt_sbuf's LLR macros from its detector queue (-108.8 ps).
+Its tight run meets 1,875 ps by the estimate with 5.0 ps to spare and misses
+it on the ideal-clock timing by 547.9 ps, on the same paths. mt_top took
+12.2 minutes with a peak of 13.8 GB, and its tight run 12.3 minutes.
+``make synth SYNTH_UNITS="mt_det mt_top"`` at 2d418ee therefore fails on both
+tight runs. The other units were not synthesized again after the change of
+``make synth``.
+
+The detector was reworked for this check without a change of latency or of
+any LLR bit (``make test-det``). Each LLR unit keeps its own copies of the
+output scale and of the rounding term, and its scaling multiply is a sum of
+rows that these copies mask. Each distance unit keeps its own copy of the
+predictor sets and forms its products as masked rows, and each branch metric
+unit keeps its own copy of the distance shifts. The restart selects of the
+recursions have one copy for every six metric bits, and the ACS takes its
+decision from a carry-save step and a prefix tree for the carry into the
+sign, which synthesis otherwise builds as a ripple chain. mt_det_fetch looks
+up its next access as its count moves. The copies in the distance units carry
+no keep attribute. With it, synthesis of mt_det grew past 16.9 GB and was
+stopped for lack of memory on the 23 GB machine, where it otherwise peaks at
+11.5 GB.
 
 The decoder's elastic channels cost 5,000 registers over release 1.0, most
 of them the buffer of the finalized check state and of the shift commands.
