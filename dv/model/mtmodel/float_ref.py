@@ -175,7 +175,8 @@ class FloatSectorResult:
 
 
 def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap=40, budget=10,
-                  log_map=True, code=None, samples1=None, erased1=None, fp1: Optional[FloatDetectorParams] = None):
+                  log_map=True, code=None, samples1=None, erased1=None, fp1: Optional[FloatDetectorParams] = None,
+                  llr_scale=1.0):
     code = code or default_code()
     samples = np.atleast_2d(samples)
     erased = np.atleast_2d(erased)
@@ -195,6 +196,8 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
         if fp1 is not None:
             reader1 = dict(samples1=samples1[active], erased1=erased1[active], fp1=fp1)
         lc_all = float_detect(samples[active], erased[active], apriori[active], fp, log_map, **reader1)
+        if llr_scale != 1.0:
+            lc_all = llr_scale * lc_all
         still = []
         for row, sector in enumerate(active):
             remaining = iter_cap - used[sector]
