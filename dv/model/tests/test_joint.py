@@ -15,6 +15,7 @@ JITTER = 0.05
 CORRELATION = 0.5
 TARGET_RATE = 0.10
 STEP = 0.25
+FINE_STEP = 0.025
 
 # channel of the accuracy test, and the equal readers with white noise only of the gain test
 ACCURACY_CHANNEL = dict(target1=READER1_TARGET, jitter=JITTER, correlation=CORRELATION)
@@ -44,9 +45,11 @@ def _sector_batch(snr, seeds, channel, modes, float_too):
 
     float_fail = 0
     if float_too:
-        fp0, fp1 = (FloatDetectorParams.from_fit(fit) for fit in fits)
+        # the detector of the specification has one weight a reader and minima in its recursions
+        fp0, fp1 = (FloatDetectorParams.from_fit(fit, per_set_variance=False) for fit in fits)
         stacked = [np.array([s[0][i] for s in sectors]) for i in range(4)]
-        floats = float_sectors(stacked[0], stacked[1], fp0, samples1=stacked[2], erased1=stacked[3], fp1=fp1)
+        floats = float_sectors(stacked[0], stacked[1], fp0, log_map=False, samples1=stacked[2], erased1=stacked[3],
+                               fp1=fp1)
         float_fail = sum(1 for f, (_, d) in zip(floats, sectors) if not (f.good and f.dataword == d))
 
     fixed_fail = []
@@ -99,17 +102,45 @@ def _grid_point(fails_at, start, seeds):
     return snr, rates
 
 
+def _straddle(rate_at, start, step):
+    """Two neighbouring grid points, the lower failing more than 10% and the upper at most 10%."""
+    snr = round(start / step) * step
+    while rate_at(snr) <= TARGET_RATE:
+        snr -= step
+    while rate_at(snr + step) > TARGET_RATE:
+        snr += step
+    return snr, snr + step
+
+
 @pytest.mark.slow
 def test_joint_accuracy_against_float_reference():
+    # coarse bracket on 64 sectors, then 400 sectors a point of a fine grid
     probe = list(range(20_000, 20_000 + 64 * 7, 7))
-    snr = _bisect(lambda s, seeds: _failures(s, seeds, ACCURACY_CHANNEL, float_too=True)[0], 2.0, 10.0, probe)
+    start = _bisect(lambda s, seeds: _failures(s, seeds, ACCURACY_CHANNEL, float_too=True)[0], 4.0, 8.0, probe)
+    print(f"probe puts the float reference's 10% point at {start:.3f} dB")
+
+    grid = list(range(40_000, 40_000 + 400 * 7, 7))
+    rates = {}
+
+    def rate_at(snr):
+        key = round(snr, 6)
+        if key not in rates:
+            rates[key] = _failures(snr, grid, ACCURACY_CHANNEL, float_too=True)[0] / len(grid)
+            print(f"  {snr:.3f} dB: float reference fails {rates[key]:.4f}")
+        return rates[key]
+
+    low, high = _straddle(rate_at, start, FINE_STEP)
+    low_rate, high_rate = rate_at(low), rate_at(high)
+    snr = low + (high - low) * (low_rate - TARGET_RATE) / (low_rate - high_rate)
+    print(f"grid puts the float reference's 10% point at {snr:.3f} dB, between {low:.3f} dB ({low_rate:.4f}) "
+          f"and {high:.3f} dB ({high_rate:.4f})")
 
     seeds = list(range(60_000, 60_000 + 400 * 7, 7))
     float_fail, (fixed_fail,) = _failures(snr, seeds, ACCURACY_CHANNEL, (MODE_JOINT,), True)
     float_rate = float_fail / len(seeds)
     fixed_rate = fixed_fail / len(seeds)
-    print(f"snr {snr:.3f} dB: float joint reference fails {float_rate:.3f}, fixed-point joint mode fails "
-          f"{fixed_rate:.3f}")
+    print(f"snr {snr:.3f} dB, 400 other sectors: float joint reference fails {float_rate:.4f}, fixed-point joint "
+          f"mode fails {fixed_rate:.4f}")
     assert 0.05 <= float_rate <= 0.15, "calibration missed the 10% point of the float reference"
     assert fixed_rate <= 0.15
 
