@@ -642,6 +642,174 @@ averages below, which the test's own check reproduced.
 
 Reader 0 alone failed every one of the 24 sectors at 6.25 dB.
 
+Joint-mode accuracy
+~~~~~~~~~~~~~~~~~~~
+
+The slow model test ``test_joint_accuracy_against_float_reference``
+compares fixed point in joint mode with a floating-point reference on the
+two-reader channel of the joint stream tests (reader 1 with the target
+(1.0, 1.0, 0.3, 0, 0), jitter of 0.05 bit periods, half of it common to both
+readers). The reference decodes with a layered sum-product decoder and
+detects with the detector of the algorithm specification in floating point.
+Its predictor coefficients are the unrounded fit, the metric of reader r is
+w_r^2 / (2 sigma_r^2) with one noise variance sigma_r^2 per reader (the
+mean of the fit's eight set variances), the recursions take minima, and
+nothing is rounded or saturated. It runs the recursions over the whole
+sector, without the window schedule. Both models use 6 passes, 40
+iterations and a budget of 10 iterations a pass.
+
+The test first brackets the reference's 10% point by six bisection steps
+between 4 and 8 dB on 64 sectors (seeds 20,000 + 7i). It then runs the
+reference on 400 sectors (seeds 40,000 + 7i, i = 0 to 399) at points of a
+0.025 dB grid, starting at the grid point nearest the bracket, until two
+neighbouring points straddle 10%, and interpolates the 10% point linearly
+between them. The waterfall is steep enough to need these counts, because
+64 sectors had placed the point of the earlier reference at 5.438 dB, where
+400 sectors failed 16.0%. Fixed point and the reference then run 400 other
+sectors (seeds 60,000 + 7i) at the interpolated SNR. The reference must fail
+5% to 15% of them, so that the calibration holds, and fixed point at most
+15%.
+
+``MT_MODEL_WORKERS=3 PYTHONPATH=dv/model pytest -m slow -s
+dv/model/tests/test_joint.py -k accuracy`` passed with the figures below, in
+27 minutes with three workers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - SNR (dB)
+     - sector failures
+   * - bracket, 64 sectors
+     - 5.469
+     -
+   * - grid, 400 sectors
+     - 5.450
+     - reference 14.0%
+   * - grid, 400 sectors
+     - 5.475
+     - reference 9.0%
+   * - 400 other sectors
+     - 5.470
+     - reference 10.0%, fixed point 6.5%
+
+Fixed point fails fewer sectors than the reference, because the reference
+feeds its decoder over-confident LLRs. The max-log recursions of the
+specification overstate the LLR magnitudes. The offset min-sum decoder of
+the design depends on their scale only through its offset and saturation,
+but the sum-product decoder takes them as exact probabilities. Scaling the
+reference's LLRs by 0.75 ahead of its decoder removed almost every failure,
+and no sector failed that the unscaled reference decoded. The scale matters
+in both directions, because halving the LLRs of the earlier reference made
+every sector fail. The reference is left as the specification defines it,
+without a scale.
+
+The reference of the test had earlier kept a noise variance for each
+predictor set, with its log term, and log-MAP recursions, as the reference
+of the reader-0 comparison still does. These are not the specification's
+detector. The set variances also follow the 6-bit sample range rather than
+the noise. At 5.44 dB a reader-0 sample at the peak level of 24 exceeds 31
+with a probability of 0.19, so the test's fit (``fit_two_reader_predictors``
+at 5.44 dB) gave sets 0 and 7 the variances 49 and 52 against 59 to 75 for
+the other sets, and the metric over-weights them. One variance per reader
+alone cut the earlier reference's failures from 30 to 17 of 200.
+
+The common share of the jitter is not the cause. The joint metric adds the
+two readers' metrics as if their noise were independent, yet with
+independent jitter (correlation 0) fixed point still failed fewer sectors
+than the reference, 4 against 14 of 200. Every model failed less there,
+because the common share does not average out between the readers and the
+waterfall is steep.
+
+``python dv/model/joint_diagnosis.py --snr 5.44 --count 200 --correlation C
+--variants V`` draws sectors and fits the predictors as the test does, and
+runs the variants V on the same 200 sectors (seeds 80,000 + 7i,
+i = 0 to 199). It gave the figures below at 5.44 dB with three jobs. The
+last two columns count the sectors that failed in the variant alone and in
+fixed point alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C
+     - variant V
+     - model
+     - failures of 200
+     - variant alone
+     - fixed point alone
+   * - 0.5
+     - ``fixed``
+     - fixed point, joint mode
+     - 28
+     -
+     -
+   * - 0.5
+     - ``float-one-variance-max-log``
+     - reference of the test
+     - 35
+     - 12
+     - 5
+   * - 0.5
+     - ``float-one-variance-max-log-scale-0.75``
+     - the same, LLRs x 0.75
+     - 2
+     - 0
+     - 26
+   * - 0.5
+     - ``float``
+     - earlier reference (set variances, log-MAP)
+     - 30
+     - 10
+     - 8
+   * - 0.5
+     - ``float-scale-0.75``
+     - the same, LLRs x 0.75
+     - 13
+     - 0
+     - 15
+   * - 0.5
+     - ``float-scale-0.5``
+     - the same, LLRs x 0.5
+     - 200
+     - 172
+     - 0
+   * - 0.5
+     - ``float-one-variance``
+     - one variance per reader, log-MAP
+     - 17
+     - 3
+     - 14
+   * - 0.5
+     - ``float-max-log``
+     - set variances, max-log
+     - 61
+     - 33
+     - 0
+   * - 0
+     - ``fixed``
+     - fixed point, joint mode
+     - 4
+     -
+     -
+   * - 0
+     - ``float-one-variance-max-log``
+     - reference of the test
+     - 14
+     - 11
+     - 1
+   * - 0
+     - ``float-one-variance-max-log-scale-0.75``
+     - the same, LLRs x 0.75
+     - 0
+     - 0
+     - 4
+   * - 0
+     - ``float``
+     - earlier reference
+     - 16
+     - 13
+     - 1
+
 Cover points
 ------------
 
