@@ -41,7 +41,7 @@ def draw_sectors(snr, seeds, correlation, code):
     return sectors
 
 
-def sector_batch(snr, seeds, correlation, variants):
+def sector_batch(snr, seeds, correlation, variants, windows):
     """Failure flags of every sector for each variant and for fixed point in joint mode."""
     code = default_code()
     reference = TwoReaderChannel(target1=READER1_TARGET, snr_db=snr, jitter=JITTER, correlation=correlation,
@@ -65,7 +65,7 @@ def sector_batch(snr, seeds, correlation, variants):
         per_set, log_map, scale = VARIANTS[name]
         fp0, fp1 = (FloatDetectorParams.from_fit(fit, per_set_variance=per_set) for fit in fits)
         results = float_sectors(stacked[0], stacked[1], fp0, log_map=log_map, code=code, samples1=stacked[2],
-                                erased1=stacked[3], fp1=fp1, llr_scale=scale)
+                                erased1=stacked[3], fp1=fp1, llr_scale=scale, windows=windows)
         failed[name] = [not (r.good and r.dataword == d) for r, d in zip(results, datawords)]
     return seeds, failed
 
@@ -79,6 +79,7 @@ def main():
     parser.add_argument("--variants", default="fixed," + ",".join(VARIANTS),
                         help="comma-separated, from fixed and " + ", ".join(VARIANTS))
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--windows", action="store_true", help="run the float detector in the window schedule")
     parser.add_argument("--flags", help="file for the failed seeds of every variant, as JSON")
     args = parser.parse_args()
 
@@ -91,11 +92,12 @@ def main():
     failed = {name: {} for name in variants}
     with ProcessPoolExecutor(args.jobs) as pool:
         for chunk, flags in pool.map(sector_batch, [args.snr] * args.jobs, chunks, [args.correlation] * args.jobs,
-                                     [variants] * args.jobs):
+                                     [variants] * args.jobs, [args.windows] * args.jobs):
             for name in variants:
                 failed[name].update(zip(chunk, flags[name]))
 
-    print(f"{args.count} sectors at {args.snr:.3f} dB, jitter correlation {args.correlation}, "
+    schedule = "windows" if args.windows else "whole-sector recursions"
+    print(f"{args.count} sectors at {args.snr:.3f} dB, jitter correlation {args.correlation}, {schedule}, "
           f"seeds {seeds[0]} to {seeds[-1]} in steps of 7")
     base = variants[0]
     print(f"{'variant':38s} fails   rate  only_this  only_{base}")

@@ -8,12 +8,16 @@ from .crc import check_dataword
 
 STATES = 16
 BRANCHES = 32
+ENGINES = 16
+SUB = 64
 LLR_LIMIT = 60.0
 
 _branch = np.arange(BRANCHES)
 _symbols = 1.0 - 2.0 * ((_branch[:, None] >> np.arange(5)[None, :]) & 1)
 _bit = (_branch & 1).astype(float)
 _pred_set = _branch & 7
+_previous = _branch >> 1
+_following = _branch & 15
 
 
 @dataclass
@@ -70,7 +74,7 @@ def _reader_metrics(samples, erased, fp):
 
 
 def float_detect(samples, erased, apriori, fp: FloatDetectorParams, log_map=True, batch=16, samples1=None,
-                 erased1=None, fp1: Optional[FloatDetectorParams] = None):
+                 erased1=None, fp1: Optional[FloatDetectorParams] = None, windows=False):
     samples = np.atleast_2d(samples)
     erased = np.atleast_2d(erased)
     apriori = np.atleast_2d(apriori)
@@ -81,38 +85,78 @@ def float_detect(samples, erased, apriori, fp: FloatDetectorParams, log_map=True
     for first in range(0, samples.shape[0], batch):
         part = slice(first, first + batch)
         reader1 = (samples1[part], erased1[part], fp1) if fp1 is not None else (None, None, None)
-        out[part] = _float_detect_batch(samples[part], erased[part], apriori[part], fp, log_map, *reader1)
+        out[part] = _float_detect_batch(samples[part], erased[part], apriori[part], fp, log_map, *reader1,
+                                        windows=windows)
     return out
 
 
-def _float_detect_batch(samples, erased, apriori, fp, log_map, samples1=None, erased1=None, fp1=None):
-    # log-probability domain, time-major
-    metrics = float_branch_metrics(samples, erased, apriori, fp, samples1, erased1, fp1)
-    score = -np.ascontiguousarray(metrics.transpose(1, 0, 2))
-    length, batch, _ = score.shape
-    merge = np.logaddexp if log_map else np.maximum
-    previous = _branch >> 1
-    following = _branch & 15
+def _forward_step(state, score, merge):
+    paths = (state[..., _previous] + score).reshape(state.shape[:-1] + (2, STATES))
+    return merge(paths[..., 0, :], paths[..., 1, :])
 
+
+def _backward_step(state, score, merge):
+    paths = (state[..., _following] + score).reshape(state.shape[:-1] + (STATES, 2))
+    return merge(paths[..., 0], paths[..., 1])
+
+
+def _whole_sector(score, merge):
+    length, batch, _ = score.shape
     alpha = np.empty((length, batch, STATES))
     state = np.zeros((batch, STATES))
     for k in range(length):
         alpha[k] = state
-        paths = (state[:, previous] + score[k]).reshape(batch, 2, STATES)
-        state = merge(paths[:, 0], paths[:, 1])
+        state = _forward_step(state, score[k], merge)
         if k % 16 == 15:
-            state -= state.max(axis=1, keepdims=True)
+            state -= state.max(axis=-1, keepdims=True)
 
     beta_next = np.empty((length, batch, STATES))
     state = np.zeros((batch, STATES))
     for k in range(length - 1, -1, -1):
         beta_next[k] = state
-        paths = (state[:, following] + score[k]).reshape(batch, STATES, 2)
-        state = merge(paths[:, :, 0], paths[:, :, 1])
+        state = _backward_step(state, score[k], merge)
         if k % 16 == 0:
-            state -= state.max(axis=1, keepdims=True)
+            state -= state.max(axis=-1, keepdims=True)
+    return alpha, beta_next
 
-    total = alpha[:, :, previous] + score + beta_next[:, :, following]
+
+def _windowed(score, merge):
+    # the window schedule of the algorithm specification, as in the fixed-point detector
+    length, batch, _ = score.shape
+    by_engine = score.reshape(ENGINES, length // ENGINES, batch, BRANCHES)
+    window = by_engine.shape[1]
+    state = np.zeros((ENGINES, batch, STATES))
+    for t in range(window - SUB, window):
+        state[1:] = _forward_step(state[1:], by_engine[:-1, t], merge)
+    alpha = np.empty((ENGINES, window, batch, STATES))
+    for t in range(window):
+        alpha[:, t] = state
+        state = _forward_step(state, by_engine[:, t], merge)
+        if t % 16 == 15:
+            state -= state.max(axis=-1, keepdims=True)
+
+    by_sub = score.reshape(length // SUB, SUB, batch, BRANCHES)
+    state = np.zeros((length // SUB, batch, STATES))
+    for u in range(SUB - 1, -1, -1):
+        state[:-1] = _backward_step(state[:-1], by_sub[1:, u], merge)
+    beta_next = np.empty((length // SUB, SUB, batch, STATES))
+    for u in range(SUB - 1, -1, -1):
+        beta_next[:, u] = state
+        state = _backward_step(state, by_sub[:, u], merge)
+        if u % 16 == 0:
+            state -= state.max(axis=-1, keepdims=True)
+    return alpha.reshape(length, batch, STATES), beta_next.reshape(length, batch, STATES)
+
+
+def _float_detect_batch(samples, erased, apriori, fp, log_map, samples1=None, erased1=None, fp1=None,
+                        windows=False):
+    # log-probability domain, time-major
+    metrics = float_branch_metrics(samples, erased, apriori, fp, samples1, erased1, fp1)
+    score = -np.ascontiguousarray(metrics.transpose(1, 0, 2))
+    merge = np.logaddexp if log_map else np.maximum
+    alpha, beta_next = (_windowed if windows else _whole_sector)(score, merge)
+
+    total = alpha[:, :, _previous] + score + beta_next[:, :, _following]
     del alpha, beta_next
     if log_map:
         top = total.max(axis=2, keepdims=True)
@@ -176,7 +220,7 @@ class FloatSectorResult:
 
 def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap=40, budget=10,
                   log_map=True, code=None, samples1=None, erased1=None, fp1: Optional[FloatDetectorParams] = None,
-                  llr_scale=1.0):
+                  llr_scale=1.0, windows=False):
     code = code or default_code()
     samples = np.atleast_2d(samples)
     erased = np.atleast_2d(erased)
@@ -195,7 +239,8 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
         reader1 = {}
         if fp1 is not None:
             reader1 = dict(samples1=samples1[active], erased1=erased1[active], fp1=fp1)
-        lc_all = float_detect(samples[active], erased[active], apriori[active], fp, log_map, **reader1)
+        lc_all = float_detect(samples[active], erased[active], apriori[active], fp, log_map, windows=windows,
+                              **reader1)
         if llr_scale != 1.0:
             lc_all = llr_scale * lc_all
         still = []

@@ -6,7 +6,9 @@ import pytest
 
 from mtmodel.channel import ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors, pick_registers
 from mtmodel.code import default_code
+from mtmodel.detector import detect_debug
 from mtmodel.float_ref import FloatDetectorParams, float_branch_metrics, float_decode, float_detect, float_sectors
+from mtmodel.params import ParamSet
 from mtmodel.sector import GOOD, run_sector
 
 N = 36864
@@ -143,3 +145,20 @@ def test_float_joint_detector_errs_less():
     errors_joint = np.sum((joint < 0) != bits)
     assert errors_alone > 100
     assert errors_joint < 0.5 * errors_alone
+
+
+def test_float_windows_follow_the_fixed_point_detector():
+    rng = np.random.default_rng(60)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    channel = ChannelModel(snr_db=6.0, seed=61)
+    samples, erased = channel.make_samples(bits)
+    erased[5000:5100] = True
+    p = ParamSet(taps=[10, 12, 2, 0, 0], np=[[0, 0]] * 8, dshift=0, ashift=0, oshift=0, oscale=1)
+    lam = detect_debug(samples, erased, np.zeros(N, dtype=np.int64), p)["lambda"]
+
+    # with no predictor and one variance of 50, the float llr is the fixed-point lambda over 100
+    fp = FloatDetectorParams(np.array(p.taps, dtype=float), np.zeros((8, 2)), np.full(8, 50.0))
+    windowed = float_detect(samples, erased, np.zeros(N), fp, log_map=False, windows=True)[0]
+    inside = np.abs(windowed) < 59.0
+    assert inside.mean() > 0.9
+    assert np.allclose(100.0 * windowed[inside], lam[inside], rtol=0.0, atol=1e-6)
