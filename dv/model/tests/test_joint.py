@@ -45,11 +45,11 @@ def _sector_batch(snr, seeds, channel, modes, float_too):
 
     float_fail = 0
     if float_too:
-        # the detector of the specification has one weight a reader and minima in its recursions
+        # the detector of the specification has one weight a reader, minima in its recursions and windows
         fp0, fp1 = (FloatDetectorParams.from_fit(fit, per_set_variance=False) for fit in fits)
         stacked = [np.array([s[0][i] for s in sectors]) for i in range(4)]
         floats = float_sectors(stacked[0], stacked[1], fp0, log_map=False, samples1=stacked[2], erased1=stacked[3],
-                               fp1=fp1)
+                               fp1=fp1, windows=True)
         float_fail = sum(1 for f, (_, d) in zip(floats, sectors) if not (f.good and f.dataword == d))
 
     fixed_fail = []
