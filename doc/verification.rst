@@ -654,9 +654,11 @@ detects with the detector of the algorithm specification in floating point.
 Its predictor coefficients are the unrounded fit, the metric of reader r is
 w_r^2 / (2 sigma_r^2) with one noise variance sigma_r^2 per reader (the
 mean of the fit's eight set variances), the recursions take minima, and
-nothing is rounded or saturated. It runs the recursions over the whole
-sector, without the window schedule. Both models use 6 passes, 40
-iterations and a budget of 10 iterations a pass.
+nothing is rounded or saturated. The recursions follow the window schedule
+of the specification. With no predictor and one variance, its LLRs equal
+the fixed-point Lambda_k over 2 sigma^2 on a sector of 36,864 bits with a
+flagged burst (``test_float_windows_follow_the_fixed_point_detector``). Both
+models use 6 passes, 40 iterations and a budget of 10 iterations a pass.
 
 The test first brackets the reference's 10% point by six bisection steps
 between 4 and 8 dB on 64 sectors (seeds 20,000 + 7i). It then runs the
@@ -672,7 +674,8 @@ sectors (seeds 60,000 + 7i) at the interpolated SNR. The reference must fail
 
 ``MT_MODEL_WORKERS=3 PYTHONPATH=dv/model pytest -m slow -s
 dv/model/tests/test_joint.py -k accuracy`` passed with the figures below, in
-27 minutes with three workers.
+17 minutes with three workers. The same reference with whole-sector
+recursions gave every figure of the table unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -724,9 +727,10 @@ waterfall is steep.
 ``python dv/model/joint_diagnosis.py --snr 5.44 --count 200 --correlation C
 --variants V`` draws sectors and fits the predictors as the test does, and
 runs the variants V on the same 200 sectors (seeds 80,000 + 7i,
-i = 0 to 199). It gave the figures below at 5.44 dB with three jobs. The
-last two columns count the sectors that failed in the variant alone and in
-fixed point alone.
+i = 0 to 199). It gave the figures below at 5.44 dB with three jobs and
+whole-sector recursions. With ``--windows`` the first three rows came out
+the same. The last two columns count the sectors that failed in the variant
+alone and in fixed point alone.
 
 .. list-table::
    :header-rows: 1
