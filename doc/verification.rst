@@ -653,8 +653,10 @@ readers). The reference decodes with a layered sum-product decoder and
 detects with the detector of the algorithm specification in floating point.
 Its predictor coefficients are the unrounded fit, the metric of reader r is
 w_r^2 / (2 sigma_r^2) with one noise variance sigma_r^2 per reader (the
-mean of the fit's eight set variances), the recursions take minima, and
-nothing is rounded or saturated. The recursions follow the window schedule
+mean of the fit's eight set variances), and the recursions take minima.
+Nothing is rounded. To keep the arithmetic finite, the detector's LLRs and
+the decoder's extrinsic values are clipped at +/-60 and its posteriors at
++/-240. The recursions follow the window schedule
 of the specification. With no predictor and one variance, its LLRs equal
 the fixed-point Lambda_k over 2 sigma^2 on a sector of 36,864 bits with a
 flagged burst (``test_float_windows_follow_the_fixed_point_detector``). Both
