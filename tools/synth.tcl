@@ -10,6 +10,7 @@ set dont_use {}
 set defines {}
 set resets {}
 set parameters {}
+set blackboxes {}
 
 set words $argv
 while {[llength $words] > 0} {
@@ -26,6 +27,7 @@ while {[llength $words] > 0} {
     -define { lappend defines $value }
     -reset { lappend resets $value }
     -param { lappend parameters $value }
+    -blackbox { lappend blackboxes $value }
     default { error "synth.tcl: unknown option $option" }
   }
 }
@@ -78,6 +80,7 @@ set rtl_options [list -top $top]
 foreach dir $includes { lappend rtl_options -include $dir }
 foreach name $defines { lappend rtl_options -define $name }
 foreach setting $parameters { lappend rtl_options -parameter $setting }
+foreach module $blackboxes { lappend rtl_options -blackbox $module }
 read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 if {[llength $resets] > 0} {

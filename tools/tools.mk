@@ -30,9 +30,10 @@ SYNTH_RUN = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(
 	--sdc $(3) --same-polarity +define+MT_USE_MACROS -o $(4) -f $(1) > $(5) 2>&1
 
 # synthesis with timing reports at the slow corner, by synth.tcl:
-# $(call SYNTH_TIMED_RUN,file list,top,sdc,folder,log,parameters), with SYNTH_LIBS
-# (macros last), the cell patterns of SYNTH_DONT_USE and parameters of the top
-# as name=value words. The folder gets the netlist
+# $(call SYNTH_TIMED_RUN,file list,top,sdc,folder,log,parameters,black boxes,box libraries),
+# with SYNTH_LIBS (macros last), the cell patterns of SYNTH_DONT_USE, parameters
+# of the top as name=value words, and modules kept as black boxes with the
+# Liberty files that time them. The folder gets the netlist
 # <top>.v, the stages for the equivalence check and the reports, among them
 # summary.tsv and worst_paths.tsv, whose columns SYNTH_SUMMARY_COLUMNS and
 # SYNTH_PATH_COLUMNS name.
@@ -43,7 +44,8 @@ SYNTH_EFFORT ?= medium
 # speed, or "-" where the clock is not loose.
 SYNTH_TIMED_RUN = $(GATESYN) $(SYNTH_SCRIPT) -top $(2) -f $(1) -sdc $(3) -out $(4) \
 	-threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) $(addprefix -lib ,$(SYNTH_LIBS)) \
-	$(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') $(addprefix -param ,$(6)) \
+	$(addprefix -lib ,$(8)) $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') $(addprefix -param ,$(6)) \
+	$(addprefix -blackbox ,$(7)) \
 	-define MT_USE_MACROS -reset rst_n > $(5) 2>&1 && \
 	spare=$$(sed -n 's/.*FLOW-041.*some \([0-9]*\) ps to spare.*/\1/p' $(5)) && \
 	sed -i "s/$$/\t$${spare:--}/" $(4)/summary.tsv
@@ -55,8 +57,9 @@ SYNTH_PATH_COLUMNS := unit slack_ps start end depth
 EQCHECK_RUN = $(EQCHECK) --config $(1) > $(2) 2>&1
 
 # Equivalence of a synthesized or routed netlist with its RTL:
-# $(call EQUIV_NETLIST_RUN,file list,top,netlist,stages folder,folder,libraries,parameters)
-# with parameters of the top as name=value words, as given to synthesis.
+# $(call EQUIV_NETLIST_RUN,file list,top,netlist,stages folder,folder,libraries,parameters,black boxes)
+# with parameters of the top as name=value words, as given to synthesis, and
+# modules that both sides keep as black boxes, compared at their pins.
 # The checker reads no gzip and refuses inputs in its working folder, so the
 # folder gets plain copies of the libraries, and the reference, the netlist and
 # the stages of synthesis go one folder below it. Only exit 0 passes.
@@ -68,7 +71,8 @@ for lib in $(6); do \
 	case $$lib in *.gz) gunzip -c $$lib > $(5)/in/libs/$$(basename $$lib .gz) ;; *) cp $$lib $(5)/in/libs/ ;; esac; \
 done && \
 cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
-$(GATESYN) ref --top $(2) $(addprefix --lib ,$(6)) +define+MT_USE_MACROS $(addprefix -G ,$(7)) -f $(1) \
+$(GATESYN) ref --top $(2) $(addprefix --lib ,$(6)) +define+MT_USE_MACROS $(addprefix -G ,$(7)) \
+	$(addprefix --blackbox ,$(8)) -f $(1) \
 	-o $(5)/in/ref.v --findings $(5)/in/ref.found > $(5)/ref.log 2>&1 && \
 { echo "input_paths:"; \
 	echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
