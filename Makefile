@@ -220,13 +220,14 @@ SYNTH_HEADROOM_PS := 208
 # one synthesis at a time
 .NOTPARALLEL: synth pnr
 
-# $(call synth_block,file list,top,folder,parameters), run from the folder of the sources
+# $(call synth_block,file list,top,folder,parameters,black boxes,box libraries), run from
+# the folder of the sources
 synth_block = rm -rf $(3) && mkdir -p $(3) && \
 	{ test -f $(1) || { echo "synth: no file list $(1)"; exit 1; }; } && \
 	{ git log -1 --format='commit %H %cI'; git status --short -uall -- rtl | awk '{ print $$2 }' \
 		| xargs -r stat -c 'uncommitted %y %n'; } > $(3)/sources.txt && \
 	start=$$(date +%s) && \
-	{ $(call SYNTH_TIMED_RUN,$(1),$(2),$(abspath $(SYNTH_SDC)),$(3),$(3)/synth.log,$(4)) \
+	{ $(call SYNTH_TIMED_RUN,$(1),$(2),$(abspath $(SYNTH_SDC)),$(3),$(3)/synth.log,$(4),$(5),$(6)) \
 		|| { tail -n 20 $(3)/synth.log; echo "synth: $(2) failed, see $(3)/synth.log"; exit 1; }; } && \
 	echo $$(( $$(date +%s) - start )) > $(3)/seconds
 
@@ -275,9 +276,11 @@ PNR_PLATFORM := asap7
 PNR_REV ?=
 
 pnr_list = $(or $(PNR_LIST_$(1)),rtl/$(1).f)
+pnr_box_libs = $(foreach unit,$(PNR_MACROS_$(1)),\
+	$(abspath $(BUILD)/pnr/$(unit)/flow/results/$(PNR_PLATFORM)/$(unit)/base/$(unit)_WC.lib))
 pnr_root = $(if $(PNR_REV),$(abspath $(BUILD)/pnr/$(1)/src),$(CURDIR))
 pnr_report = $(PYTHON) scripts/pnr_report.py --build $(BUILD)/pnr --platform $(PNR_PLATFORM) \
-	--table $(BUILD)/pnr/summary.txt $(1)
+	--table $(BUILD)/pnr/summary.txt $(if $(PNR_MACRO_UNITS),--abstract $(PNR_MACRO_UNITS) --) $(1)
 
 pnr: $(foreach b,$(PNR_BLOCKS),$(BUILD)/pnr/$(b)/layout.done)
 	@$(call pnr_report,$(PNR_BLOCKS))
@@ -287,7 +290,7 @@ pnr-report:
 
 pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_UNIT=$(1) PNR_NETLIST=$(2)/1_2_yosys.v \
-	WORK_HOME=$(3) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_THREADS)
+	WORK_HOME=$(3) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_THREADS) PNR_HOME=$(abspath $(BUILD)/pnr)
 
 $(BUILD)/pnr/%/layout.done: FORCE
 	@rm -rf $(@D)
@@ -295,8 +298,10 @@ $(BUILD)/pnr/%/layout.done: FORCE
 	@if [ -n "$(PNR_REV)" ]; then mkdir -p $(@D)/src && git archive $(PNR_REV) rtl | tar -x -C $(@D)/src; fi
 	@{ echo "block $*"; echo "list $(call pnr_list,$*)"; echo "parameters $(or $(PNR_PARAMS_$*),default)"; \
 		echo "source $(if $(PNR_REV),$$(git rev-parse $(PNR_REV)),work tree)"; } > $(@D)/config.txt
+	@for view in $(call pnr_box_libs,$*); do test -f $$view \
+		|| { echo "pnr: $* has no unit view $$view, lay out its units first"; exit 1; }; done
 	@echo "pnr: $* synthesis $(PNR_PARAMS_$*)"
-	@cd $(call pnr_root,$*) && $(call synth_block,$(call pnr_list,$*),$*,$(abspath $(@D))/syn,$(PNR_PARAMS_$*))
+	@cd $(call pnr_root,$*) && $(call synth_block,$(call pnr_list,$*),$*,$(abspath $(@D))/syn,$(PNR_PARAMS_$*),$(PNR_MACROS_$*),$(call pnr_box_libs,$*))
 	@mkdir -p $(@D)/flow/results/$(PNR_PLATFORM)/$*/base
 	@cp $(@D)/syn/$*.v $(@D)/flow/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.v
 	@cp $(SYNTH_SDC) $(@D)/flow/results/$(PNR_PLATFORM)/$*/base/1_2_yosys.sdc
@@ -305,12 +310,14 @@ $(BUILD)/pnr/%/layout.done: FORCE
 		if $(call pnr_flow,$*,$$results,$$work) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
 			finish > $(@D)/flow.log 2>&1 \
 		&& $(call pnr_flow,$*,$$results,$$work) RUN_SCRIPT=$(abspath syn/signoff.tcl) \
-			RUN_LOG_NAME_STEM=signoff run > $(@D)/signoff.log 2>&1; \
+			RUN_LOG_NAME_STEM=signoff run > $(@D)/signoff.log 2>&1 \
+		&& { test -z "$(filter $*,$(PNR_MACRO_UNITS))" || $(call pnr_flow,$*,$$results,$$work) \
+			-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc generate_abstract > $(@D)/abstract.log 2>&1; }; \
 		then echo $$(( $$(date +%s) - start )) > $(@D)/layout_seconds; \
 		else tail -n 20 $(@D)/flow.log $(@D)/signoff.log 2>/dev/null || true; echo "pnr: $* layout failed"; fi
 	@if [ -f $(@D)/layout_seconds ]; then \
 		echo "pnr: $* equivalence of the routed netlist"; start=$$(date +%s); \
-		if cd $(call pnr_root,$*) && $(call EQUIV_NETLIST_RUN,$(call pnr_list,$*),$*,$(abspath $(@D))/flow/results/$(PNR_PLATFORM)/$*/base/6_final.v,$(abspath $(@D))/syn/stages,$(abspath $(@D))/eq,$(SYNTH_LIBS),$(PNR_PARAMS_$*)); \
+		if cd $(call pnr_root,$*) && $(call EQUIV_NETLIST_RUN,$(call pnr_list,$*),$*,$(abspath $(@D))/flow/results/$(PNR_PLATFORM)/$*/base/6_final.v,$(abspath $(@D))/syn/stages,$(abspath $(@D))/eq,$(SYNTH_LIBS),$(PNR_PARAMS_$*),$(PNR_MACROS_$*)); \
 		then echo "equivalent 1" > $(abspath $(@D))/equivalence.txt; \
 		else echo "equivalent 0" > $(abspath $(@D))/equivalence.txt; tail -n 5 $(abspath $(@D))/eq/check.log || true; fi; \
 		echo $$(( $$(date +%s) - start )) > $(abspath $(@D))/equivalence_seconds; \

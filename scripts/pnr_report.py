@@ -99,7 +99,17 @@ def router_count(path):
     return counts[-1]
 
 
-def check_block(build, platform, block):
+def check_views(results, block):
+    """The LEF and the Liberty views of each corner that a parent reads."""
+    misses = []
+    for name in (f"{block}.lef", f"{block}_WC.lib", f"{block}_BC.lib"):
+        path = results / name
+        if not path.is_file() or path.stat().st_size == 0:
+            misses.append(f"no abstract view {path}")
+    return misses
+
+
+def check_block(build, platform, block, abstract=False):
     block_dir = build / block
     config = read_config(block_dir / "config.txt")
     if config["block"] != block:
@@ -135,6 +145,8 @@ def check_block(build, platform, block):
             misses.append(f"{key} {signoff[key]:.1f} ps")
     if equivalent != 1:
         misses.append("not proved equal to the RTL")
+    if abstract:
+        misses += check_views(block_dir / "flow" / "results" / platform / block / "base", block)
 
     row = [block, config["parameters"], f"{int(columns[1]):,}", columns[3]]
     row += [f"{signoff[key]:.1f}" for key in SIGNOFF_KEYS[2:]]
@@ -148,6 +160,8 @@ def main():
     parser.add_argument("--build", type=Path, required=True, help="folder of the block folders")
     parser.add_argument("--platform", required=True)
     parser.add_argument("--table", type=Path, help="also write the table to this file")
+    parser.add_argument("--abstract", nargs="*", default=[],
+                        help="blocks that a parent places, which must also leave abstract views")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
@@ -157,7 +171,7 @@ def main():
     failures = []
     for block in args.blocks:
         try:
-            row, misses = check_block(args.build, args.platform, block)
+            row, misses = check_block(args.build, args.platform, block, block in args.abstract)
         except ReportError as error:
             row, misses = [block] + ["-"] * (len(header) - 1), [str(error)]
         rows.append(row)

@@ -26,3 +26,11 @@ PNR_PARAMS_mt_det_delay := WIDTH=14 DEPTH=7
 # The decoder's queue is laid out at its largest instance, the LLR write queue
 # of three stages in mt_lseq_ul.
 PNR_PARAMS_mt_dec_queue := WIDTH=1611 STAGES=3
+
+# Parents laid out with their units as abstracts. PNR_MACROS_<parent> names the
+# units that the parent places as macros, each from its own layout, which must
+# be run first. The parent's synthesis and equivalence proof keep those units
+# as black boxes.
+PNR_PARENTS := mt_dec
+PNR_MACROS_mt_dec := mt_lseq mt_shf mt_cnu mt_synd
+PNR_MACRO_UNITS := $(sort $(foreach parent,$(PNR_PARENTS),$(PNR_MACROS_$(parent))))

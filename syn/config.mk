@@ -36,6 +36,23 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# Units that a parent places as abstracts get supply pins on M7, and write
+# their LEF and Liberty views after sign-off. A parent reads those views from
+# the layouts of its units under PNR_HOME and places them as macros.
+include $(dir $(DESIGN_CONFIG))blocks.mk
+ifneq ($(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),)
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_unit.tcl
+endif
+
+ifneq ($(PNR_MACROS_$(PNR_UNIT)),)
+PNR_UNIT_VIEWS := $(foreach unit,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_HOME)/$(unit)/flow/results/$(PLATFORM)/$(unit)/base/$(unit))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(PNR_UNIT_VIEWS))
+export WC_LIB_FILES += $(addsuffix _WC.lib,$(PNR_UNIT_VIEWS))
+export BC_LIB_FILES += $(addsuffix _BC.lib,$(PNR_UNIT_VIEWS))
+export ADDITIONAL_GDS += $(addsuffix .gds,$(dir $(PNR_UNIT_VIEWS))6_final)
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_parent.tcl
+endif
+
 # hold repair of the port inputs after the clock tree
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 
