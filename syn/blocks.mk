@@ -31,6 +31,11 @@ PNR_PARAMS_mt_dec_queue := WIDTH=1611 STAGES=3
 # units that the parent places as macros, each from its own layout, which must
 # be run first. The parent's synthesis and equivalence proof keep those units
 # as black boxes.
-PNR_PARENTS := mt_dec
+PNR_PARENTS := mt_dec mt_det
 PNR_MACROS_mt_dec := mt_lseq mt_shf mt_cnu mt_synd
+
+# The detector places its 16 engines as abstracts of one layout. The fetch and
+# write units, the sequencer, the engines' configuration copies and the elastic
+# buffers are laid out flat in it.
+PNR_MACROS_mt_det := mt_det_engine
 PNR_MACRO_UNITS := $(sort $(foreach parent,$(PNR_PARENTS),$(PNR_MACROS_$(parent))))
