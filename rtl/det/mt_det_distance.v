@@ -54,6 +54,8 @@ module mt_det_distance (
   reg signed [NOISE_W-1:0] noise2_s1[0:SETS2-1];
   reg erased_s1;
 
+  (* keep *) reg [NP_SETS*COEF_W-1:0] coef1_q;
+  (* keep *) reg [NP_SETS*COEF_W-1:0] coef2_q;
   reg signed [PROD_W-1:0] prod1_s2[0:BRANCHES-1];
   reg signed [PROD_W-1:0] prod2_s2[0:BRANCHES-1];
   reg signed [NOISE_W-1:0] noise0_s2[0:BRANCHES-1];
@@ -75,6 +77,22 @@ module mt_det_distance (
   assign erased_0   = sample[SAMPLE_W];
   assign erased_1   = sample_1[SAMPLE_W];
   assign erased_2   = sample_2[SAMPLE_W];
+
+  // A coefficient times a noise term, as shifted rows of the noise term. Each
+  // coefficient bit only masks a row, so synthesis shares no recoding of the
+  // coefficient between the products of a set and keeps its loads light.
+  function [PROD_W-1:0] predictor_product;
+    input [COEF_W-1:0] coef;
+    input [PROD_W-1:0] noise;
+    integer k;
+    begin
+      predictor_product = {PROD_W{1'b0}};
+      for (k = 0; k < COEF_W - 1; k = k + 1) begin
+        predictor_product = predictor_product + ((noise & {PROD_W{coef[k]}}) << k);
+      end
+      predictor_product = predictor_product - ((noise & {PROD_W{coef[COEF_W-1]}}) << (COEF_W - 1));
+    end
+  endfunction
 
   genvar b;
 
@@ -114,29 +132,26 @@ module mt_det_distance (
   // predictor products
   generate
     for (b = 0; b < BRANCHES; b = b + 1) begin : g_product
-      wire signed [PROD_W-1:0] coef1_wide;
-      wire signed [PROD_W-1:0] coef2_wide;
       wire signed [PROD_W-1:0] noise1_wide;
       wire signed [PROD_W-1:0] noise2_wide;
 
-      assign coef1_wide = {
-        {(PROD_W - COEF_W) {coef_1[(b%NP_SETS)*COEF_W+COEF_W-1]}},
-        coef_1[(b%NP_SETS)*COEF_W+:COEF_W]
-      };
-      assign coef2_wide = {
-        {(PROD_W - COEF_W) {coef_2[(b%NP_SETS)*COEF_W+COEF_W-1]}},
-        coef_2[(b%NP_SETS)*COEF_W+:COEF_W]
-      };
       assign noise1_wide = {{(PROD_W - NOISE_W) {noise1_s1[b/2][NOISE_W-1]}}, noise1_s1[b/2]};
       assign noise2_wide = {{(PROD_W - NOISE_W) {noise2_s1[b/4][NOISE_W-1]}}, noise2_s1[b/4]};
 
       always @(posedge clk) begin
-        prod1_s2[b]  <= coef1_wide * noise1_wide;
-        prod2_s2[b]  <= coef2_wide * noise2_wide;
+        prod1_s2[b]  <= predictor_product(coef1_q[(b%NP_SETS)*COEF_W+:COEF_W], noise1_wide);
+        prod2_s2[b]  <= predictor_product(coef2_q[(b%NP_SETS)*COEF_W+:COEF_W], noise2_wide);
         noise0_s2[b] <= noise0_s1[b];
       end
     end
   endgenerate
+
+  // The predictor sets change only between passes. Each distance unit
+  // registers its own copy of them, so that a coefficient bit has few loads.
+  always @(posedge clk) begin
+    coef1_q <= coef_1;
+    coef2_q <= coef_2;
+  end
 
   always @(posedge clk) begin
     erased_s2 <= erased_s1;

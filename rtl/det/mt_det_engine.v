@@ -74,6 +74,8 @@ module mt_det_engine (
   localparam ALPHA_ADDRESS_W = POSITION_W + 1;
   localparam CONTROL_W = 5 + ALPHA_ADDRESS_W;
   localparam START_W = 3;
+  localparam START_GROUPS = 3 * STATES;
+  localparam START_GROUP_W = VECTOR_W / START_GROUPS;
 
   input wire clk;
   input wire rst_n;
@@ -153,9 +155,10 @@ module mt_det_engine (
   reg [LLR_W-1:0] backward_apriori_q;
 
   reg [VECTOR_W-1:0] edge_q;
-  (* keep *) reg [STATES-1:0] forward_init_copy_q;
-  (* keep *) reg [STATES-1:0] first_copy_q;
-  (* keep *) reg [STATES-1:0] edge_copy_q;
+  (* keep *) reg [START_GROUPS-1:0] forward_init_copy_q;
+  (* keep *) reg [START_GROUPS-1:0] warmup_first_copy_q;
+  (* keep *) reg [START_GROUPS-1:0] first_copy_q;
+  (* keep *) reg [START_GROUPS-1:0] edge_copy_q;
   reg [VECTOR_W-1:0] beta_l0_q;
   reg [BRANCHES*GAMMA_W-1:0] gamma_l0_q;
   reg [AMETRIC_W-1:0] ametric_l0_q;
@@ -430,9 +433,10 @@ module mt_det_engine (
       .out_data(backward_apriori)
   );
 
-  // The restart selects sit inside the recursions, so each state metric gets
-  // its own copy of them. Keep stops synthesis from merging the copies, and
-  // those of the other engines, back into one register.
+  // The restart selects sit inside the recursions, so every six bits of a
+  // state metric get their own copy of them, which keeps the select off the
+  // critical path with a light load. Keep stops synthesis from merging the
+  // copies, and those of the other engines, back into one register.
   assign issue_start = {forward_init_q, period_first_q, backward_edge_q};
 
   mt_det_delay #(
@@ -447,35 +451,38 @@ module mt_det_engine (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_init_copy_q <= {STATES{1'b0}};
-      first_copy_q <= {STATES{1'b0}};
-      edge_copy_q <= {STATES{1'b0}};
+      forward_init_copy_q <= {START_GROUPS{1'b0}};
+      warmup_first_copy_q <= {START_GROUPS{1'b0}};
+      first_copy_q <= {START_GROUPS{1'b0}};
+      edge_copy_q <= {START_GROUPS{1'b0}};
     end else begin
-      forward_init_copy_q <= {STATES{start_tag[2]}};
-      first_copy_q <= {STATES{start_tag[1]}};
-      edge_copy_q <= {STATES{start_tag[0]}};
+      forward_init_copy_q <= {START_GROUPS{start_tag[2]}};
+      warmup_first_copy_q <= {START_GROUPS{start_tag[1]}};
+      first_copy_q <= {START_GROUPS{start_tag[1]}};
+      edge_copy_q <= {START_GROUPS{start_tag[0]}};
     end
   end
 
   // recursions, each starting from its own initial metrics
-  genvar s;
+  genvar g;
   generate
-    for (s = 0; s < STATES; s = s + 1) begin : g_start
-      wire [METRIC_W-1:0] alpha_state_s;
-      wire [METRIC_W-1:0] warmup_state_s;
-      wire [METRIC_W-1:0] beta_state_s;
-      wire [METRIC_W-1:0] edge_s;
+    for (g = 0; g < START_GROUPS; g = g + 1) begin : g_start
+      wire [START_GROUP_W-1:0] alpha_state_g;
+      wire [START_GROUP_W-1:0] warmup_state_g;
+      wire [START_GROUP_W-1:0] beta_state_g;
+      wire [START_GROUP_W-1:0] edge_g;
 
-      assign alpha_state_s = alpha_state[s*METRIC_W+:METRIC_W];
-      assign warmup_state_s = warmup_state[s*METRIC_W+:METRIC_W];
-      assign beta_state_s = beta_state[s*METRIC_W+:METRIC_W];
-      assign edge_s = edge_q[s*METRIC_W+:METRIC_W];
+      assign alpha_state_g = alpha_state[g*START_GROUP_W+:START_GROUP_W];
+      assign warmup_state_g = warmup_state[g*START_GROUP_W+:START_GROUP_W];
+      assign beta_state_g = beta_state[g*START_GROUP_W+:START_GROUP_W];
+      assign edge_g = edge_q[g*START_GROUP_W+:START_GROUP_W];
 
-      assign alpha_in[s*METRIC_W+:METRIC_W] = forward_init_copy_q[s] ? {METRIC_W{1'b0}} :
-          alpha_state_s;
-      assign warmup_in[s*METRIC_W+:METRIC_W] = first_copy_q[s] ? {METRIC_W{1'b0}} : warmup_state_s;
-      assign beta_in[s*METRIC_W+:METRIC_W] = !first_copy_q[s] ? beta_state_s :
-          edge_copy_q[s] ? edge_s : warmup_state_s;
+      assign alpha_in[g*START_GROUP_W+:START_GROUP_W] = forward_init_copy_q[g] ?
+          {START_GROUP_W{1'b0}} : alpha_state_g;
+      assign warmup_in[g*START_GROUP_W+:START_GROUP_W] = warmup_first_copy_q[g] ?
+          {START_GROUP_W{1'b0}} : warmup_state_g;
+      assign beta_in[g*START_GROUP_W+:START_GROUP_W] = !first_copy_q[g] ? beta_state_g :
+          edge_copy_q[g] ? edge_g : warmup_state_g;
     end
   endgenerate
 

@@ -33,6 +33,8 @@ module mt_det_llr (
   localparam ROUND_W = SCALED_W + 1;
   localparam signed [ROUND_W-1:0] LLR_LIMIT = LLR_MAX;
   localparam DEPTH = 11;
+  localparam SCALE_COPIES = 4;
+  localparam SLICE_W = LAMBDA_W / SCALE_COPIES;
 
   input wire clk;
   input wire rst_n;
@@ -59,14 +61,15 @@ module mt_det_llr (
   reg [METRIC_W-1:0] min1_s6[0:1];
   reg signed [METRIC_W-1:0] lambda_s7;
   reg signed [LAMBDA_W-1:0] extrinsic_s8;
+  (* keep *) reg [SCALE_COPIES*OSCALE_W-1:0] oscale_q;
+  (* keep *) reg signed [ROUND_W-1:0] rounding_q;
   reg signed [SCALED_W-1:0] scaled_s9;
   reg signed [ROUND_W-1:0] rounded_s10;
   reg [LLR_W-1:0] llr_s11;
 
   wire [AMETRIC_W-1:0] ametric_s7;
   wire [CONTROL_W-1:0] tag_out;
-  wire signed [SCALED_W-1:0] extrinsic_wide;
-  wire signed [SCALED_W-1:0] scale_wide;
+  wire [OSCALE_W*LAMBDA_W-1:0] masked;
   wire signed [ROUND_W-1:0] rounding;
   wire signed [ROUND_W-1:0] shifted;
 
@@ -77,6 +80,19 @@ module mt_det_llr (
     begin
       difference = first - second;
       smaller = difference[METRIC_W-1] ? first : second;
+    end
+  endfunction
+
+  function signed [SCALED_W-1:0] row_sum;
+    input [OSCALE_W*LAMBDA_W-1:0] rows;
+    integer row;
+    reg signed [LAMBDA_W-1:0] value;
+    begin
+      row_sum = {SCALED_W{1'b0}};
+      for (row = 0; row < OSCALE_W; row = row + 1) begin
+        value = rows[row*LAMBDA_W+:LAMBDA_W];
+        row_sum = row_sum + ({{OSCALE_W{value[LAMBDA_W-1]}}, value} << row);
+      end
     end
   endfunction
 
@@ -127,20 +143,38 @@ module mt_det_llr (
     end
   endgenerate
 
-  // extrinsic value, output scale, rounding and saturation
-  assign extrinsic_wide = {{OSCALE_W{extrinsic_s8[LAMBDA_W-1]}}, extrinsic_s8};
-  assign scale_wide = {{LAMBDA_W{1'b0}}, oscale};
+  // The output scale and shift change only between passes, and each unit
+  // registers its own copies of the scale and of the rounding term. Each copy
+  // of the scale masks one slice of the extrinsic value, which keeps the
+  // loads of the multiply's selects light.
   assign rounding = (oshift == {OSHIFT_W{1'b0}}) ? {ROUND_W{1'b0}} : $signed(
       {{(ROUND_W - 1) {1'b0}}, 1'b1} << (oshift - 1'b1)
   );
+
+  always @(posedge clk) begin
+    oscale_q <= {SCALE_COPIES{oscale}};
+    rounding_q <= rounding;
+  end
+
+  // scaling multiply as shifted rows of the extrinsic value, one per scale bit
+  generate
+    for (b = 0; b < OSCALE_W * SCALE_COPIES; b = b + 1) begin : g_mask
+      localparam BIT = b % OSCALE_W;
+      localparam SLICE = b / OSCALE_W;
+      assign masked[BIT*LAMBDA_W+SLICE*SLICE_W+:SLICE_W] =
+          extrinsic_s8[SLICE*SLICE_W+:SLICE_W] & {SLICE_W{oscale_q[b]}};
+    end
+  endgenerate
+
+  // extrinsic value, output scale, rounding and saturation
   assign shifted = rounded_s10 >>> oshift;
 
   always @(posedge clk) begin
     lambda_s7 <= min1_s6[1] - min1_s6[0];
     extrinsic_s8 <= {{(LAMBDA_W - METRIC_W) {lambda_s7[METRIC_W-1]}}, lambda_s7} -
         {{(LAMBDA_W - AMETRIC_W) {ametric_s7[AMETRIC_W-1]}}, ametric_s7};
-    scaled_s9 <= extrinsic_wide * scale_wide;
-    rounded_s10 <= {scaled_s9[SCALED_W-1], scaled_s9} + rounding;
+    scaled_s9 <= row_sum(masked);
+    rounded_s10 <= {scaled_s9[SCALED_W-1], scaled_s9} + rounding_q;
     if (shifted > LLR_LIMIT) begin
       llr_s11 <= LLR_LIMIT[LLR_W-1:0];
     end else if (shifted < -LLR_LIMIT) begin
