@@ -4,7 +4,7 @@
 # the decoder, sits below the channel, and the syndrome unit beside it.
 # Every origin is a multiple of 0.192 um, a pitch common to the tracks of M4 to
 # M7, so that the units' pins lie on the parent's tracks. The placer's own
-# alignment refused the check node array (MPL-0005).
+# alignment refused the check node array.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set step [expr {round(0.192 * $dbu)}]
