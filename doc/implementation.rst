@@ -161,16 +161,31 @@ mt_det_delay at its largest (14 bits by 7 stages, in mt_det_llr). Every
 other block is laid out at its shipped parameters, and no block was reduced.
 A block passes with every net routed, no violation in the router's DRC
 report, no negative setup or hold slack at the slow (WC) and fast (BC)
-corners, and the equivalence proof. Every block of the table passes.
-``scripts/pnr_report.py`` checks every block's reports and prints the table.
+corners, and the equivalence proof. Every block of the table passes but the
+two parents mt_dec and mt_det. ``scripts/pnr_report.py`` checks every block's reports and prints the table.
 
-mt_det's own logic (its sequencer, the engines' configuration copies and
-its elastic buffers) and mt_dec's own logic are not laid out. mt_dec holds
-no logic of its own beyond the wiring of its four units and one OR of two
-stops. mt_det's own logic can only be laid out with the 16 engines as
-abstracts, and the engine layout routes on M7, which leaves the parent no
-layer to reach the engine's M6 supply pins, so the engine must first be laid
-out again with its signals below M7.
+The decoder's own logic (the wiring of its four units and one OR of two
+stops) and the detector's own logic (its sequencer, the engines'
+configuration copies, its elastic buffers, and mt_det_fetch and mt_det_write,
+which are laid out flat in it) are laid out as parents that place their units
+as abstracts. ``PNR_PARENTS`` in ``syn/blocks.mk`` names the parents, and
+``PNR_MACROS_<parent>`` the units that each one places: mt_lseq, mt_shf,
+mt_cnu and mt_synd in mt_dec, and 16 instances of mt_det_engine in mt_det.
+A unit routes its signals up to M7, and its abstract covers M1 to M7 whole,
+so the parent can reach no supply pin below M7. The layout of a unit
+therefore adds M7 straps to the platform's grid and makes them its supply
+pins (``syn/pdn_unit.tcl``), and after sign-off the stock flow's abstract
+step writes its LEF and a Liberty model of each corner. The parent's
+synthesis keeps the units as black boxes, timed by their slow-corner models.
+The parent's flow reads the LEF, the two models and the GDS of each unit, and
+its grid (``syn/pdn_parent.tcl``) adds M7 and M8 straps. The M8 straps cross
+the units and land on their M7 pins. The equivalence proof compares the
+parent's routed netlist with its RTL, with the units as black boxes compared
+at their pins. A copy of the decoder's synthesized netlist with two nets
+swapped at the pins of a box failed that proof. A parent is laid out after
+its units, for example with
+``make pnr PNR_BLOCKS="mt_lseq mt_shf mt_cnu mt_synd mt_dec"``, and
+``scripts/pnr_report.py`` fails a unit that has left no abstract views.
 
 .. list-table::
    :header-rows: 1
@@ -227,31 +242,31 @@ out again with its signals below M7.
    * - mt_lseq
      - 109,370
      - 0
-     - +138.8 / +858.6
-     - +40.2 / +12.5
+     - +105.1 / +814.7
+     - +44.1 / +12.6
      - passes
-     - 252a7a4
+     - 03439ad
    * - mt_cnu
      - 174,327
      - 36
-     - +9.5 / +717.6
-     - +54.4 / +7.0
+     - +6.7 / +724.8
+     - +57.7 / +17.2
      - passes
-     - 252a7a4
+     - 03439ad
    * - mt_shf
      - 46,769
      - 97
-     - +99.7 / +787.9
-     - +59.5 / +13.8
+     - +19.6 / +751.3
+     - +59.6 / +9.7
      - passes
-     - 252a7a4
+     - c40b4ac
    * - mt_synd
      - 5,942
      - 0
-     - +637.6 / +1,050.3
-     - +33.7 / +11.1
+     - +644.6 / +1,046.5
+     - +33.3 / +12.0
      - passes
-     - 252a7a4
+     - 03439ad
    * - mt_dec_queue
      - 30,753
      - 0
@@ -260,12 +275,12 @@ out again with its signals below M7.
      - passes
      - 252a7a4
    * - mt_det_engine
-     - 166,727
+     - 169,401
      - 5
-     - +404.5 / +1,029.7
-     - +32.3 / +8.8
+     - +630.8 / +1,091.3
+     - +37.5 / +4.0
      - passes
-     - 397536a
+     - a3d8eca
    * - mt_det_fetch
      - 21,263
      - 0
@@ -281,12 +296,12 @@ out again with its signals below M7.
      - passes
      - cf83ff1
    * - mt_det_llr
-     - 7,483
+     - 7,588
      - 0
-     - +161.1 / +811.8
-     - +47.2 / +11.9
+     - +353.0 / +909.8
+     - +49.0 / +12.2
      - passes
-     - 0dd326b
+     - c2bc741
    * - mt_det_delay
      - 197
      - 0
@@ -294,6 +309,56 @@ out again with its signals below M7.
      - +37.1 / +15.9
      - passes
      - cf83ff1
+   * - mt_dec
+     - 5
+     - 4
+     - -920.5 at WC after the clock tree, 10,891 ends short
+     - +1.1 at BC after the clock tree, none short
+     - fails
+     - 4285522
+   * - mt_det
+     - 71,545
+     - 16
+     - -2,124 at WC after the clock tree, 26,230 ends short
+     - -1,552 at WC after the clock tree, 7,843 ends short
+     - fails
+     - a3d8eca
+
+mt_dec and mt_det do not pass. Their figures are from ``make pnr`` runs
+that were stopped before sign-off, at the step named in the table. In mt_dec
+each unit has its pins on all four edges, a track apart, where its own pin
+placement put them, so some 13,300 nets between mt_shf and mt_cnu, and some
+3,600 and 2,100 from mt_lseq to mt_shf and to mt_cnu, run round the units.
+On a die of 1,281 um with a channel of 200 um between mt_shf and mt_cnu
+(``syn/blocks/mt_dec.mk``), the worst path after the clock tree ran from an
+output of mt_cnu round both units to an input of mt_shf, with 1,171 ps of
+buffered wire where the two units left about 250 ps. Global routing still
+had 3.2 million tracks of overflow after its third extra pass, where the run
+was stopped after 15 minutes with a peak of 3.5 GB. A first run on the
+default 40% die (786 um) with channels of 60 um was stopped in global
+placement, where the routing estimate stood at 2.35 times the supply in the
+worst 1% of the die. The decoder can only pass once its units are laid out
+again with the pins of each bus on the edge that faces the unit at its other
+end.
+
+mt_det lays out its own logic with mt_det_fetch and mt_det_write flat in it
+(71,545 cells) and places its 16 engines, each 260 um square, with the macro
+placer on a die of 1,655 um at the common 40% utilization. The placer
+scattered the engines over the die. After placement the worst setup slack at
+WC was -4,638 ps, on a path from the sequencer's period counter to an input
+of an engine. The clock tree reached the flat registers
+after as much as 1,581 ps and the clock pin of an engine after 862 ps. After
+it, the worst setup slack at WC was -2,124 ps on the same kind of path, with
+26,230 ends short, and hold was still short at 7,843 ends after the hold
+repairs, the worst by -1,552 ps at the removal check of the reset from the
+port rst_n and by -1,520 ps from a port input to a register of the parameter
+copy. Global routing ended with 5,065 tracks of overflow, 0.5% of the die
+above what detailed routing can fill, and the repair after it had reached
+-1,503 ps when the run was stopped after 77 minutes. Its peak was 6.1 GB, in
+the clock tree step. The detector can only pass with its engines placed by
+hand in a compact array round its own logic, so that its clock tree and its
+paths to the engines shrink, and with the engines' pins on the edges that face
+that logic.
 
 Port inputs reach their first register before the clock does, by the
 insertion delay of the tree, so hold repair pads the inputs after the clock
@@ -324,14 +389,31 @@ settings of one block are kept in ``syn/blocks/<block>.mk``:
   its 8,000 pins have room.
 - mt_det_fetch runs at 20% utilization with pins on M4 to M7, because its
   10,000 pins did not fit the edge of a 40% die.
+- mt_dec places its units by hand (``syn/mt_dec_unit_place.tcl``), each at
+  a multiple of 0.192 um, a pitch common to the tracks of M4 to M7, because
+  the macro placer could not align the pins of mt_cnu with the tracks. Its
+  placement is neither timed nor spread for routing, since its own cells
+  are port buffers.
+- mt_det places its 16 engines with the macro placer, with a halo of 10 um.
 
-The slow-corner setup slack of mt_sbuf (+7.0 ps) and mt_cnu (+9.5 ps) is
-thin, so a change of their netlists can turn it negative. The RTL of each
-block is unchanged from the commit named to the current tree (d0e7e75).
+The slow-corner setup slack of mt_sbuf (+7.0 ps) and mt_cnu (+6.7 ps) is
+thin, so a change of their netlists can turn it negative. The units of the
+two parents were laid out again with their M7 supply straps, which took
+routing tracks from M7 and the slow-corner setup slack of mt_shf from +99.7
+to +19.6 ps and that of mt_lseq from +138.8 to +105.1 ps. mt_lseq, mt_cnu
+and mt_synd ran on 03439ad with the flow settings of c40b4ac, which changed
+no RTL. mt_det_engine ran on a3d8eca, with the shortened scaling, predictor
+and ACS logic of that commit as well as the M7 straps, and its slow-corner
+setup slack went from +404.5 to +630.8 ps. mt_det_llr, which that commit changed, was laid out again on c2bc741. The RTL
+of every other block is unchanged from the commit named to the current tree.
 mt_enc and mt_out were not laid out again, because neither their RTL nor the
 definitions they use changed. Synthesized alone, mt_det_fetch has 200 paths
 from an input to an output and mt_det_write 4, which inside mt_det end in
-elastic buffers, so mt_det has none. A run took 1 to 31 minutes.
+elastic buffers, so mt_det has none. On two threads, mt_synd took 4.0
+minutes with a peak of 0.4 GB, mt_det_engine 18.4 minutes and 2.8 GB,
+mt_lseq 30.7 minutes and 2.2 GB, mt_shf 35.3 minutes and 4.1 GB and mt_cnu
+40.6 minutes and 3.6 GB, each with its abstract views. Every other block
+took 1 to 31 minutes.
 
 Gate-level simulation
 ---------------------
