@@ -236,7 +236,8 @@ other block is laid out at its shipped parameters, and no block was reduced.
 A block passes with every net routed, no violation in the router's DRC
 report, no negative setup or hold slack at the slow (WC) and fast (BC)
 corners, and the equivalence proof. Every block of the table passes but the
-two parents mt_dec and mt_det. ``scripts/pnr_report.py`` checks every block's reports and prints the table.
+two parents mt_dec and mt_det. ``scripts/pnr_report.py`` checks every
+block's reports and prints the table.
 
 The decoder's own logic (the wiring of its four units and one OR of two
 stops) and the detector's own logic (its sequencer, the engines'
@@ -397,6 +398,13 @@ its units, for example with
      - -1,552 at WC after the clock tree, 7,843 ends short
      - fails
      - a3d8eca
+
+The detector's RTL changed after some of its layouts. mt_det_engine and
+mt_det ran at a3d8eca, which holds the copies of the output scale, the
+predictor sets and the restart selects and the new ACS, but not the copies
+of the distance shifts in each branch metric unit (f9f3902). mt_det_fetch
+ran at cf83ff1, before its next access was looked up ahead (2d418ee). Neither
+unit was laid out again at 2d418ee.
 
 mt_dec and mt_det do not pass. Their figures are from ``make pnr`` runs
 that were stopped before sign-off, at the step named in the table. In mt_dec

@@ -457,6 +457,16 @@ the findings and S for the second reading.
      - every counter past its wrap as the model counts it, no IRQ_STATUS
        bit from the wrap
      -
+   * - AbortTwice
+     - one tag aborted twice: on the next access while the sector arrives
+       or decodes, while the kill is in flight (sector arriving or decoding
+       at a closed output, its packet behind another held packet, its first
+       beat offered, its packet in progress), and 3 cycles, within the free
+       window and long after its ABORTED packet left
+     - ABORT_UNKNOWN rising on the edge of the second ABORT and not the
+       first, one packet for the tag, counters and record as the model
+       gives them, the tag pushed and decoded again at the end
+     -
 
 Two readers
 ~~~~~~~~~~~
@@ -522,6 +532,16 @@ also report the spacing of the first and the last packet.
        passes in its packet, and the second in reader-0 mode, where the
        model differs with the other mode and with the later passes of the
        first sector in reader-0 mode
+     - T1
+   * - ApplyModeEdge
+     - three multi-pass sectors, each with its start beat accepted one edge
+       before, on, and one edge after the edge that ends an APPLY access
+       that changes the reader mode and reader 1's target or DSHIFT
+     - the old set for the first two sectors and the new set for the third,
+       in status, passes, iterations and unsatisfied count, with the edge
+       alignment checked from the monitors, where the model differs with
+       the other set, the other mode alone and the other reader-1 block
+       alone
      - T1
    * - RecoveryReaderWindow
      - a held joint sector with an unflagged 2,000-sample asperity on
