@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and later cases were found by a second reading of
 the plan. Each row gives the failing case, its severity, the fix that the
 design carries, and the test or run that covers it. The status column says
-what the last run of that test showed.
+what the last run of that test showed, which for the simulation tests is
+``.ci/run`` and the long top-level set on the tree at beedee6.
 
 Findings
 --------
@@ -195,7 +196,8 @@ These cases concern the second reader and its joint detection.
      - Each slot's shadow, every detector go and the recovery job carry the
        mode, reader 1's target, predictors and DSHIFT, and each window's
        reader select, all captured at the start beat or at RECOVER.
-     - top-level ModeApplyBetweenPasses and RecoveryReaderWindow
+     - top-level ModeApplyBetweenPasses, ApplyModeEdge and
+       RecoveryReaderWindow
      - passes
    * - T2
      - A release 1.0 test reads ID and expects 0x4D540100, and another

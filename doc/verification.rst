@@ -1096,6 +1096,14 @@ macro simulation models, through the runner with two jobs.
        tree in one file, two sectors in reader-0 mode and one in joint mode
      - passed, 22,380 cycles
 
+The tree at beedee6, with the second-ABORT rule, the detector's timing
+changes and the tests AbortTwice and ApplyModeEdge, ran the CI set in
+``.ci/run`` on a fresh clone (52 passed, every cover bin of the plan hit)
+and the seven tests of the long set that run only there or give the
+figures of the use cases below (``--set long --tests``, 7 passed), with the
+same settings. Their figures equal those below, and StreamLineRate took
+6,209 cycles from the last beat of the first sector to its packet.
+
 Build time
 ~~~~~~~~~~
 
@@ -1257,7 +1265,7 @@ the encoder are excluded, because they run at elaboration only. So are the
 default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
-The figures below come from ``.ci/run`` on the tree at 201d591, with
+The figures below come from ``.ci/run`` on the tree at beedee6, with
 every test passing.
 
 .. list-table::
@@ -1270,11 +1278,11 @@ every test passing.
      - 100.0% (54/54)
      - 96.9% (31/32)
    * - dec
-     - 99.3% (559/563)
-     - 99.0% (199/201)
+     - 99.3% (597/601)
+     - 99.1% (211/213)
    * - det
-     - 94.7% (356/376)
-     - 95.6% (153/160)
+     - 95.5% (422/442)
+     - 96.0% (170/177)
    * - enc
      - 100.0% (222/222)
      - 100.0% (96/96)
@@ -1285,23 +1293,23 @@ every test passing.
      - 100.0% (38/38)
      - 95.5% (21/22)
    * - reg
-     - 99.7% (340/341)
-     - 99.4% (172/173)
+     - 99.7% (369/370)
+     - 99.4% (178/179)
    * - sbuf
-     - 100.0% (120/120)
+     - 100.0% (121/121)
      - 100.0% (70/70)
    * - sched
      - 98.3% (396/403)
      - 96.0% (166/173)
    * - total
-     - 98.6% (2316/2348)
-     - 98.0% (999/1019)
+     - 98.7% (2450/2482)
+     - 98.1% (1034/1054)
 
 The branch of ``mt_ram_sp``'s flop array that reads the last word for an
 address past a depth that is not a power of two was hit only by the flop
 builds of the sample buffer and encoder testbenches, which no longer run in
 CI.
 
-Every one of the 58 bins of the plan's 15 cover points was hit. Two cover
+Every one of the 67 bins of the plan's 18 cover points was hit. Two cover
 statements of the checkers were not reached: a full pending queue in the
 recovery unit and back-to-back start beats in the sample buffer.
