@@ -15,7 +15,12 @@ SIM_ERROR_PATTERN = ^(ERROR|FATAL):
 
 # synthesis lint: $(call ELAB_RUN,file list,top,log)
 # Only the first --top gets the checks on built logic, so every top is a run of its own.
-ELAB_RUN = $(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1) > $(3) 2>&1
+# The clock gate of CLOCK_GATE_MODULE holds the one latch allowed. Every other
+# top keeps it as a black box and is read with latches barred, so a latch
+# anywhere else still fails. The gate's own build is read without the bar, and
+# its latch warning must then match its waiver in the elab waivers.
+elab_latch_options = $(if $(filter $(CLOCK_GATE_MODULE),$(1)),,--no-latches $(addprefix --blackbox ,$(CLOCK_GATE_MODULE)))
+ELAB_RUN = $(GATESYN) lint --top $(2) --rules chip $(call elab_latch_options,$(2)) -f $(1) > $(3) 2>&1
 
 # lines of a synthesis-lint log that are warnings, for the waiver check of elab
 ELAB_WARNING_PATTERN := ^Warning:
