@@ -11,13 +11,14 @@ PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
 include tools/tools.mk
 
 MACRO_BLACKBOXES := rtl/common/mt_macro_blackboxes.v
+CLOCK_GATE_MODULE := mt_clk_gate
 LINT_WAIVERS := lint/waivers.vlt
 
 # shipped builds: the top once it exists, else every file list
 RTL_LISTS := $(if $(wildcard rtl/mt_top.f),rtl/mt_top.f,$(wildcard rtl/*.f))
 
 # tops of a file list that holds no design of its own name
-TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync
+TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync mt_clk_gate
 
 # memories of the design (WIDTHxDEPTH), checked in their macro tiling
 RAM_SP_SHAPES := 448x864 192x864 256x792 4352x12 64x576
@@ -31,6 +32,10 @@ BUILDS := $(foreach l,$(RTL_LISTS),$(foreach t,$(call list_tops,$(l)),\
 	$(call list_name,$(l))__$(t)__default__flops $(call list_name,$(l))__$(t)__default__macros)) \
 	$(foreach s,$(RAM_SP_SHAPES),mt_common__mt_ram_sp__$(s)__macros) \
 	$(foreach s,$(RAM_1R1W_SHAPES),mt_common__mt_ram_1r1w__$(s)__macros)
+
+# the clock gate on its own, in both views, also while the top holds it
+CLOCK_GATE_BUILDS := mt_common__mt_clk_gate__default__flops mt_common__mt_clk_gate__default__macros
+BUILDS += $(filter-out $(BUILDS),$(CLOCK_GATE_BUILDS))
 
 build_word = $(word $(2),$(subst __, ,$(1)))
 build_list = rtl/$(call build_word,$(1),1).f
