@@ -9,3 +9,4 @@ dv/tests/unit/common/fakeram7_128x64.sv
 dv/tests/unit/common/fakeregfile_64x64.sv
 dv/tests/unit/common/fakeregfile_128x64.sv
 dv/tests/unit/common/fakeregfile_32x46.sv
+dv/tests/unit/common/ICGx1_ASAP7_75t_R.sv
