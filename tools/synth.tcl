@@ -11,6 +11,7 @@ set defines {}
 set resets {}
 set parameters {}
 set blackboxes {}
+set placed_cells {}
 
 set words $argv
 while {[llength $words] > 0} {
@@ -28,6 +29,7 @@ while {[llength $words] > 0} {
     -reset { lappend resets $value }
     -param { lappend parameters $value }
     -blackbox { lappend blackboxes $value }
+    -placed_cell { lappend placed_cells $value }
     default { error "synth.tcl: unknown option $option" }
   }
 }
@@ -93,6 +95,40 @@ synthesize -effort $effort -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
 
+# Synthesis keeps a barred cell where a source places one, with warning
+# OUT-012. Only the cells of -placed_cell may come in that way, and the
+# report counts them.
+proc barred_cell {name patterns} {
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} { return 1 }
+  }
+  return 0
+}
+array set placed_count {}
+array set barred_seen {}
+set foreign_barred {}
+foreach pattern $dont_use {
+  foreach cell [get_cells -hierarchical -quiet -filter "ref_name =~ $pattern" *] {
+    set instance [get_full_name $cell]
+    if {[info exists barred_seen($instance)]} { continue }
+    set barred_seen($instance) 1
+    set name [get_property $cell ref_name]
+    if {[barred_cell $name $placed_cells]} {
+      incr placed_count($name)
+    } else {
+      lappend foreign_barred "$instance ($name)"
+    }
+  }
+}
+set channel [open $out_dir/placed_cells.rpt w]
+foreach name [lsort [array names placed_count]] {
+  puts $channel "$name\t$placed_count($name)"
+}
+close $channel
+if {[llength $foreign_barred] > 0} {
+  error "synth.tcl: barred cells in the netlist that no -placed_cell allows: [join $foreign_barred {, }]"
+}
+
 # reports
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
@@ -139,6 +175,12 @@ foreach line [concat [read_lines $out_dir/estimate.rpt] {""}] {
 }
 set path_rows [lsort -real -index 1 [lmap row $path_rows { split $row "\t" }]]
 set estimate_slack [lindex $path_rows 0 1]
+# a design without a timed path through logic, such as a lone clock gate
+if {$estimate_slack eq ""} {
+  set estimate_text -
+} else {
+  set estimate_text [format %.1f $estimate_slack]
+}
 set path_rows [lmap row $path_rows { join $row "\t" }]
 
 set feedthrough_count 0
@@ -160,7 +202,7 @@ foreach line [read_lines $out_dir/results.rpt] {
 
 set channel [open $out_dir/summary.tsv w]
 puts $channel [join [list $top $result(cells) $result(registers) $macro_count $result(area) \
-    [format %.1f $estimate_slack] [format %.1f [worst_slack -max]] [format %.1f [total_negative_slack -max]] \
+    $estimate_text [format %.1f [worst_slack -max]] [format %.1f [total_negative_slack -max]] \
     $feedthrough_count] "\t"]
 close $channel
 

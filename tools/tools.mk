@@ -36,7 +36,8 @@ SYNTH_RUN = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(
 
 # synthesis with timing reports at the slow corner, by synth.tcl:
 # $(call SYNTH_TIMED_RUN,file list,top,sdc,folder,log,parameters,black boxes,box libraries),
-# with SYNTH_LIBS (macros last), the cell patterns of SYNTH_DONT_USE, parameters
+# with SYNTH_LIBS (macros last), the cell patterns of SYNTH_DONT_USE, the barred
+# cells of SYNTH_PLACED_CELLS that a source may place, parameters
 # of the top as name=value words, and modules kept as black boxes with the
 # Liberty files that time them. The folder gets the netlist
 # <top>.v, the stages for the equivalence check and the reports, among them
@@ -49,7 +50,8 @@ SYNTH_EFFORT ?= medium
 # speed, or "-" where the clock is not loose.
 SYNTH_TIMED_RUN = $(GATESYN) $(SYNTH_SCRIPT) -top $(2) -f $(1) -sdc $(3) -out $(4) \
 	-threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) $(addprefix -lib ,$(SYNTH_LIBS)) \
-	$(addprefix -lib ,$(8)) $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') $(addprefix -param ,$(6)) \
+	$(addprefix -lib ,$(8)) $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') \
+	$(foreach c,$(SYNTH_PLACED_CELLS),-placed_cell '$(c)') $(addprefix -param ,$(6)) \
 	$(addprefix -blackbox ,$(7)) \
 	-define MT_USE_MACROS -reset rst_n > $(5) 2>&1 && \
 	spare=$$(sed -n 's/.*FLOW-041.*some \([0-9]*\) ps to spare.*/\1/p' $(5)) && \
