@@ -216,6 +216,7 @@ SYNTH_UNITS ?= mt_enc mt_sbuf mt_lseq mt_shf mt_cnu mt_synd mt_dec_queue mt_dec 
 	mt_sched mt_out mt_rec mt_top
 SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE := $(CELL_DONT_USE)
+SYNTH_PLACED_CELLS := $(CLOCK_GATE_CELL)
 SYNTH_SUMMARIES := $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/summary.tsv)
 
 # Every unit must leave a tenth of the 2,083 ps period to spare in a build for

@@ -16,3 +16,7 @@ SLOW_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_21112
 
 # cells that the flow keeps out of the design
 CELL_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# the integrated clock gate that the clock-gate wrapper places, barred above for
+# everything else
+CLOCK_GATE_CELL := ICGx1_ASAP7_75t_R
