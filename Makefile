@@ -381,15 +381,35 @@ $(BUILD)/pnr/%/layout.done: FORCE
 GLS_NETLIST ?= $(BUILD)/syn/mt_top/mt_top.v
 GLS_DIR ?= $(BUILD)/gls
 GLS_SEED ?= 1
-GLS_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_KIT_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_MACRO_MODELS := dv/tests/unit/common/macro_models.f
 
+# With zero-delay cells a register output and a gated clock change in the same
+# time step after a clock edge, in an order that the simulator chooses. The
+# netlist therefore reads a copy of the kit's sequential cells, made in the
+# build folder, whose flip-flops and latches drive their outputs after this
+# delay (in ns, the unit of the kit's models) and whose clock gates have none.
+GLS_CLOCK_TO_OUTPUT := 0.05
+GLS_KIT_SEQ_MODEL = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*SEQ_RVT*.v)
+GLS_SEQ_MODEL = $(GLS_DIR)/cells/$(notdir $(GLS_KIT_SEQ_MODEL))
+GLS_CELL_MODELS = $(filter-out $(GLS_KIT_SEQ_MODEL),$(GLS_KIT_MODELS)) $(GLS_SEQ_MODEL)
+
+# The netlist takes the kit's model of the gate cell, so the project's own,
+# written for simulators that read no kit primitives, is left out of the list.
+GLS_GATE_MODEL := dv/tests/unit/common/$(CLOCK_GATE_CELL).sv
+
 # $(call gls_files,file list,testbench)
-gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
+gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_KIT_MODELS))" \
 		|| { echo "gls: no cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }; \
+	test "$(words $(GLS_KIT_SEQ_MODEL))" = 1 \
+		|| { echo "gls: not one sequential cell model in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }; \
+	mkdir -p $(dir $(GLS_SEQ_MODEL)); \
+	$(PYTHON) dv/tests/gls/cell_models.py --delay $(GLS_CLOCK_TO_OUTPUT) $(GLS_KIT_SEQ_MODEL) $(GLS_SEQ_MODEL); \
 	for model in $(GLS_CELL_MODELS); do test -f $$model || { echo "gls: no cell model $$model"; exit 1; }; done; \
+	grep -qxF '$(GLS_GATE_MODEL)' $(GLS_MACRO_MODELS) \
+		|| { echo "gls: $(GLS_MACRO_MODELS) has no line $(GLS_GATE_MODEL)"; exit 1; }; \
 	{ echo "+incdir+rtl/include"; echo "$(2)"; echo "$(GLS_NETLIST)"; \
-		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; echo "-f $(GLS_MACRO_MODELS)"; } > $(1)
+		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; grep -vxF '$(GLS_GATE_MODEL)' $(GLS_MACRO_MODELS); } > $(1)
 
 .PHONY: gls-reset gls-test
 
