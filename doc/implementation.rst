@@ -502,8 +502,14 @@ Gate-level simulation
 
 The synthesized netlist of the full design is simulated in four states from
 unknown values, with the platform's cell models and the macro simulation
-models, without cell delays. The figures below come from the netlist of the
-current RTL (d0e7e75, 3,218,769 cells).
+models. Every flip-flop and latch drives its output 50 ps after its clock, and
+no other cell has a delay. The delay is put into a copy of the platform's
+sequential cell models that each run makes in its build folder, and the clock
+gates of that copy keep a zero-delay output. A register output therefore
+changes only after the gated clock edges that the same clock edge produces,
+whatever order the simulator picks within a time step. The figures
+below come from the netlist of the RTL at d0e7e75 (3,218,769 cells), which
+has no clock gates, simulated before the delay was added.
 
 ``make gls-reset`` checks that ``s_axis_tready``, ``m_axis_tvalid``,
 ``m_axis_tlast``, ``m_axis_tuser``, ``pready``, ``pslverr``, ``irq``,
