@@ -15,40 +15,41 @@ module tb_mt_clk_gate;
   localparam int MODE_RANDOM = 0;
   localparam int MODE_REGISTER = 1;
 
-  logic        clk;
-  logic        en;
-  logic        test_en;
-  logic        gclk;
+  logic         clk;
+  logic         en;
+  logic         test_en;
+  logic         gclk;
 
-  int          mode;
-  logic        en_random;
-  logic        en_register;
-  logic        test_en_random;
+  int           mode;
+  logic         en_random;
+  logic         en_register;
+  logic         test_en_random;
 
   // the running cycle, written before each clk edge
-  longint      rise_time;
-  longint      fall_time;
-  longint      high_ps;
-  logic        pulse_expected;
-  logic        started;
+  longint       rise_time;
+  longint       fall_time;
+  longint       high_ps;
+  logic         pulse_expected;
+  logic         started;
 
-  int          rises;
-  int          falls;
-  longint      gclk_rise_time;
+  int           rises;
+  int           falls;
+  longint       gclk_rise_time;
 
-  logic  [7:0] source;
-  logic  [7:0] captured;
-  logic  [7:0] captured_expected;
+  logic   [7:0] source;
+  logic   [7:0] captured;
+  logic   [7:0] captured_expected;
 
   // coverage of the stimulus
-  int          cycles;
-  int          pulses;
-  int          gated_cycles;
-  int          forced_pulses;
-  int          falls_in_pulse;
-  int          rises_in_gap;
-  int          last_picosecond_changes;
-  int          captures;
+  int           cycles;
+  int           pulses;
+  int           gated_cycles;
+  int           forced_pulses;
+  int           falls_in_pulse;
+  int           rises_in_gap;
+  int           last_picosecond_changes;
+  int           edge_changes;
+  int           captures;
 
   assign en = (mode == MODE_REGISTER) ? en_register : en_random;
   assign test_en = test_en_random;
@@ -98,8 +99,8 @@ module tb_mt_clk_gate;
           $error("gclk fell at %0d ps, clk fell at %0d ps", $time, fall_time);
         end
         if ($time - gclk_rise_time != high_ps) begin
-          $error("gated pulse of %0d ps ending at %0d ps, clk high for %0d ps", $time - gclk_rise_time,
-                 $time, high_ps);
+          $error("gated pulse of %0d ps ending at %0d ps, clk high for %0d ps",
+                 $time - gclk_rise_time, $time, high_ps);
         end
       end
     end
@@ -112,7 +113,9 @@ module tb_mt_clk_gate;
     count = $urandom_range(CHANGES_MAX);
     times.delete();
     for (int index = 0; index < count; index++) begin
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: times.push_back(1);
         1: times.push_back(length - 1);
         default: times.push_back(longint'($urandom_range(int'(length) - 1, 1)));
@@ -161,8 +164,8 @@ module tb_mt_clk_gate;
     // the cycle that ends here
     if (started) begin
       if (rises != int'(pulse_expected) || falls != int'(pulse_expected)) begin
-        $error("cycle ending at %0d ps: %0d gclk rises and %0d falls, expected %0d", $time, rises, falls,
-               pulse_expected);
+        $error("cycle ending at %0d ps: %0d gclk rises and %0d falls, expected %0d", $time, rises,
+               falls, pulse_expected);
       end
       if (captured !== captured_expected) begin
         $error("register on gclk holds %h, expected %h", captured, captured_expected);
@@ -199,6 +202,11 @@ module tb_mt_clk_gate;
       change_inputs(1'b1, change_test);
     end
     #(high_ps - elapsed);
+
+    // a register changed the enable at the edge that this pulse started with
+    if (mode == MODE_REGISTER && en != pulse_expected) begin
+      edge_changes++;
+    end
     clk = 1'b0;
   endtask
 
@@ -225,6 +233,7 @@ module tb_mt_clk_gate;
     falls_in_pulse = 0;
     rises_in_gap = 0;
     last_picosecond_changes = 0;
+    edge_changes = 0;
     captures = 0;
 
     // enable at random times, test_en low
@@ -247,18 +256,22 @@ module tb_mt_clk_gate;
     run_cycle(1'b0);
 
     if (pulses < 2000 || gated_cycles < 2000 || forced_pulses < 300 || falls_in_pulse < 500
-        || rises_in_gap < 500 || last_picosecond_changes < 100 || captures < 2000) begin
-      $error("too little seen: %0d pulses, %0d gated cycles, %0d forced pulses, %0d enable falls in a pulse, %0d enable rises in a gap, %0d changes a picosecond before the edge, %0d captures",
-             pulses, gated_cycles, forced_pulses, falls_in_pulse, rises_in_gap, last_picosecond_changes,
-             captures);
+        || rises_in_gap < 500 || last_picosecond_changes < 100 || edge_changes < 500
+        || captures < 2000) begin
+      $error(
+          "too little seen: %0d pulses, %0d gated cycles, %0d forced pulses, %0d enable falls in a pulse, %0d enable rises in a gap, %0d changes a picosecond before the edge, %0d changes at the edge, %0d captures",
+          pulses, gated_cycles, forced_pulses, falls_in_pulse, rises_in_gap,
+          last_picosecond_changes, edge_changes, captures);
     end
 `ifdef MT_USE_MACROS
     $display("tb_mt_clk_gate: gate cell model");
 `else
     $display("tb_mt_clk_gate: behavioural gate");
 `endif
-    $display("tb_mt_clk_gate: %0d cycles, %0d pulses, %0d gated, %0d forced by test_en, %0d enable falls in a pulse, %0d enable rises in a gap, %0d captures",
-             cycles, pulses, gated_cycles, forced_pulses, falls_in_pulse, rises_in_gap, captures);
+    $display(
+        "tb_mt_clk_gate: %0d cycles, %0d pulses, %0d gated, %0d forced by test_en, %0d enable falls in a pulse, %0d enable rises in a gap, %0d changes at the edge, %0d captures",
+        cycles, pulses, gated_cycles, forced_pulses, falls_in_pulse, rises_in_gap, edge_changes,
+        captures);
     $finish;
   end
 
