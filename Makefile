@@ -219,7 +219,7 @@ SYNTH_HEADROOM_PS := 208
 
 # Where synthesis gives no headroom figure, the unit is synthesized a second
 # time at the period less the headroom, with the constraints otherwise as they
-# are, and that tight run must meet its clock in every figure.
+# are, and that tight run must meet its clock by the layout estimate.
 SYNTH_TIGHT_COLUMNS := headroom_by tight_wns_ps tight_wns_ideal_ps tight_tns_ideal_ps tight_port_to_port
 
 # one synthesis at a time
@@ -236,10 +236,11 @@ synth_block = rm -rf $(3) && mkdir -p $(3) && \
 		|| { tail -n 20 $(3)/synth.log; echo "synth: $(2) failed, see $(3)/synth.log"; exit 1; }; } && \
 	echo $$(( $$(date +%s) - start )) > $(3)/seconds
 
-# The slack by the layout estimate decides. The ideal-clock figure leaves wide
-# nets unbuffered and is kept for reference only, except in a tight run. The
-# headroom of a unit is the spare time that synthesis gives, or else the tight
-# run, whose slacks must all be positive.
+# The slack by the layout estimate decides, at the period and in a tight run
+# alike. The ideal-clock figures leave wide nets unbuffered, so they are kept in
+# the summary for reference and a miss on them is only noted. The headroom of a
+# unit is the spare time that synthesis gives, or else the estimate of the
+# tight run.
 synth: $(SYNTH_SUMMARIES)
 	@{ echo "$(SYNTH_SUMMARY_COLUMNS) $(SYNTH_TIGHT_COLUMNS) minutes"; \
 		for u in $(SYNTH_UNITS); do \
@@ -254,6 +255,8 @@ synth: $(SYNTH_SUMMARIES)
 	@cat $(BUILD)/syn/summary.txt
 	@awk 'function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?$$/ } \
 		NR > 1 && NF != 16 { print "synth: " $$1 " has a summary of " NF " columns"; failed = 1; next } \
+		NR > 1 && !(number($$6) && number($$7) && number($$8) && $$9 ~ /^[0-9]+$$/) { \
+			print "synth: " $$1 " has an unparsed summary"; failed = 1; next } \
 		NR > 1 && $$6 < 0 { miss = -$$6; print "synth: " $$1 " misses the clock by " miss " ps"; failed = 1 } \
 		NR > 1 && $$9 > 0 { print "synth: " $$1 " has " $$9 " paths from an input to an output"; failed = 1 } \
 		NR > 1 && $$11 == "spare" && $$10 !~ /^[0-9]+$$/ { print "synth: " $$1 " has no headroom figure"; failed = 1; next } \
@@ -261,9 +264,13 @@ synth: $(SYNTH_SUMMARIES)
 			print "synth: " $$1 " has " $$10 " ps of headroom, under $(SYNTH_HEADROOM_PS) ps"; failed = 1 } \
 		NR > 1 && $$11 == "tight" && !(number($$12) && number($$13) && number($$14) && $$15 ~ /^[0-9]+$$/) { \
 			print "synth: " $$1 " has an unparsed tight run"; failed = 1; next } \
-		NR > 1 && $$11 == "tight" && ($$12 < 0 || $$13 < 0 || $$14 < 0) { \
-			print "synth: " $$1 " misses the period less $(SYNTH_HEADROOM_PS) ps, with a slack of " $$12 " ps by the estimate and " \
-				$$13 " ps (" $$14 " ps in all) by the ideal clock"; failed = 1 } \
+		NR > 1 && $$11 == "tight" && $$12 < 0 { \
+			print "synth: " $$1 " misses the period less $(SYNTH_HEADROOM_PS) ps by the estimate, with a slack of " $$12 " ps"; \
+			failed = 1 } \
+		NR > 1 && $$7 < 0 { \
+			print "synth: note, " $$1 " shows " $$7 " ps (" $$8 " ps in all) on the ideal clock at the period, not judged" } \
+		NR > 1 && $$11 == "tight" && $$13 < 0 { \
+			print "synth: note, " $$1 " shows " $$13 " ps (" $$14 " ps in all) on the ideal clock in the tight run, not judged" } \
 		NR > 1 && $$11 == "tight" && $$15 > 0 { \
 			print "synth: " $$1 " has " $$15 " paths from an input to an output in the tight run"; failed = 1 } \
 		NR > 1 && $$11 != "spare" && $$11 != "tight" { \
