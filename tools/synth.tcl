@@ -167,3 +167,74 @@ close $channel
 set channel [open $out_dir/worst_paths.tsv w]
 foreach row $path_rows { puts $channel $row }
 close $channel
+
+# Ideal-clock misses, grouped by start and end with the bit indexes taken out,
+# so that a wide bus counts once. Each group gets the full path of its worst
+# endpoint, where the fanout of every stage tells a net that layout buffers
+# from a path that is too deep.
+report_checks -path_count 1000000 -slack_max 0 -format end -digits 1 > $out_dir/ideal_misses.rpt
+proc group_name {name} { regsub -all {\[[0-9]+\]} $name {[*]} }
+set groups {}
+foreach line [read_lines $out_dir/ideal_misses.rpt] {
+  if {$line eq "" || $line eq "no path is found"} { continue }
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$} $line -> endpoint slack startpoint]} {
+    error "synth.tcl: unparsed line in ideal_misses.rpt: $line"
+  }
+  if {$slack >= 0} { continue }
+  set key [list [group_name $startpoint] [group_name $endpoint]]
+  if {![dict exists $groups $key]} {
+    dict set groups $key [list $slack $endpoint 1]
+  } else {
+    lassign [dict get $groups $key] worst worst_endpoint count
+    if {$slack < $worst} { set worst $slack; set worst_endpoint $endpoint }
+    dict set groups $key [list $worst $worst_endpoint [expr {$count + 1}]]
+  }
+}
+set group_rows {}
+dict for {key value} $groups { lappend group_rows [concat $key $value] }
+set group_rows [lsort -real -index 2 $group_rows]
+
+set ideal_limit 100
+set channel [open $out_dir/ideal_paths.rpt w]
+close $channel
+set ideal_rows {}
+foreach group [lrange $group_rows 0 [expr {$ideal_limit - 1}]] {
+  lassign $group start_group end_group worst endpoint count
+  set pin [get_pins -quiet $endpoint]
+  if {[llength $pin] == 0} { set pin [get_ports -quiet $endpoint] }
+  if {[llength $pin] != 1} { error "synth.tcl: no single pin or port $endpoint" }
+  report_checks -to $pin -digits 1 > $out_dir/ideal_path.rpt
+  set text [join [read_lines $out_dir/ideal_path.rpt] "\n"]
+  file delete $out_dir/ideal_path.rpt
+  set channel [open $out_dir/ideal_paths.rpt a]
+  puts $channel $text
+  close $channel
+
+  # cells after the start register or input port, the largest fanout, and
+  # the delay of the stages that drive 16 pins or more
+  set depth 0
+  set largest 0
+  set wide_delay 0.0
+  set startpoint ""
+  set slack ""
+  foreach line [split $text "\n"] {
+    if {[regexp {^Startpoint (\S+),} $line -> name]} {
+      set startpoint $name
+    } elseif {[regexp {^\s+(-?[0-9.]+)\s+-?[0-9.]+\s+[v^]\s+([0-9]+)\s+\S+\s+\S+\s+(\S+)} $line -> delay fanout pin]} {
+      if {$fanout > $largest} { set largest $fanout }
+      if {$fanout >= 16} { set wide_delay [expr {$wide_delay + $delay}] }
+      if {[string first " -> " $line] >= 0 && $pin ne $startpoint} { incr depth }
+    } elseif {[regexp {^\s+(-?[0-9.]+)\s+slack} $line -> value]} {
+      set slack $value
+    }
+  }
+  if {$slack eq "" || $startpoint eq ""} { error "synth.tcl: unparsed ideal-clock path to $endpoint" }
+  lappend ideal_rows [join [list $top $slack $startpoint $endpoint $count $depth $largest \
+      [format %.1f $wide_delay]] "\t"]
+}
+set channel [open $out_dir/ideal_paths.tsv w]
+foreach row $ideal_rows { puts $channel $row }
+if {[llength $group_rows] > $ideal_limit} {
+  puts $channel [join [list $top - further_groups - [expr {[llength $group_rows] - $ideal_limit}] - - -] "\t"]
+}
+close $channel

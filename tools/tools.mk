@@ -35,8 +35,8 @@ SYNTH_RUN = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(
 # of the top as name=value words, and modules kept as black boxes with the
 # Liberty files that time them. The folder gets the netlist
 # <top>.v, the stages for the equivalence check and the reports, among them
-# summary.tsv and worst_paths.tsv, whose columns SYNTH_SUMMARY_COLUMNS and
-# SYNTH_PATH_COLUMNS name.
+# summary.tsv, worst_paths.tsv and ideal_paths.tsv, whose columns
+# SYNTH_SUMMARY_COLUMNS, SYNTH_PATH_COLUMNS and SYNTH_IDEAL_COLUMNS name.
 SYNTH_SCRIPT := $(abspath tools/synth.tcl)
 SYNTH_EFFORT ?= medium
 # gatesyn sizes cells down to the clock, so a slack near zero is usual. The
@@ -52,6 +52,7 @@ SYNTH_TIMED_RUN = $(GATESYN) $(SYNTH_SCRIPT) -top $(2) -f $(1) -sdc $(3) -out $(
 SYNTH_SUMMARY_COLUMNS := unit cells registers macros area_um2 wns_ps wns_ideal_ps tns_ideal_ps port_to_port \
 	speed_spare_ps
 SYNTH_PATH_COLUMNS := unit slack_ps start end depth
+SYNTH_IDEAL_COLUMNS := unit slack_ps start end endpoints depth max_fanout wide_delay_ps
 
 # equivalence of a netlist with its reference: $(call EQCHECK_RUN,job file,log)
 EQCHECK_RUN = $(EQCHECK) --config $(1) > $(2) 2>&1
