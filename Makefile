@@ -238,9 +238,9 @@ synth_block = rm -rf $(3) && mkdir -p $(3) && \
 
 # The slack by the layout estimate decides, at the period and in a tight run
 # alike. The ideal-clock figures leave wide nets unbuffered, so they are kept in
-# the summary for reference and a miss on them is only noted. The headroom of a
-# unit is the spare time that synthesis gives, or else the estimate of the
-# tight run.
+# the summary for reference and a miss on them is only noted, with its paths by
+# group in ideal_paths.txt. The headroom of a unit is the spare time that
+# synthesis gives, or else the estimate of the tight run.
 synth: $(SYNTH_SUMMARIES)
 	@{ echo "$(SYNTH_SUMMARY_COLUMNS) $(SYNTH_TIGHT_COLUMNS) minutes"; \
 		for u in $(SYNTH_UNITS); do \
@@ -252,6 +252,16 @@ synth: $(SYNTH_SUMMARIES)
 		| column -t > $(BUILD)/syn/worst_paths.txt
 	@{ echo "$(SYNTH_PATH_COLUMNS)"; cat $(wildcard $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/tight/worst_paths.tsv)) \
 		/dev/null; } | column -t > $(BUILD)/syn/tight_paths.txt
+	@for u in $(SYNTH_UNITS); do \
+		for f in $(BUILD)/syn/$$u/ideal_paths.tsv $$([ ! -d $(BUILD)/syn/$$u/tight ] || echo $(BUILD)/syn/$$u/tight/ideal_paths.tsv); do \
+			[ -f $$f ] || { echo "synth: no ideal-clock path list $$f"; exit 1; }; \
+		done; \
+	done
+	@{ echo "run $(SYNTH_IDEAL_COLUMNS)"; \
+		for u in $(SYNTH_UNITS); do \
+			sed 's/^/period\t/' $(BUILD)/syn/$$u/ideal_paths.tsv; \
+			[ ! -d $(BUILD)/syn/$$u/tight ] || sed 's/^/tight\t/' $(BUILD)/syn/$$u/tight/ideal_paths.tsv; \
+		done; } | column -t > $(BUILD)/syn/ideal_paths.txt
 	@cat $(BUILD)/syn/summary.txt
 	@awk 'function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?$$/ } \
 		NR > 1 && NF != 16 { print "synth: " $$1 " has a summary of " NF " columns"; failed = 1; next } \
@@ -277,6 +287,7 @@ synth: $(SYNTH_SUMMARIES)
 			print "synth: " $$1 " has neither a headroom figure nor a tight run"; failed = 1 } \
 		END { exit failed }' $(BUILD)/syn/summary.txt
 	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock with $(SYNTH_HEADROOM_PS) ps of headroom, see $(BUILD)/syn/worst_paths.txt"
+	@echo "synth: ideal-clock misses by group in $(BUILD)/syn/ideal_paths.txt"
 
 # A unit without a file list of its own is synthesized from its parent's.
 SYNTH_LIST_mt_lseq := rtl/mt_dec.f
