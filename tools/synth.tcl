@@ -195,29 +195,45 @@ dict for {key value} $groups { lappend group_rows [concat $key $value] }
 set group_rows [lsort -real -index 2 $group_rows]
 
 set ideal_limit 100
-set channel [open $out_dir/ideal_paths.rpt w]
-close $channel
-set ideal_rows {}
-foreach group [lrange $group_rows 0 [expr {$ideal_limit - 1}]] {
-  lassign $group start_group end_group worst endpoint count
+set shown [lrange $group_rows 0 [expr {$ideal_limit - 1}]]
+set ends {}
+foreach group $shown {
+  set endpoint [lindex $group 3]
   set pin [get_pins -quiet $endpoint]
   if {[llength $pin] == 0} { set pin [get_ports -quiet $endpoint] }
   if {[llength $pin] != 1} { error "synth.tcl: no single pin or port $endpoint" }
-  report_checks -to $pin -digits 1 > $out_dir/ideal_path.rpt
-  set text [join [read_lines $out_dir/ideal_path.rpt] "\n"]
-  file delete $out_dir/ideal_path.rpt
-  set channel [open $out_dir/ideal_paths.rpt a]
-  puts $channel $text
-  close $channel
+  lappend ends $pin
+}
 
-  # cells after the start register or input port, the largest fanout, and
-  # the delay of the stages that drive 16 pins or more
+# one timing pass for the paths of every group
+set paths [dict create]
+if {[llength $ends] > 0} {
+  report_checks -to $ends -path_count [llength $ends] -digits 1 > $out_dir/ideal_paths.rpt
+  set endpoint ""
+  foreach line [read_lines $out_dir/ideal_paths.rpt] {
+    if {[regexp {^Endpoint (\S+), slack} $line -> endpoint]} {
+      dict set paths $endpoint [list $line]
+    } elseif {$endpoint ne ""} {
+      dict lappend paths $endpoint $line
+    }
+  }
+} else {
+  set channel [open $out_dir/ideal_paths.rpt w]
+  close $channel
+}
+
+# cells after the start register or input port, the largest fanout, and the
+# delay of the stages that drive 16 pins or more
+set ideal_rows {}
+foreach group $shown {
+  lassign $group start_group end_group worst endpoint count
+  if {![dict exists $paths $endpoint]} { error "synth.tcl: no ideal-clock path to $endpoint" }
   set depth 0
   set largest 0
   set wide_delay 0.0
   set startpoint ""
   set slack ""
-  foreach line [split $text "\n"] {
+  foreach line [dict get $paths $endpoint] {
     if {[regexp {^Startpoint (\S+),} $line -> name]} {
       set startpoint $name
     } elseif {[regexp {^\s+(-?[0-9.]+)\s+-?[0-9.]+\s+[v^]\s+([0-9]+)\s+\S+\s+\S+\s+(\S+)} $line -> delay fanout pin]} {
