@@ -39,10 +39,10 @@ measuring the headroom in its column ``headroom_by``,
 worst paths by the estimate at 2,083 ps and in the tight runs, and
 ``build/syn/ideal_paths.txt`` groups the ideal-clock misses of every run.
 
-The units below were synthesized by ``make synth`` at 5927616. The RTL of
+The units below were synthesized by ``make synth`` at f61bbbc. The RTL of
 mt_sbuf, mt_lseq, mt_det, mt_reg and mt_top changes after that commit, and
 those units were not synthesized at it. mt_dec contains mt_lseq, so its row
-holds for the mt_lseq of 5927616 only.
+holds for the mt_lseq of f61bbbc only.
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +64,7 @@ holds for the mt_lseq of 5927616 only.
      - +40.1 / 0
      - 891
      - spare
-     - 0.3
+     - 0.2
    * - mt_shf
      - 46,769
      - 7,441
@@ -82,7 +82,7 @@ holds for the mt_lseq of 5927616 only.
      - -256.6 / -297,908.2
      - 855
      - spare
-     - 1.2
+     - 1.4
    * - mt_synd
      - 5,942
      - 748
@@ -109,7 +109,7 @@ holds for the mt_lseq of 5927616 only.
      - -333.5 / -165,280.5
      - 945
      - spare
-     - 2.7
+     - 2.9
    * - mt_sched
      - 12,602
      - 3,213
@@ -141,8 +141,8 @@ holds for the mt_lseq of 5927616 only.
 Every unit of the table meets 2,083 ps by the estimate and has more than
 four times the 208 ps that the rule asks, so none needed a tight run.
 ``make synth SYNTH_UNITS="mt_enc mt_shf mt_cnu mt_synd mt_dec_queue mt_dec
-mt_sched mt_out mt_rec"`` passes at 5927616 after 5.1 minutes of synthesis,
-with a peak of 2.3 GB (mt_dec).
+mt_sched mt_out mt_rec"`` passes at f61bbbc after 5.3 minutes of synthesis,
+with a peak of 2.4 GB (mt_dec).
 
 The detector was reworked for the synthesis timing without a change of
 latency or of any LLR bit (``make test-det``). Each LLR unit keeps its own copies of the
