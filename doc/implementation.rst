@@ -39,10 +39,9 @@ measuring the headroom in its column ``headroom_by``,
 worst paths by the estimate at 2,083 ps and in the tight runs, and
 ``build/syn/ideal_paths.txt`` groups the ideal-clock misses of every run.
 
-The units below were synthesized by ``make synth`` at f61bbbc. The RTL of
-mt_sbuf, mt_lseq, mt_det, mt_reg and mt_top changes after that commit, and
-those units were not synthesized at it. mt_dec contains mt_lseq, so its row
-holds for the mt_lseq of f61bbbc only.
+The units below were synthesized by ``make synth`` at f61bbbc. mt_sbuf,
+mt_lseq, mt_det, mt_reg and mt_top were not synthesized at that commit.
+mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
 
 .. list-table::
    :header-rows: 1
