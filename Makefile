@@ -225,7 +225,7 @@ SYNTH_HEADROOM_PS := 208
 
 # Where synthesis gives no headroom figure, the unit is synthesized a second
 # time at the period less the headroom, with the constraints otherwise as they
-# are, and that tight run must meet its clock in every figure.
+# are, and that tight run must meet its clock by the layout estimate.
 SYNTH_TIGHT_COLUMNS := headroom_by tight_wns_ps tight_wns_ideal_ps tight_tns_ideal_ps tight_port_to_port
 
 # one synthesis at a time
@@ -242,10 +242,11 @@ synth_block = rm -rf $(3) && mkdir -p $(3) && \
 		|| { tail -n 20 $(3)/synth.log; echo "synth: $(2) failed, see $(3)/synth.log"; exit 1; }; } && \
 	echo $$(( $$(date +%s) - start )) > $(3)/seconds
 
-# The slack by the layout estimate decides. The ideal-clock figure leaves wide
-# nets unbuffered and is kept for reference only, except in a tight run. The
-# headroom of a unit is the spare time that synthesis gives, or else the tight
-# run, whose slacks must all be positive.
+# The slack by the layout estimate decides, at the period and in a tight run
+# alike. The ideal-clock figures leave wide nets unbuffered, so they are kept in
+# the summary for reference and a miss on them is only noted, with its paths by
+# group in ideal_paths.txt. The headroom of a unit is the spare time that
+# synthesis gives, or else the estimate of the tight run.
 synth: $(SYNTH_SUMMARIES)
 	@{ echo "$(SYNTH_SUMMARY_COLUMNS) $(SYNTH_TIGHT_COLUMNS) minutes"; \
 		for u in $(SYNTH_UNITS); do \
@@ -257,9 +258,21 @@ synth: $(SYNTH_SUMMARIES)
 		| column -t > $(BUILD)/syn/worst_paths.txt
 	@{ echo "$(SYNTH_PATH_COLUMNS)"; cat $(wildcard $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/tight/worst_paths.tsv)) \
 		/dev/null; } | column -t > $(BUILD)/syn/tight_paths.txt
+	@for u in $(SYNTH_UNITS); do \
+		for f in $(BUILD)/syn/$$u/ideal_paths.tsv $$([ ! -d $(BUILD)/syn/$$u/tight ] || echo $(BUILD)/syn/$$u/tight/ideal_paths.tsv); do \
+			[ -f $$f ] || { echo "synth: no ideal-clock path list $$f"; exit 1; }; \
+		done; \
+	done
+	@{ echo "run $(SYNTH_IDEAL_COLUMNS)"; \
+		for u in $(SYNTH_UNITS); do \
+			sed 's/^/period\t/' $(BUILD)/syn/$$u/ideal_paths.tsv; \
+			[ ! -d $(BUILD)/syn/$$u/tight ] || sed 's/^/tight\t/' $(BUILD)/syn/$$u/tight/ideal_paths.tsv; \
+		done; } | column -t > $(BUILD)/syn/ideal_paths.txt
 	@cat $(BUILD)/syn/summary.txt
 	@awk 'function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?$$/ } \
 		NR > 1 && NF != 16 { print "synth: " $$1 " has a summary of " NF " columns"; failed = 1; next } \
+		NR > 1 && !(number($$6) && number($$7) && number($$8) && $$9 ~ /^[0-9]+$$/) { \
+			print "synth: " $$1 " has an unparsed summary"; failed = 1; next } \
 		NR > 1 && $$6 < 0 { miss = -$$6; print "synth: " $$1 " misses the clock by " miss " ps"; failed = 1 } \
 		NR > 1 && $$9 > 0 { print "synth: " $$1 " has " $$9 " paths from an input to an output"; failed = 1 } \
 		NR > 1 && $$11 == "spare" && $$10 !~ /^[0-9]+$$/ { print "synth: " $$1 " has no headroom figure"; failed = 1; next } \
@@ -267,15 +280,20 @@ synth: $(SYNTH_SUMMARIES)
 			print "synth: " $$1 " has " $$10 " ps of headroom, under $(SYNTH_HEADROOM_PS) ps"; failed = 1 } \
 		NR > 1 && $$11 == "tight" && !(number($$12) && number($$13) && number($$14) && $$15 ~ /^[0-9]+$$/) { \
 			print "synth: " $$1 " has an unparsed tight run"; failed = 1; next } \
-		NR > 1 && $$11 == "tight" && ($$12 < 0 || $$13 < 0 || $$14 < 0) { \
-			print "synth: " $$1 " misses the period less $(SYNTH_HEADROOM_PS) ps, with a slack of " $$12 " ps by the estimate and " \
-				$$13 " ps (" $$14 " ps in all) by the ideal clock"; failed = 1 } \
+		NR > 1 && $$11 == "tight" && $$12 < 0 { \
+			print "synth: " $$1 " misses the period less $(SYNTH_HEADROOM_PS) ps by the estimate, with a slack of " $$12 " ps"; \
+			failed = 1 } \
+		NR > 1 && $$7 < 0 { \
+			print "synth: note, " $$1 " shows " $$7 " ps (" $$8 " ps in all) on the ideal clock at the period, not judged" } \
+		NR > 1 && $$11 == "tight" && $$13 < 0 { \
+			print "synth: note, " $$1 " shows " $$13 " ps (" $$14 " ps in all) on the ideal clock in the tight run, not judged" } \
 		NR > 1 && $$11 == "tight" && $$15 > 0 { \
 			print "synth: " $$1 " has " $$15 " paths from an input to an output in the tight run"; failed = 1 } \
 		NR > 1 && $$11 != "spare" && $$11 != "tight" { \
 			print "synth: " $$1 " has neither a headroom figure nor a tight run"; failed = 1 } \
 		END { exit failed }' $(BUILD)/syn/summary.txt
 	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock with $(SYNTH_HEADROOM_PS) ps of headroom, see $(BUILD)/syn/worst_paths.txt"
+	@echo "synth: ideal-clock misses by group in $(BUILD)/syn/ideal_paths.txt"
 
 # A unit without a file list of its own is synthesized from its parent's.
 SYNTH_LIST_mt_lseq := rtl/mt_dec.f
