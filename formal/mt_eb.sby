@@ -1,6 +1,8 @@
 [tasks]
 prove
 cover
+prove_eager prove eager
+cover_eager cover eager
 
 [options]
 prove: mode prove
@@ -12,7 +14,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang mt_eb.v mt_eb_formal.sv --top mt_eb_formal
+~eager: read_slang mt_eb.v mt_eb_formal.sv --top mt_eb_formal
+eager: read_slang mt_eb.v mt_eb_formal.sv --top mt_eb_formal -G EAGER_LOAD=1
 prep -top mt_eb_formal
 
 [files]

@@ -1,7 +1,8 @@
 `default_nettype none
 
 module mt_eb_formal #(
-    parameter int WIDTH = 4
+    parameter int WIDTH = 4,
+    parameter bit EAGER_LOAD = 1'b0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -30,7 +31,8 @@ module mt_eb_formal #(
   logic [      1:0] ahead_q;
 
   mt_eb #(
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .EAGER_LOAD(EAGER_LOAD)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),

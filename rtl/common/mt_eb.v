@@ -1,7 +1,8 @@
 `default_nettype none
 
 module mt_eb #(
-    parameter WIDTH = 8
+    parameter WIDTH = 8,
+    parameter EAGER_LOAD = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -43,17 +44,33 @@ module mt_eb #(
   end
 
   // data registers
-  always @(posedge clk) begin
-    if (main_free) begin
-      if (skid_valid_q) begin
-        main_data_q <= skid_data_q;
-      end else if (in_transfer) begin
-        main_data_q <= in_data;
+  // With EAGER_LOAD a free entry takes the input data every cycle and the valid
+  // only sets its flag, which keeps a late valid out of the enables of wide
+  // data. A word held by a set flag never changes.
+  generate
+    if (EAGER_LOAD) begin : g_eager
+      always @(posedge clk) begin
+        if (main_free) begin
+          main_data_q <= skid_valid_q ? skid_data_q : in_data;
+        end
+        if (!skid_valid_q) begin
+          skid_data_q <= in_data;
+        end
       end
-    end else if (in_transfer) begin
-      skid_data_q <= in_data;
+    end else begin : g_on_valid
+      always @(posedge clk) begin
+        if (main_free) begin
+          if (skid_valid_q) begin
+            main_data_q <= skid_data_q;
+          end else if (in_transfer) begin
+            main_data_q <= in_data;
+          end
+        end else if (in_transfer) begin
+          skid_data_q <= in_data;
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule
 

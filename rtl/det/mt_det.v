@@ -461,9 +461,11 @@ module mt_det (
       .written(written)
   );
 
-  // output buffers
+  // Output buffers. The request buffers load eagerly, because the request
+  // valid comes from the kill and from the fetch's bank and block arithmetic.
   mt_eb #(
-      .WIDTH(BA_REQ_W)
+      .WIDTH(BA_REQ_W),
+      .EAGER_LOAD(1)
   ) u_srd_eb (
       .clk(clk),
       .rst_n(rst_n),
@@ -476,7 +478,8 @@ module mt_det (
   );
 
   mt_eb #(
-      .WIDTH(BA_REQ_W)
+      .WIDTH(BA_REQ_W),
+      .EAGER_LOAD(1)
   ) u_lrd_eb (
       .clk(clk),
       .rst_n(rst_n),

@@ -16,11 +16,15 @@ module tb_mt_eb;
   logic             out_valid;
   logic             out_stop;
   logic [WIDTH-1:0] out_data;
+  logic             eager_in_stop;
+  logic             eager_out_valid;
+  logic [WIDTH-1:0] eager_out_data;
 
-  logic [WIDTH-1:0] expected      [$];
+  logic [WIDTH-1:0] expected        [$];
   logic             in_retry;
   int               cycles;
   int               compared;
+  int               eager_compared;
   int               in_count;
   int               out_count;
   int               stop_count;
@@ -38,6 +42,22 @@ module tb_mt_eb;
       .out_valid(out_valid),
       .out_stop(out_stop),
       .out_data(out_data)
+  );
+
+  // The same stimulus drives a buffer that loads eagerly, which must match the
+  // first in every handshake and in every word it passes on.
+  mt_eb #(
+      .WIDTH(WIDTH),
+      .EAGER_LOAD(1)
+  ) u_eager (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_stop(eager_in_stop),
+      .in_data(in_data),
+      .out_valid(eager_out_valid),
+      .out_stop(out_stop),
+      .out_data(eager_out_data)
   );
 
   initial begin
@@ -77,6 +97,17 @@ module tb_mt_eb;
         stop_count <= stop_count + 1;
       end
       in_retry <= in_valid && in_stop;
+
+      // eager buffer against the first
+      if (eager_in_stop !== in_stop || eager_out_valid !== out_valid) begin
+        $error("eager buffer in_stop=%b out_valid=%b, expected %b %b", eager_in_stop,
+               eager_out_valid, in_stop, out_valid);
+      end else if (out_valid && !out_stop) begin
+        if (eager_out_data !== out_data) begin
+          $error("eager buffer out_data %h, expected %h", eager_out_data, out_data);
+        end
+        eager_compared <= eager_compared + 1;
+      end
     end else begin
       in_retry <= 1'b0;
     end
@@ -109,8 +140,10 @@ module tb_mt_eb;
     #2 rst_n = 1'b0;
     expected.delete();
     #1;
-    if (out_valid !== 1'b0 || in_stop !== 1'b0) begin
-      $error("reset did not clear out_valid=%b in_stop=%b", out_valid, in_stop);
+    if (out_valid !== 1'b0 || in_stop !== 1'b0 || eager_out_valid !== 1'b0 ||
+        eager_in_stop !== 1'b0) begin
+      $error("reset did not clear out_valid=%b in_stop=%b (eager %b %b)", out_valid, in_stop,
+             eager_out_valid, eager_in_stop);
     end
     repeat (length) @(negedge clk);
     in_valid = 1'b1;
@@ -123,16 +156,17 @@ module tb_mt_eb;
     int in_start;
     int out_start;
 
-    cycles     = 0;
-    compared   = 0;
-    in_count   = 0;
-    out_count  = 0;
-    stop_count = 0;
-    in_retry   = 1'b0;
-    rst_n      = 1'b0;
-    in_valid   = 1'b0;
-    in_data    = '0;
-    out_stop   = 1'b0;
+    cycles         = 0;
+    compared       = 0;
+    eager_compared = 0;
+    in_count       = 0;
+    out_count      = 0;
+    stop_count     = 0;
+    in_retry       = 1'b0;
+    rst_n          = 1'b0;
+    in_valid       = 1'b0;
+    in_data        = '0;
+    out_stop       = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -172,11 +206,12 @@ module tb_mt_eb;
     end
     drain();
 
-    if (compared < 5000 || stop_count == 0) begin
-      $error("too little checked: %0d words compared, %0d stop cycles", compared, stop_count);
+    if (compared < 5000 || eager_compared != compared || stop_count == 0) begin
+      $error("too little checked: %0d words compared, %0d by the eager buffer, %0d stop cycles",
+             compared, eager_compared, stop_count);
     end
-    $display("tb_mt_eb: %0d words compared, %0d stop cycles, %0d cycles", compared, stop_count,
-             cycles);
+    $display("tb_mt_eb: %0d words compared, %0d by the eager buffer, %0d stop cycles, %0d cycles",
+             compared, eager_compared, stop_count, cycles);
     $finish;
   end
 
