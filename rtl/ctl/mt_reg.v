@@ -353,6 +353,10 @@ module mt_reg #(
       pwrite && hit_job_push && push_reject || pwrite && hit_release && release_reject ||
       pwrite && hit_recover && recover_reject;
 
+  // The rejects look up the written tag and refuse writes only, so the read
+  // data is decided without them and no path runs from pwdata to prdata.
+  wire read_error = !hit_readable;
+
   // An access phase in the first cycle after reset had its setup phase in
   // reset, so nothing was decided for it. It ends with PSLVERR and has no
   // effect, not even JOB_REJECT.
@@ -628,7 +632,7 @@ module mt_reg #(
       reset_exit_q <= 1'b0;
       write_kind_q <= {WRITE_KINDS{1'b0}};
       if (apb_setup) begin
-        prdata <= pwrite || access_error ? 32'd0 : read_data;
+        prdata <= pwrite || read_error ? 32'd0 : read_data;
         pslverr_q <= access_error;
         write_kind_q <= pwrite && !access_error ? write_hit : {WRITE_KINDS{1'b0}};
         write_index_q <= param_index;
