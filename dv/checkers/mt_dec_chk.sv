@@ -44,7 +44,9 @@ endmodule
 // read stream: the hazard scoreboard
 module mt_lseq_rd_chk #(
     parameter int BLOCKS  = 144,
-    parameter int BLOCK_W = 8
+    parameter int BLOCK_W = 8,
+    parameter int CIRC_W  = 9,
+    parameter int COL_W   = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -55,8 +57,25 @@ module mt_lseq_rd_chk #(
     input wire sweep_issue,
     input wire [BLOCK_W-1:0] rd_col,
     input wire w2_valid,
-    input wire [BLOCK_W-1:0] w2_col
+    input wire [BLOCK_W-1:0] w2_col,
+    input wire [CIRC_W-1:0] rd_k,
+    input wire [COL_W-1:0] rd_circ_col,
+    input wire [COL_W-1:0] rd_next_col
 );
+
+  `include "mt_code.vh"
+
+  // column of a circulant, zero past the last one
+  function automatic logic [CODE_COL_W-1:0] table_col(input int k);
+    return (k < CODE_CIRCS) ? CODE_CIRC_COL[k*CODE_COL_W+:CODE_COL_W] : '0;
+  endfunction
+
+  // the columns looked up ahead are those of the current and the next circulant
+  a_circ_col_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_circ_col == table_col(int'(rd_k)) && rd_next_col == table_col(int'(rd_k) + 1))
+  else $error("%m: circulant %0d has columns %0d and %0d looked up ahead", rd_k, rd_circ_col,
+               rd_next_col);
 
   // the scoreboard is empty at every load
   a_scoreboard_empty_at_load :
@@ -325,7 +344,9 @@ bind mt_lseq mt_lseq_chk u_mt_lseq_chk (
 
 bind mt_lseq_rd mt_lseq_rd_chk #(
     .BLOCKS (BLOCKS),
-    .BLOCK_W(BLOCK_W)
+    .BLOCK_W(BLOCK_W),
+    .CIRC_W (CODE_CIRC_W),
+    .COL_W  (CODE_COL_W)
 ) u_mt_lseq_rd_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -336,7 +357,10 @@ bind mt_lseq_rd mt_lseq_rd_chk #(
     .sweep_issue(sweep_issue),
     .rd_col(rd_col),
     .w2_valid(w2_valid),
-    .w2_col(w2_col)
+    .w2_col(w2_col),
+    .rd_k(rd_k_q),
+    .rd_circ_col(rd_circ_col_q),
+    .rd_next_col(rd_next_col_q)
 );
 
 bind mt_lseq_wr mt_lseq_wr_chk u_mt_lseq_wr_chk (

@@ -171,6 +171,10 @@ module mt_lseq_rd (
     {((LAYER_SLOTS - CODE_ROWS) * CODE_DEG_W) {1'b0}}, CODE_LAYER_DEG
   };
 
+  localparam [CODE_COL_W-1:0] FIRST_CIRC_COL = CIRC_COL_TABLE[0+:CODE_COL_W];
+  localparam [CODE_COL_W-1:0] SECOND_CIRC_COL = CIRC_COL_TABLE[CODE_COL_W+:CODE_COL_W];
+  localparam [CODE_CIRC_W-1:0] CIRC_AFTER_NEXT = 2;
+
   // table lookups
   function [CODE_COL_W-1:0] circ_col;
     input [CODE_CIRC_W-1:0] k;
@@ -213,6 +217,8 @@ module mt_lseq_rd (
   reg [CODE_DEG_W-1:0] rd_pos_q;
   reg [COUNT_W-1:0] rd_iter_q;
   reg [BLOCK_W:0] ul_block_q;
+  reg [CODE_COL_W-1:0] rd_circ_col_q;
+  reg [CODE_COL_W-1:0] rd_next_col_q;
 
   // pipeline stages
   reg [5:1] st_valid_q;
@@ -256,7 +262,7 @@ module mt_lseq_rd (
   // verilator lint_on UNUSEDSIGNAL
 
   // read stream candidates
-  assign rd_col = phase_unload ? ul_block_q[BLOCK_W-1:0] : circ_col(rd_k_q);
+  assign rd_col = phase_unload ? ul_block_q[BLOCK_W-1:0] : rd_circ_col_q;
   assign rd_slot = rd_layer_q[0];
   assign rd_first = (rd_pos_q == {CODE_DEG_W{1'b0}});
   assign rd_last = (rd_pos_q == layer_last_pos(rd_layer_q));
@@ -283,10 +289,14 @@ module mt_lseq_rd (
   assign issue_shift = phase_iter ? rel_shift : phase_sweep ? sweep_shift : unload_shift;
 
 
-  // read stream counters
+  // Read stream counters. The columns of the current and the next circulant
+  // are looked up a cycle ahead and kept with the count, so the table stays out
+  // of the path from the hazard check to the counters.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
+      rd_circ_col_q <= FIRST_CIRC_COL;
+      rd_next_col_q <= SECOND_CIRC_COL;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_iter_q <= {COUNT_W{1'b0}};
@@ -294,6 +304,8 @@ module mt_lseq_rd (
       ul_block_q <= {(BLOCK_W + 1) {1'b0}};
     end else if (cgo_take || phase_load || phase_finish) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
+      rd_circ_col_q <= FIRST_CIRC_COL;
+      rd_next_col_q <= SECOND_CIRC_COL;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_iter_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
@@ -301,6 +313,8 @@ module mt_lseq_rd (
       ul_block_q <= {(BLOCK_W + 1) {1'b0}};
     end else if (iter_finished || sweep_finished) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
+      rd_circ_col_q <= FIRST_CIRC_COL;
+      rd_next_col_q <= SECOND_CIRC_COL;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_done_q <= 1'b0;
@@ -310,6 +324,8 @@ module mt_lseq_rd (
         if (rd_layer_q == LAST_LAYER) begin
           rd_layer_q <= {LAYER_W{1'b0}};
           rd_k_q <= {CODE_CIRC_W{1'b0}};
+          rd_circ_col_q <= FIRST_CIRC_COL;
+          rd_next_col_q <= SECOND_CIRC_COL;
           rd_iter_q <= rd_iter_q + 1'b1;
           if (sweep_issue || (rd_iter_q == {1'b0, budget})) begin
             rd_done_q <= 1'b1;
@@ -317,10 +333,14 @@ module mt_lseq_rd (
         end else begin
           rd_layer_q <= rd_layer_q + 1'b1;
           rd_k_q <= rd_k_q + 1'b1;
+          rd_circ_col_q <= rd_next_col_q;
+          rd_next_col_q <= circ_col(rd_k_q + CIRC_AFTER_NEXT);
         end
       end else begin
         rd_pos_q <= rd_pos_q + 1'b1;
-        rd_k_q   <= rd_k_q + 1'b1;
+        rd_k_q <= rd_k_q + 1'b1;
+        rd_circ_col_q <= rd_next_col_q;
+        rd_next_col_q <= circ_col(rd_k_q + CIRC_AFTER_NEXT);
       end
     end else if (unload_issue) begin
       ul_block_q <= ul_block_q + 1'b1;
