@@ -74,3 +74,21 @@ bind mt_sbuf mt_sbuf_chk #(
     .hd_write_ahead(u_hd.write_head_ahead),
     .hd_busy(u_hd.write_serve || u_hd.read_serve)
 );
+
+bind mt_sbuf_llr mt_sbuf_llr_chk #(
+    .NUM_BANKS(NUM_BANKS),
+    .ADDR_W   (ADDR_W),
+    .ENTRY_W  (ENTRY_W),
+    .DEC_DEPTH(DEC_DEPTH),
+    .PTR_W    (DEC_PTR_W),
+    .AHEAD_W  (AHEAD_W)
+) u_mt_sbuf_llr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .det_pending(det_count != 0),
+    .det_head(det_head),
+    .dec_entries(dec_entries),
+    .dec_head_index(dec_head_index),
+    .det_ahead(det_ahead),
+    .det_blocked(det_blocked)
+);

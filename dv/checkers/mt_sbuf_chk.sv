@@ -530,4 +530,61 @@ module mt_sbuf_chk (
 
 endmodule
 
+// LLR array: the clash table against the addresses it stands for
+module mt_sbuf_llr_chk #(
+    parameter int NUM_BANKS = 8,
+    parameter int ADDR_W    = 10,
+    parameter int ENTRY_W   = 90,
+    parameter int DEC_DEPTH = 3,
+    parameter int PTR_W     = 2,
+    parameter int AHEAD_W   = 2
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         det_pending,
+    input wire [          ENTRY_W-1:0] det_head,
+    input wire [DEC_DEPTH*ENTRY_W-1:0] dec_entries,
+    input wire [            PTR_W-1:0] dec_head_index,
+    input wire [          AHEAD_W-1:0] det_ahead,
+    input wire                         det_blocked
+);
+
+  localparam int WRITE_BIT = NUM_BANKS + NUM_BANKS * ADDR_W;
+
+  // Two accesses keep their order when a bank that both use holds the same
+  // address and one of them writes.
+  function automatic bit same_word(input logic [ENTRY_W-1:0] first,
+                                   input logic [ENTRY_W-1:0] second);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (first[bank] && second[bank] &&
+          first[NUM_BANKS+bank*ADDR_W+:ADDR_W] == second[NUM_BANKS+bank*ADDR_W+:ADDR_W]) begin
+        return first[WRITE_BIT] || second[WRITE_BIT];
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the decoder entries older than the detector head, compared in full
+  function automatic bit blocked_by_compare();
+    for (int position = 0; position < DEC_DEPTH; position++) begin
+      automatic int rank = (position - int'(dec_head_index) + DEC_DEPTH) % DEC_DEPTH;
+      if (rank < int'(det_ahead) &&
+          same_word(det_head, dec_entries[position*ENTRY_W+:ENTRY_W])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  a_clash_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_pending |-> det_blocked == blocked_by_compare())
+  else $error("%m: detector head held %b, the addresses give %b", det_blocked,
+              blocked_by_compare());
+
+  c_clash_held :
+  cover property (@(posedge clk) disable iff (!rst_n) det_pending && det_blocked);
+
+endmodule
+
 `default_nettype wire

@@ -69,6 +69,10 @@ module mt_sbuf_hd (
   wire [        WRITE_PTR_W-1:0] write_head_index;
   wire [WRITE_DEPTH*WRITE_W-1:0] write_entries;
   wire [            AHEAD_W-1:0] read_head_ahead;
+  wire [        WRITE_DEPTH-1:0] write_first_load;
+  wire [        WRITE_DEPTH-1:0] write_second_load;
+  wire [         READ_DEPTH-1:0] read_first_load;
+  wire [         READ_DEPTH-1:0] read_second_load;
   wire                           rsp_in_stop;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -108,6 +112,8 @@ module mt_sbuf_hd (
       .head        (write_head),
       .head_ahead  (write_head_ahead),
       .entries     (write_entries),
+      .first_load  (write_first_load),
+      .second_load (write_second_load),
       .ahead_step  (read_serve),
       .pop         (write_serve)
   );
@@ -133,6 +139,8 @@ module mt_sbuf_hd (
       .head        (read_head),
       .head_ahead  (read_head_ahead),
       .entries     (read_entries),
+      .first_load  (read_first_load),
+      .second_load (read_second_load),
       .ahead_step  (1'b0),
       .pop         (read_serve)
   );

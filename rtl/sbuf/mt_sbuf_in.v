@@ -125,6 +125,8 @@ module mt_sbuf_in (
   wire [     PTR_W-1:0] queue_head_index;
   wire                  queue_head_ahead;
   wire [   QUEUE_W-1:0] queue_entries;
+  wire [   ENTRIES-1:0] queue_first_load;
+  wire [   ENTRIES-1:0] queue_second_load;
   // verilator lint_on UNUSEDSIGNAL
   wire                  head_valid;
   wire [   ENTRY_W-1:0] head;
@@ -313,6 +315,8 @@ module mt_sbuf_in (
       .head        (head),
       .head_ahead  (queue_head_ahead),
       .entries     (queue_entries),
+      .first_load  (queue_first_load),
+      .second_load (queue_second_load),
       .ahead_step  (1'b0),
       .pop         (head_pop)
   );

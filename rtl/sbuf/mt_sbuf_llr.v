@@ -69,43 +69,49 @@ module mt_sbuf_llr (
   localparam ENTRY_W = ENTRY_DATA_LSB + LLR_BANKS_W;
   localparam KEY_W = ENTRY_DATA_LSB;
 
-  reg                          det_read_q;
-  reg                          dec_read_q;
-  reg  [        NUM_BANKS-1:0] read_enable_q;
+  reg                            det_read_q;
+  reg                            dec_read_q;
+  reg  [          NUM_BANKS-1:0] read_enable_q;
 
-  wire [          ENTRY_W-1:0] det_read_entry;
-  wire [          ENTRY_W-1:0] det_write_entry;
-  wire [          ENTRY_W-1:0] dec_read_entry;
-  wire [          ENTRY_W-1:0] dec_write_entry;
-  wire [          AHEAD_W-1:0] det_read_ahead;
-  wire [          AHEAD_W-1:0] det_write_ahead;
-  wire                         dec_read_push;
-  wire [          AHEAD_W-1:0] dec_kept;
-  wire [          AHEAD_W-1:0] no_ahead;
-  wire [      DET_COUNT_W-1:0] det_count;
-  wire [          AHEAD_W-1:0] dec_count;
-  wire [          ENTRY_W-1:0] det_head;
-  wire [          AHEAD_W-1:0] det_ahead;
-  wire [        DEC_PTR_W-1:0] dec_head_index;
-  wire [          ENTRY_W-1:0] dec_head;
+  wire [            ENTRY_W-1:0] det_read_entry;
+  wire [            ENTRY_W-1:0] det_write_entry;
+  wire [            ENTRY_W-1:0] dec_read_entry;
+  wire [            ENTRY_W-1:0] dec_write_entry;
+  wire [            AHEAD_W-1:0] det_read_ahead;
+  wire [            AHEAD_W-1:0] det_write_ahead;
+  wire                           dec_read_push;
+  wire [            AHEAD_W-1:0] dec_kept;
+  wire [            AHEAD_W-1:0] no_ahead;
+  wire [        DET_COUNT_W-1:0] det_count;
+  wire [            AHEAD_W-1:0] dec_count;
+  wire [            ENTRY_W-1:0] det_head;
+  wire [            AHEAD_W-1:0] det_ahead;
+  wire [          DET_PTR_W-1:0] det_head_index;
+  wire [          DET_DEPTH-1:0] det_first_load;
+  wire [          DET_DEPTH-1:0] det_second_load;
+  wire [          DEC_PTR_W-1:0] dec_head_index;
+  wire [            ENTRY_W-1:0] dec_head;
+  wire [          DEC_DEPTH-1:0] dec_first_load;
+  wire [          DEC_DEPTH-1:0] dec_second_load;
   // verilator lint_off UNUSEDSIGNAL
-  wire [        DET_PTR_W-1:0] det_head_index;
-  wire [DET_DEPTH*ENTRY_W-1:0] det_entries;
-  wire [          AHEAD_W-1:0] dec_head_ahead;
-  wire [DEC_DEPTH*ENTRY_W-1:0] dec_entries;
+  wire [  DET_DEPTH*ENTRY_W-1:0] det_entries;
+  wire [            AHEAD_W-1:0] dec_head_ahead;
+  wire [  DEC_DEPTH*ENTRY_W-1:0] dec_entries;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire [        DEC_DEPTH-1:0] clash;
-  wire                         det_blocked;
-  wire                         det_serve;
-  wire                         dec_serve;
-  wire [          ENTRY_W-1:0] access;
-  wire                         write;
-  wire [        NUM_BANKS-1:0] enable;
-  wire [      LLR_BANKS_W-1:0] read_data;
+  wire [DET_DEPTH*DEC_DEPTH-1:0] clash_table;
+  reg  [          DEC_DEPTH-1:0] head_clash;
+  wire [          DEC_DEPTH-1:0] clash;
+  wire                           det_blocked;
+  wire                           det_serve;
+  wire                           dec_serve;
+  wire [            ENTRY_W-1:0] access;
+  wire                           write;
+  wire [          NUM_BANKS-1:0] enable;
+  wire [        LLR_BANKS_W-1:0] read_data;
   // verilator lint_off UNUSEDSIGNAL
-  wire                         det_rsp_in_stop;
-  wire                         dec_rsp_in_stop;
+  wire                           det_rsp_in_stop;
+  wire                           dec_rsp_in_stop;
   // verilator lint_on UNUSEDSIGNAL
 
   // bank addresses of a request
@@ -193,6 +199,8 @@ module mt_sbuf_llr (
       .head        (det_head),
       .head_ahead  (det_ahead),
       .entries     (det_entries),
+      .first_load  (det_first_load),
+      .second_load (det_second_load),
       .ahead_step  (dec_serve),
       .pop         (det_serve)
   );
@@ -220,9 +228,69 @@ module mt_sbuf_llr (
       .head        (dec_head),
       .head_ahead  (dec_head_ahead),
       .entries     (dec_entries),
+      .first_load  (dec_first_load),
+      .second_load (dec_second_load),
       .ahead_step  (1'b0),
       .pop         (dec_serve)
   );
+
+  // Clash table of every detector entry against every decoder entry. A pair is
+  // compared when either entry is written, so the arbitration reads one flag of
+  // the detector head instead of comparing its addresses in the cycle that
+  // drives the bank addresses. The new requests are compared before the pushes
+  // are known, and the pushes only pick the results.
+  wire read_read_clash = clashes(det_read_entry[KEY_W-1:0], dec_read_entry[KEY_W-1:0]);
+  wire read_write_clash = clashes(det_read_entry[KEY_W-1:0], dec_write_entry[KEY_W-1:0]);
+  wire write_read_clash = clashes(det_write_entry[KEY_W-1:0], dec_read_entry[KEY_W-1:0]);
+  wire write_write_clash = clashes(det_write_entry[KEY_W-1:0], dec_write_entry[KEY_W-1:0]);
+
+  genvar det_index;
+  genvar dec_index;
+  generate
+    for (det_index = 0; det_index < DET_DEPTH; det_index = det_index + 1) begin : g_clash_row
+      wire [KEY_W-1:0] det_key = det_entries[det_index*ENTRY_W+:KEY_W];
+      wire held_read_clash = clashes(det_key, dec_read_entry[KEY_W-1:0]);
+      wire held_write_clash = clashes(det_key, dec_write_entry[KEY_W-1:0]);
+
+      for (dec_index = 0; dec_index < DEC_DEPTH; dec_index = dec_index + 1) begin : g_pair
+        wire [KEY_W-1:0] dec_key = dec_entries[dec_index*ENTRY_W+:KEY_W];
+        wire read_held_clash = clashes(det_read_entry[KEY_W-1:0], dec_key);
+        wire write_held_clash = clashes(det_write_entry[KEY_W-1:0], dec_key);
+        wire dec_first = dec_first_load[dec_index];
+        wire dec_second = dec_second_load[dec_index];
+
+        reg clash_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            clash_q <= 1'b0;
+          end else if (det_first_load[det_index]) begin
+            clash_q <= dec_first ? read_read_clash : dec_second ? read_write_clash :
+                read_held_clash;
+          end else if (det_second_load[det_index]) begin
+            clash_q <= dec_first ? write_read_clash : dec_second ? write_write_clash :
+                write_held_clash;
+          end else if (dec_first) begin
+            clash_q <= held_read_clash;
+          end else if (dec_second) begin
+            clash_q <= held_write_clash;
+          end
+        end
+
+        assign clash_table[det_index*DEC_DEPTH+dec_index] = clash_q;
+      end
+    end
+  endgenerate
+
+  integer row;
+  always @(*) begin
+    head_clash = {DEC_DEPTH{1'b0}};
+    for (row = 0; row < DET_DEPTH; row = row + 1) begin
+      if (det_head_index == row[DET_PTR_W-1:0]) begin
+        head_clash = clash_table[row*DEC_DEPTH+:DEC_DEPTH];
+      end
+    end
+  end
 
   // detector first, unless an older decoder access to the same word waits
   genvar older;
@@ -235,9 +303,7 @@ module mt_sbuf_llr (
       wire [RANK_W-1:0] rank = (POSITION >= head_position) ?
           POSITION - head_position : WRAPPED - head_position;
 
-      assign clash[older] = (rank < {1'b0, det_ahead}) && clashes(
-          det_head[KEY_W-1:0], dec_entries[older*ENTRY_W+:KEY_W]
-      );
+      assign clash[older] = (rank < {1'b0, det_ahead}) && head_clash[older];
     end
   endgenerate
 

@@ -21,6 +21,8 @@ module mt_sbuf_queue #(
     output wire [          WIDTH-1:0] head,
     output wire [        AHEAD_W-1:0] head_ahead,
     output wire [    DEPTH*WIDTH-1:0] entries,
+    output wire [          DEPTH-1:0] first_load,
+    output wire [          DEPTH-1:0] second_load,
     input  wire                       ahead_step,
     input  wire                       pop
 );
@@ -105,10 +107,14 @@ module mt_sbuf_queue #(
     for (index = 0; index < DEPTH; index = index + 1) begin : g_entry
       localparam [PTR_W-1:0] POSITION = index;
 
+      // entries loaded from each port
+      assign first_load[index]  = first_push && (write_ptr_q == POSITION);
+      assign second_load[index] = second_push && (second_ptr == POSITION);
+
       always @(posedge clk) begin
-        if (first_push && (write_ptr_q == POSITION)) begin
+        if (first_load[index]) begin
           entry_q[index] <= first_data;
-        end else if (second_push && (second_ptr == POSITION)) begin
+        end else if (second_load[index]) begin
           entry_q[index] <= second_data;
         end
       end
@@ -117,9 +123,9 @@ module mt_sbuf_queue #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ahead_q[index] <= {AHEAD_W{1'b0}};
-        end else if (first_push && (write_ptr_q == POSITION)) begin
+        end else if (first_load[index]) begin
           ahead_q[index] <= first_ahead;
-        end else if (second_push && (second_ptr == POSITION)) begin
+        end else if (second_load[index]) begin
           ahead_q[index] <= second_ahead;
         end else if (ahead_step && (ahead_q[index] != {AHEAD_W{1'b0}})) begin
           ahead_q[index] <= ahead_q[index] - 1'b1;
