@@ -95,4 +95,13 @@ module fakeregfile_32x46 (
 );
 endmodule
 
+(* blackbox *)
+module ICGx1_ASAP7_75t_R (
+    input  wire CLK,
+    input  wire ENA,
+    input  wire SE,
+    output wire GCLK
+);
+endmodule
+
 `default_nettype wire

@@ -1,2 +1,3 @@
 -f dv/tests/unit/common/macro_models.f
+-f dv/tests/unit/common/cell_models.f
 -f rtl/mt_top.f

@@ -31,11 +31,12 @@ def main():
     # give undefined read data wherever the platform promises none.
     sources = []
     defines = {}
-    for line in (ROOT / "dv" / "tests" / "unit" / "common" / "macro_models.f").read_text().split():
-        if line.startswith("+define+"):
-            defines[line[len("+define+"):]] = 1
-        else:
-            sources.append(ROOT / line)
+    for models in ("macro_models.f", "cell_models.f"):
+        for line in (ROOT / "dv" / "tests" / "unit" / "common" / models).read_text().split():
+            if line.startswith("+define+"):
+                defines[line[len("+define+"):]] = 1
+            else:
+                sources.append(ROOT / line)
     sources += [ROOT / line for line in (ROOT / "rtl" / "mt_det.f").read_text().split()
                 if not line.startswith("+")]
     sources += [ROOT / "dv" / "checkers" / name for name in (
