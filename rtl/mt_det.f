@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/mt_eb.v
+rtl/common/mt_clk_gate.v
 rtl/common/mt_ram_1r1w.v
 rtl/det/mt_det_delay.v
 rtl/det/mt_det_distance.v

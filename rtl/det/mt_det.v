@@ -3,6 +3,7 @@
 module mt_det (
     clk,
     rst_n,
+    engine_clocks_on,
     sch_dgo_valid,
     sch_dgo_stop,
     sch_dgo_data,
@@ -65,6 +66,7 @@ module mt_det (
 
   input wire clk;
   input wire rst_n;
+  input wire engine_clocks_on;
   input wire sch_dgo_valid;
   output wire sch_dgo_stop;
   // The erasure windows on the go are applied to the sample words by the
@@ -154,6 +156,15 @@ module mt_det (
   wire [ACCESS_W-1:0] fetched;
   wire fetch_idle;
 
+  wire detector_idle;
+  wire idle_next;
+  // the enables and empty flags are probed by the testbenches only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [NUM_ENGINES-1:0] engine_clock_en;
+  wire [NUM_ENGINES-1:0] engine_empty;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [NUM_ENGINES-1:0] engine_empty_next;
+
   wire [NUM_ENGINES*SLOT_LLR_W-1:0] llr_words;
   wire [NUM_ENGINES-1:0] subwindow_done;
   wire writer_busy;
@@ -213,6 +224,11 @@ module mt_det (
   assign issue = running && !kill_held && (!first || period_ready);
   assign pass_issued = issue && (period_q == LAST_PERIOD) && (cycle_q == LAST_POSITION);
   assign writes_landed = !writer_busy && !det_lwr_valid;
+
+  // sequencer idle now and after the coming edge
+  assign detector_idle = state_q == ST_IDLE;
+  assign idle_next = (detector_idle && !go_accept) || ((state_q == ST_DONE) && !done_stop) ||
+      (state_q > ST_DONE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,13 +411,30 @@ module mt_det (
       .idle(fetch_idle)
   );
 
-  // engines
+  // Engines, each behind its own clock gate. The gate opens at the edge after
+  // the go and closes once the detector is idle and the engine has drained,
+  // also after a kill. The enables reset to one, so that every engine register
+  // sees clock edges during reset. The enable of each engine is kept, because
+  // synthesis would otherwise merge them and place one far from its gate.
   genvar e;
   generate
     for (e = 0; e < NUM_ENGINES; e = e + 1) begin : g_engine
+      (* keep *) reg clock_en_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          clock_en_q <= 1'b1;
+        end else begin
+          clock_en_q <= go_accept || engine_clocks_on || !(idle_next && engine_empty_next[e]);
+        end
+      end
+
+      assign engine_clock_en[e] = clock_en_q;
+
       mt_det_engine u_engine (
           .clk(clk),
           .rst_n(rst_n),
+          .clock_en(clock_en_q),
           .first_engine(e == 0),
           .last_engine(e == NUM_ENGINES - 1),
           .fill_sample_valid(fill_sample_valid[e]),
@@ -440,7 +473,9 @@ module mt_det (
           .oscale(param_q[PS_OSCALE_LSB+:OSCALE_W]),
           .mode(mode),
           .llr_words(llr_words[e*SLOT_LLR_W+:SLOT_LLR_W]),
-          .subwindow_done(subwindow_done[e])
+          .subwindow_done(subwindow_done[e]),
+          .empty(engine_empty[e]),
+          .empty_next(engine_empty_next[e])
       );
     end
   endgenerate

@@ -3,6 +3,7 @@
 module mt_det_engine (
     clk,
     rst_n,
+    clock_en,
     first_engine,
     last_engine,
     fill_sample_valid,
@@ -41,7 +42,9 @@ module mt_det_engine (
     oscale,
     mode,
     llr_words,
-    subwindow_done
+    subwindow_done,
+    empty,
+    empty_next
 );
 
   `include "mt_params.vh"
@@ -72,13 +75,15 @@ module mt_det_engine (
   localparam BM_LATENCY = 7;
   localparam ISSUE_LATENCY = BM_LATENCY + 1;
   localparam ALPHA_ADDRESS_W = POSITION_W + 1;
-  localparam CONTROL_W = 5 + ALPHA_ADDRESS_W;
+  localparam ISSUE_VALIDS = 4;
+  localparam CONTROL_W = 1 + ALPHA_ADDRESS_W;
   localparam START_W = 3;
   localparam START_GROUPS = 3 * STATES;
   localparam START_GROUP_W = VECTOR_W / START_GROUPS;
 
   input wire clk;
   input wire rst_n;
+  input wire clock_en;
   input wire first_engine;
   input wire last_engine;
   input wire fill_sample_valid;
@@ -118,6 +123,10 @@ module mt_det_engine (
   input wire [MODE_W-1:0] mode;
   output wire [SLOT_LLR_W-1:0] llr_words;
   output wire subwindow_done;
+  output wire empty;
+  output wire empty_next;
+
+  wire engine_clk;
 
   (* keep *) reg history_copy_q;
   (* keep *) reg [SLOT_INDEX_W-1:0] history_slot_q;
@@ -169,6 +178,13 @@ module mt_det_engine (
   reg [SLOT_LLR_W-1:0] collect_q;
   reg done_q;
 
+  reg [ISSUE_VALIDS-1:0] issue_valid_q[0:ISSUE_LATENCY-1];
+  wire [ISSUE_VALIDS-1:0] issue_valid;
+  wire [ISSUE_VALIDS-1:0] acs_valid;
+  reg issue_busy;
+  reg issue_busy_next;
+  integer stage;
+  integer busy_stage;
   wire [CONTROL_W-1:0] issue_tag;
   wire [CONTROL_W-1:0] acs_tag;
   wire [START_W-1:0] issue_start;
@@ -199,6 +215,8 @@ module mt_det_engine (
   wire [VECTOR_W-1:0] alpha_read;
 
   wire llr_valid;
+  wire llr_busy;
+  wire llr_busy_next;
   wire llr_last;
   wire [POSITION_W-1:0] llr_position;
   wire [LLR_W-1:0] llr_value;
@@ -216,10 +234,18 @@ module mt_det_engine (
     end
   endfunction
 
+  // clock gate, the root of every register and macro below
+  mt_clk_gate u_clock_gate (
+      .clk(clk),
+      .en(clock_en),
+      .test_en(1'b0),
+      .gclk(engine_clk)
+  );
+
   // Local copies of the broadcast controls and parameters keep the fanout of
   // the sequencer and parameter registers off the buffer read paths. They are
   // kept, because synthesis would otherwise merge the copies of all engines.
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge engine_clk or negedge rst_n) begin
     if (!rst_n) begin
       history_copy_q   <= 1'b0;
       forward_valid_q  <= 1'b0;
@@ -242,7 +268,7 @@ module mt_det_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge engine_clk) begin
     history_slot_q <= history_slot;
     forward_slot_q <= forward_slot;
     forward_position_q <= forward_position;
@@ -262,7 +288,7 @@ module mt_det_engine (
   end
 
   // readers that the mode adds to the branch metric, mode 3 as reader 0 alone
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge engine_clk or negedge rst_n) begin
     if (!rst_n) begin
       reader_enable_q <= {{(READERS - 1) {1'b0}}, 1'b1};
     end else begin
@@ -288,7 +314,7 @@ module mt_det_engine (
 
       assign fill_word = fill_sample_word[r*SMP_READER_W+:SMP_READER_W];
 
-      always @(posedge clk) begin
+      always @(posedge engine_clk) begin
         if (fill_sample_valid) begin
           if (fill_sample_history) begin
             history_q[fill_sample_slot] <= fill_word[SMP_READER_W-HISTORY_W+:HISTORY_W];
@@ -307,7 +333,7 @@ module mt_det_engine (
       assign warmup_extended   = {sample_q[warmup_slot_q], history_q[warmup_slot_q]};
       assign backward_extended = {sample_q[backward_slot_q], history_q[backward_slot_q]};
 
-      always @(posedge clk) begin
+      always @(posedge engine_clk) begin
         forward_taps_q  <= forward_extended[forward_position_q*SAMPLE_ERASED_W+:TAPS_W];
         warmup_taps_q   <= warmup_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
         backward_taps_q <= backward_extended[reverse_position_q*SAMPLE_ERASED_W+:TAPS_W];
@@ -320,43 +346,50 @@ module mt_det_engine (
   endgenerate
 
   // a-priori buffers
-  always @(posedge clk) begin
+  always @(posedge engine_clk) begin
     if (fill_llr_valid) begin
       llr_q[fill_llr_slot][fill_llr_half*LLR_WORD_W+:LLR_WORD_W] <= fill_llr_word;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge engine_clk) begin
     forward_apriori_q  <= llr_q[forward_slot_q][forward_position_q*LLR_W+:LLR_W];
     warmup_apriori_q   <= llr_q[warmup_slot_q][reverse_position_q*LLR_W+:LLR_W];
     backward_apriori_q <= llr_q[backward_slot_q][reverse_position_q*LLR_W+:LLR_W];
   end
 
   // control travels alongside the branch metrics
-  assign issue_tag = {
-    forward_valid_q,
-    warmup_valid_q,
-    backward_valid_q,
-    edge_capture_q,
-    alpha_bank_q,
-    forward_position_q,
-    forward_position_q == {POSITION_W{1'b1}}
-  };
+  assign issue_valid = {forward_valid_q, warmup_valid_q, backward_valid_q, edge_capture_q};
+  assign issue_tag = {alpha_bank_q, forward_position_q, forward_position_q == {POSITION_W{1'b1}}};
+
+  always @(posedge engine_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < ISSUE_LATENCY; stage = stage + 1) begin
+        issue_valid_q[stage] <= {ISSUE_VALIDS{1'b0}};
+      end
+    end else begin
+      issue_valid_q[0] <= issue_valid;
+      for (stage = 1; stage < ISSUE_LATENCY; stage = stage + 1) begin
+        issue_valid_q[stage] <= issue_valid_q[stage-1];
+      end
+    end
+  end
 
   mt_det_delay #(
       .WIDTH(CONTROL_W),
       .DEPTH(ISSUE_LATENCY)
   ) u_tag_delay (
-      .clk(clk),
+      .clk(engine_clk),
       .rst_n(rst_n),
       .in_data(issue_tag),
       .out_data(acs_tag)
   );
 
-  assign acs_forward_valid = acs_tag[CONTROL_W-1];
-  assign acs_warmup_valid = acs_tag[CONTROL_W-2];
-  assign acs_backward_valid = acs_tag[CONTROL_W-3];
-  assign acs_capture = acs_tag[CONTROL_W-4];
+  assign acs_valid = issue_valid_q[ISSUE_LATENCY-1];
+  assign acs_forward_valid = acs_valid[3];
+  assign acs_warmup_valid = acs_valid[2];
+  assign acs_backward_valid = acs_valid[1];
+  assign acs_capture = acs_valid[0];
   assign alpha_write_address = acs_tag[ALPHA_ADDRESS_W:1];
   assign alpha_read_address = ~alpha_write_address;
   assign acs_position = alpha_read_address[POSITION_W-1:0];
@@ -366,7 +399,7 @@ module mt_det_engine (
   mt_det_bm #(
       .FORWARD(1)
   ) u_forward_bm (
-      .clk(clk),
+      .clk(engine_clk),
       .sample(tap_of(forward_taps, 0)),
       .sample_1(tap_of(forward_taps, 1)),
       .sample_2(tap_of(forward_taps, 2)),
@@ -386,7 +419,7 @@ module mt_det_engine (
   mt_det_bm #(
       .FORWARD(0)
   ) u_warmup_bm (
-      .clk(clk),
+      .clk(engine_clk),
       .sample(tap_of(warmup_taps, 0)),
       .sample_1(tap_of(warmup_taps, 1)),
       .sample_2(tap_of(warmup_taps, 2)),
@@ -406,7 +439,7 @@ module mt_det_engine (
   mt_det_bm #(
       .FORWARD(0)
   ) u_backward_bm (
-      .clk(clk),
+      .clk(engine_clk),
       .sample(tap_of(backward_taps, 0)),
       .sample_1(tap_of(backward_taps, 1)),
       .sample_2(tap_of(backward_taps, 2)),
@@ -427,7 +460,7 @@ module mt_det_engine (
       .WIDTH(LLR_W),
       .DEPTH(BM_LATENCY)
   ) u_apriori_delay (
-      .clk(clk),
+      .clk(engine_clk),
       .rst_n(rst_n),
       .in_data(backward_apriori_q),
       .out_data(backward_apriori)
@@ -443,13 +476,13 @@ module mt_det_engine (
       .WIDTH(START_W),
       .DEPTH(ISSUE_LATENCY - 1)
   ) u_start_delay (
-      .clk(clk),
+      .clk(engine_clk),
       .rst_n(rst_n),
       .in_data(issue_start),
       .out_data(start_tag)
   );
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge engine_clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_init_copy_q <= {START_GROUPS{1'b0}};
       warmup_first_copy_q <= {START_GROUPS{1'b0}};
@@ -489,7 +522,7 @@ module mt_det_engine (
   mt_det_acs #(
       .FORWARD(1)
   ) u_forward_acs (
-      .clk(clk),
+      .clk(engine_clk),
       .enable(acs_forward_valid),
       .metric_in(alpha_in),
       .gamma(forward_gamma),
@@ -500,7 +533,7 @@ module mt_det_engine (
   mt_det_acs #(
       .FORWARD(0)
   ) u_warmup_acs (
-      .clk(clk),
+      .clk(engine_clk),
       .enable(acs_warmup_valid),
       .metric_in(warmup_in),
       .gamma(warmup_gamma),
@@ -511,7 +544,7 @@ module mt_det_engine (
   mt_det_acs #(
       .FORWARD(0)
   ) u_backward_acs (
-      .clk(clk),
+      .clk(engine_clk),
       .enable(acs_backward_valid),
       .metric_in(beta_in),
       .gamma(backward_gamma),
@@ -521,7 +554,7 @@ module mt_det_engine (
 
   // The right-edge warm-up of period 0 is kept for the last sub-window, because
   // by then the neighbour has overwritten the a-priori values it read.
-  always @(posedge clk) begin
+  always @(posedge engine_clk) begin
     if (acs_capture) begin
       edge_q <= last_engine ? {VECTOR_W{1'b0}} : warmup_state;
     end
@@ -533,7 +566,7 @@ module mt_det_engine (
       .WIDTH(VECTOR_W),
       .DEPTH(2 * SUB_BITS)
   ) u_alpha_store (
-      .clk(clk),
+      .clk(engine_clk),
       .re(acs_backward_valid),
       .raddr(alpha_read_address),
       .rdata(alpha_read),
@@ -543,7 +576,7 @@ module mt_det_engine (
   );
 
   // soft output
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge engine_clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_l0_q <= 1'b0;
     end else begin
@@ -551,7 +584,7 @@ module mt_det_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge engine_clk) begin
     beta_l0_q <= beta_in;
     gamma_l0_q <= backward_gamma;
     ametric_l0_q <= $signed(
@@ -562,7 +595,7 @@ module mt_det_engine (
   end
 
   mt_det_llr u_llr (
-      .clk(clk),
+      .clk(engine_clk),
       .rst_n(rst_n),
       .oshift(oshift_q),
       .oscale(oscale_q),
@@ -575,18 +608,20 @@ module mt_det_engine (
       .apriori_metric(ametric_l0_q),
       .out_valid(llr_valid),
       .out_last(llr_last),
+      .busy(llr_busy),
+      .busy_next(llr_busy_next),
       .out_position(llr_position),
       .out_llr(llr_value)
   );
 
   // sub-window collection
-  always @(posedge clk) begin
+  always @(posedge engine_clk) begin
     if (llr_valid) begin
       collect_q[llr_position*LLR_W+:LLR_W] <= llr_value;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge engine_clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
@@ -596,6 +631,25 @@ module mt_det_engine (
 
   assign llr_words = collect_q;
   assign subwindow_done = done_q;
+
+  // Valid bits of every pipeline now and after the coming edge. The last issue
+  // stage is the alpha-store write, so no write is left pending when empty.
+  always @(*) begin
+    issue_busy = 1'b0;
+    issue_busy_next = |issue_valid;
+    for (busy_stage = 0; busy_stage < ISSUE_LATENCY; busy_stage = busy_stage + 1) begin
+      issue_busy = issue_busy || (|issue_valid_q[busy_stage]);
+      if (busy_stage < ISSUE_LATENCY - 1) begin
+        issue_busy_next = issue_busy_next || (|issue_valid_q[busy_stage]);
+      end
+    end
+  end
+
+  assign empty = !(issue_busy || (|issue_valid) || history_copy_q || valid_l0_q || llr_busy ||
+      done_q);
+  assign empty_next = !(issue_busy_next || forward_valid || warmup_valid || backward_valid ||
+      edge_capture || history_copy || acs_backward_valid || valid_l0_q || llr_busy_next ||
+      (llr_valid && llr_last));
 
 endmodule
 

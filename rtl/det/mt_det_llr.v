@@ -15,7 +15,9 @@ module mt_det_llr (
     out_valid,
     out_last,
     out_position,
-    out_llr
+    out_llr,
+    busy,
+    busy_next
 );
 
   `include "mt_params.vh"
@@ -27,7 +29,7 @@ module mt_det_llr (
   localparam AMETRIC_W = 14;
   localparam POSITION_W = 6;
   localparam VECTOR_W = STATES * METRIC_W;
-  localparam CONTROL_W = 2 + POSITION_W;
+  localparam CONTROL_W = 1 + POSITION_W;
   localparam LAMBDA_W = METRIC_W + 2;
   localparam SCALED_W = LAMBDA_W + OSCALE_W;
   localparam ROUND_W = SCALED_W + 1;
@@ -51,6 +53,8 @@ module mt_det_llr (
   output wire out_last;
   output wire [POSITION_W-1:0] out_position;
   output wire [LLR_W-1:0] out_llr;
+  output wire busy;
+  output wire busy_next;
 
   reg [METRIC_W-1:0] partial_s1[0:BRANCHES-1];
   reg [VECTOR_W-1:0] beta_s1;
@@ -66,6 +70,7 @@ module mt_det_llr (
   reg signed [SCALED_W-1:0] scaled_s9;
   reg signed [ROUND_W-1:0] rounded_s10;
   reg [LLR_W-1:0] llr_s11;
+  reg [DEPTH-1:0] valid_q;
 
   wire [AMETRIC_W-1:0] ametric_s7;
   wire [CONTROL_W-1:0] tag_out;
@@ -194,19 +199,29 @@ module mt_det_llr (
       .out_data(ametric_s7)
   );
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {DEPTH{1'b0}};
+    end else begin
+      valid_q <= {valid_q[DEPTH-2:0], in_valid};
+    end
+  end
+
   mt_det_delay #(
       .WIDTH(CONTROL_W),
       .DEPTH(DEPTH)
   ) u_tag_delay (
       .clk(clk),
       .rst_n(rst_n),
-      .in_data({in_valid, in_last, in_position}),
+      .in_data({in_last, in_position}),
       .out_data(tag_out)
   );
 
-  assign out_valid = tag_out[CONTROL_W-1];
-  assign out_last = tag_out[CONTROL_W-2];
+  assign out_valid = valid_q[DEPTH-1];
+  assign out_last = tag_out[CONTROL_W-1];
   assign out_position = tag_out[POSITION_W-1:0];
+  assign busy = |valid_q;
+  assign busy_next = in_valid || (|valid_q[DEPTH-2:0]);
   assign out_llr = llr_s11;
 
 endmodule

@@ -1,6 +1,7 @@
 `default_nettype none
 
 module tb_mt_det (
+    engine_clocks_on,
     sch_dgo_valid,
     sch_dgo_stop,
     sch_dgo_data,
@@ -29,6 +30,7 @@ module tb_mt_det (
 
   `include "mt_params.vh"
 
+  input wire engine_clocks_on;
   input wire sch_dgo_valid;
   output wire sch_dgo_stop;
   input wire [DGO_W-1:0] sch_dgo_data;
@@ -62,6 +64,7 @@ module tb_mt_det (
   mt_det u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .engine_clocks_on(engine_clocks_on),
       .sch_dgo_valid(sch_dgo_valid),
       .sch_dgo_stop(sch_dgo_stop),
       .sch_dgo_data(sch_dgo_data),
