@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/ctl
 rtl/common/mt_rst_sync.v
+rtl/common/mt_clk_gate.v
 rtl/common/mt_eb.v
 rtl/common/mt_ram_sp.v
 rtl/common/mt_ram_1r1w.v

@@ -17,6 +17,7 @@ module mt_reg #(
     pslverr,
     irq,
     cfg_pset_normal,
+    cfg_engine_clocks_on,
     sch_lkp_valid,
     sch_lkp_stop,
     sch_lkp_data,
@@ -45,6 +46,7 @@ module mt_reg #(
   localparam [11:0] ADDR_IRQ_STATUS = 12'h008;
   localparam [11:0] ADDR_IRQ_ENABLE = 12'h00C;
   localparam [11:0] ADDR_CAPS = 12'h010;
+  localparam [11:0] ADDR_CLOCK_CTRL = 12'h014;
   localparam [11:0] ADDR_APPLY = 12'h0C0;
   localparam [11:0] ADDR_JOB_PUSH = 12'h100;
   localparam [11:0] ADDR_ABORT = 12'h104;
@@ -107,7 +109,7 @@ module mt_reg #(
   localparam IRQ_ENC_ERROR = 5;
 
   // write targets
-  localparam WRITE_KINDS = 16;
+  localparam WRITE_KINDS = 17;
   localparam WR_IRQ_STATUS = 0;
   localparam WR_IRQ_ENABLE = 1;
   localparam WR_STAGE_NORMAL = 2;
@@ -124,6 +126,7 @@ module mt_reg #(
   localparam WR_REC_POP = 13;
   localparam WR_COUNT_CLEAR = 14;
   localparam WR_EW_READERS = 15;
+  localparam WR_CLOCK_CTRL = 16;
 
   localparam NUM_COUNTERS = 10;
   localparam COUNTER_INDEX_W = 4;
@@ -150,6 +153,7 @@ module mt_reg #(
   output wire irq;
 
   output wire [PSET_W-1:0] cfg_pset_normal;
+  output wire cfg_engine_clocks_on;
 
   input wire sch_lkp_valid;
   output wire sch_lkp_stop;
@@ -268,6 +272,7 @@ module mt_reg #(
   wire hit_irq_status = paddr == ADDR_IRQ_STATUS;
   wire hit_irq_enable = paddr == ADDR_IRQ_ENABLE;
   wire hit_caps = paddr == ADDR_CAPS;
+  wire hit_clock_ctrl = paddr == ADDR_CLOCK_CTRL;
   wire hit_apply = paddr == ADDR_APPLY;
   wire hit_job_push = paddr == ADDR_JOB_PUSH;
   wire hit_abort = paddr == ADDR_ABORT;
@@ -284,7 +289,7 @@ module mt_reg #(
   wire hit_count_clear = paddr == ADDR_COUNT_CLEAR;
 
   wire hit_readable = hit_id || hit_status || hit_irq_status || hit_irq_enable || hit_caps ||
-      hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
+      hit_clock_ctrl || hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
       hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_ew_readers || hit_rec0 || hit_rec1 ||
       hit_counter;
 
@@ -307,6 +312,7 @@ module mt_reg #(
     write_hit[WR_REC_POP] = hit_rec_pop;
     write_hit[WR_COUNT_CLEAR] = hit_count_clear;
     write_hit[WR_EW_READERS] = hit_ew_readers;
+    write_hit[WR_CLOCK_CTRL] = hit_clock_ctrl;
   end
   wire hit_writable = |write_hit;
 
@@ -321,6 +327,7 @@ module mt_reg #(
   reg [31:0] ew1_q;
   reg [1:0] ew_ctrl_q;
   reg [2*EW_SELECT_W-1:0] ew_readers_q;
+  reg engine_clocks_on_q;
 
   // An access is decided in its setup phase, where prdata and pslverr are
   // registered, and an accepted write acts at the end of its access phase. The
@@ -530,6 +537,17 @@ module mt_reg #(
     end
   end
 
+  // engine clocks, outside the parameter sets
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_clocks_on_q <= 1'b0;
+    end else if (write_go[WR_CLOCK_CTRL]) begin
+      engine_clocks_on_q <= pwdata[0];
+    end
+  end
+
+  assign cfg_engine_clocks_on = engine_clocks_on_q;
+
   // interrupt status, a new event wins over a clear
   reg [IRQ_W-1:0] irq_set;
   always @* begin
@@ -574,6 +592,9 @@ module mt_reg #(
     end
     if (hit_caps) begin
       read_data = CAPS_VALUE;
+    end
+    if (hit_clock_ctrl) begin
+      read_data[0] = engine_clocks_on_q;
     end
     if (hit_stage_normal) begin
       read_data = stage_normal_q[param_index];

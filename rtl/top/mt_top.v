@@ -192,6 +192,7 @@ module mt_top #(
 
   // status and configuration buses
   wire [PSET_W-1:0] cfg_pset_normal;
+  wire cfg_engine_clocks_on;
   wire [NUM_SLOTS_MAX-1:0] sch_busy_map;
   wire [NUM_SLOTS_MAX-1:0] sch_held_map;
   wire sch_live_valid;
@@ -222,6 +223,7 @@ module mt_top #(
       .pslverr(pslverr),
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),
+      .cfg_engine_clocks_on(cfg_engine_clocks_on),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
       .sch_lkp_data(sch_lkp_data),
@@ -386,6 +388,7 @@ module mt_top #(
   mt_det u_det (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .engine_clocks_on(cfg_engine_clocks_on),
       .sch_dgo_valid(rec_dgo_valid),
       .sch_dgo_stop(rec_dgo_stop),
       .sch_dgo_data(rec_dgo_data),
