@@ -44,6 +44,7 @@ STATUS = 0x004
 IRQ_STATUS = 0x008
 IRQ_ENABLE = 0x00C
 CAPS = 0x010
+CLOCK_CTRL = 0x014
 STAGING_NORMAL = 0x040
 STAGING_RECOVERY = 0x060
 ACTIVE_NORMAL = 0x080
@@ -101,7 +102,7 @@ def register_access(addr):
         return None
     if addr in (ID, STATUS, CAPS):
         return RO
-    if addr in (IRQ_STATUS, IRQ_ENABLE, EW0, EW1, EW_CTRL, EW_READERS):
+    if addr in (IRQ_STATUS, IRQ_ENABLE, EW0, EW1, EW_CTRL, EW_READERS, CLOCK_CTRL):
         return RW
     if STAGING_NORMAL <= addr < ACTIVE_NORMAL or READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:
         return RW
@@ -262,6 +263,7 @@ class TopModel:
         self.irq_enable = 0
         self.ew = [0, 0, 0]
         self.ew_readers = 0
+        self.engine_clocks_on = 0
         self.counters = {name: [0, 0] for name in COUNTER_NAMES}
         self.records = []
         self.queue = {}
@@ -386,6 +388,8 @@ class TopModel:
             self.ew[2] = wdata & 3
         elif addr == EW_READERS:
             self.ew_readers = wdata & 0xF
+        elif addr == CLOCK_CTRL:
+            self.engine_clocks_on = wdata & 1
         elif addr == APPLY:
             if wdata & 1:
                 self.active[0] = list(self.staging[0])
@@ -439,6 +443,8 @@ class TopModel:
             return CAPS_VALUE
         if addr == EW_READERS:
             return self.ew_readers
+        if addr == CLOCK_CTRL:
+            return self.engine_clocks_on
         if READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:
             return self.staging1[(addr - READER1_STAGING_NORMAL) // 0x20][(addr & 0x1F) // 4]
         if READER1_ACTIVE_NORMAL <= addr < READER1_END:

@@ -65,7 +65,7 @@ def test_new_register_map(bench):
     assert tlm.register_access(tlm.EW_READERS) == tlm.RW
     for base, access in ((0x200, tlm.RW), (0x220, tlm.RW), (0x240, tlm.RO), (0x260, tlm.RO)):
         assert all(tlm.register_access(base + 4 * i) == access for i in range(8))
-    for addr in (0x014, 0x03C, 0x0C4, 0x130, 0x13C, 0x168, 0x180, 0x1FC, 0x280, 0x2FC, 0xFFC, 0x202):
+    for addr in (0x018, 0x03C, 0x0C4, 0x130, 0x13C, 0x168, 0x180, 0x1FC, 0x280, 0x2FC, 0xFFC, 0x202):
         assert tlm.register_access(addr) is None
 
     assert bench.value(tlm.ID) == 0x4D540100
@@ -84,6 +84,19 @@ def test_new_register_map(bench):
     assert [bench.value(0x220 + 4 * i) for i in range(8)] == list(tlm.READER1_MASKS)
     bench.write(0x240, 0, slverr=True)
     assert bench.model.apb(bench.step(), 0x260, True, 0, 0, False)
+
+
+def test_clock_ctrl(bench):
+    assert tlm.register_access(tlm.CLOCK_CTRL) == tlm.RW
+    assert bench.value(tlm.CLOCK_CTRL) == 0
+    bench.write(tlm.CLOCK_CTRL, 0xFFFFFFFF)
+    assert bench.value(tlm.CLOCK_CTRL) == 1
+    assert not bench.read(tlm.CLOCK_CTRL, 1)
+    assert bench.read(tlm.CLOCK_CTRL, 0xFFFFFFFF)
+    bench.write(tlm.APPLY, 3)
+    assert bench.value(tlm.CLOCK_CTRL) == 1
+    bench.write(tlm.CLOCK_CTRL, 0xFFFFFFFE)
+    assert bench.value(tlm.CLOCK_CTRL) == 0
 
 
 def test_apply_copies_reader1_blocks(bench):

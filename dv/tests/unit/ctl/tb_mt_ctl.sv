@@ -20,6 +20,7 @@ module tb_mt_ctl #(
     irq,
     enc_error,
     cfg_pset_normal,
+    cfg_engine_clocks_on,
     sch_busy_map,
     sch_held_map,
     sbf_sev_valid,
@@ -82,6 +83,7 @@ module tb_mt_ctl #(
   output wire irq;
   input wire enc_error;
   output wire [PSET_W-1:0] cfg_pset_normal;
+  output wire cfg_engine_clocks_on;
   output wire [NUM_SLOTS_MAX-1:0] sch_busy_map;
   output wire [NUM_SLOTS_MAX-1:0] sch_held_map;
   input wire sbf_sev_valid;
@@ -189,6 +191,7 @@ module tb_mt_ctl #(
       .pslverr(pslverr),
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),
+      .cfg_engine_clocks_on(cfg_engine_clocks_on),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
       .sch_lkp_data(sch_lkp_data),

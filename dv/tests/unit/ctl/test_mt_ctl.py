@@ -7,6 +7,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY, ACTIVE_RECOVERY_R1, APPLY, CAPS,
+                     CLOCK_CTRL,
                      COUNT_CLEAR, COUNTERS, EW0, EW1, EW_CTRL, EW_READERS, FAILED, FORMAT_ERROR, GOOD, ID,
                      IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR, IRQ_JOB_REJECT, IRQ_RECORD,
                      IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG, JOB_PUSH, MISCORRECTED, ABORTED,
@@ -103,7 +104,7 @@ async def test_registers(dut):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of write-only {addr:#x}: data {rdata:#x} slverr {slverr}")
-    for addr in (0x014, 0x03C, 0x0C4, 0x0E0, 0x130, 0x168, 0x178, 0x180, 0xFFC, 0x001, 0x042, 0x102):
+    for addr in (0x018, 0x03C, 0x0C4, 0x0E0, 0x130, 0x168, 0x178, 0x180, 0xFFC, 0x001, 0x042, 0x102):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -1396,7 +1397,7 @@ async def test_reader_registers(dut):
         if not await env.write(addr, 0x12345678):
             env.error(f"write to read-only {addr:#x} without PSLVERR")
         await expect_reg(env, addr, before_value)
-    for addr in (0x014, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x300, 0x201, 0x222):
+    for addr in (0x018, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x300, 0x201, 0x222):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -1506,4 +1507,35 @@ async def test_recovery_readers(dut):
     await env.drain_records()
     env.check_records()
     env.check_all()
+    env.finish()
+
+
+@cocotb.test()
+async def test_clock_ctrl(dut):
+    """CLOCK_CTRL: reset value, ENGINE_CLOCKS_ON on its output, reserved bits and APPLY."""
+    env = CtlEnv(dut, timeout=20000)
+    env.record_poll = False
+    await env.start()
+
+    await expect_reg(env, CLOCK_CTRL, 0, "CLOCK_CTRL after reset")
+    if int(dut.cfg_engine_clocks_on.value) != 0:
+        env.error("engine clocks on after reset")
+
+    for value, expected in ((0x1, 1), (0x0, 0), (0xFFFFFFFF, 1), (0xFFFFFFFE, 0), (0x80000001, 1)):
+        if await env.write(CLOCK_CTRL, value):
+            env.error(f"write of {value:#x} to CLOCK_CTRL with PSLVERR")
+        await expect_reg(env, CLOCK_CTRL, expected, f"CLOCK_CTRL written with {value:#x}")
+        if int(dut.cfg_engine_clocks_on.value) != expected:
+            env.error(f"cfg_engine_clocks_on {int(dut.cfg_engine_clocks_on.value)} after {value:#x}")
+
+    # not part of a parameter set
+    await env.write(APPLY, 3)
+    await expect_reg(env, CLOCK_CTRL, 1, "CLOCK_CTRL after APPLY")
+    await env.write(CLOCK_CTRL, 0)
+    await env.write(APPLY, 3)
+    await expect_reg(env, CLOCK_CTRL, 0, "CLOCK_CTRL cleared, after APPLY")
+    await expect_reg(env, CAPS, 0x00000002, "CAPS beside CLOCK_CTRL")
+    rdata, slverr = await env.read(0x018)
+    if not slverr or rdata:
+        env.error(f"read of unmapped 0x018: data {rdata:#x} slverr {slverr}")
     env.finish()
