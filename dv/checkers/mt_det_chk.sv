@@ -29,7 +29,13 @@ module mt_det_chk (
     det_lwr_data,
     subwindow_done,
     writer_busy,
-    pass_param
+    pass_param,
+    engine_clocks_on,
+    engine_clock_en,
+    engine_empty,
+    detector_idle,
+    idle_next,
+    engine_input_valid
 );
 
   `include "mt_params.vh"
@@ -66,6 +72,12 @@ module mt_det_chk (
   input wire [NUM_ENGINES-1:0] subwindow_done;
   input wire writer_busy;
   input wire [DET_PARAM_W-1:0] pass_param;
+  input wire engine_clocks_on;
+  input wire [NUM_ENGINES-1:0] engine_clock_en;
+  input wire [NUM_ENGINES-1:0] engine_empty;
+  input wire detector_idle;
+  input wire idle_next;
+  input wire [NUM_ENGINES-1:0] engine_input_valid;
 
   logic go_transfer;
   logic done_transfer;
@@ -384,6 +396,42 @@ module mt_det_chk (
   c_killed_done :
   cover property (@(posedge clk) disable iff (!rst_n)
       done_transfer && det_ddone_data[DDONE_KILLED_LSB]);
+
+  // Engine clock gates. An enable in a cycle opens or closes the gate of its
+  // engine at the edge that ends the cycle.
+  a_idle_next :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> detector_idle == $past(idle_next))
+  else $error("%m: detector idle %b, one cycle after idle_next %b", detector_idle, $past(idle_next));
+
+  a_gate_open_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n) go_transfer |=> engine_clock_en == '1)
+  else $error("%m: gates %b closed at the first edge after the go", ~engine_clock_en);
+
+  // from the go until the detector is idle again and the engine has drained,
+  // also after a kill
+  a_gate_open_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (engine_clock_en | ({NUM_ENGINES{detector_idle}} & engine_empty)) == '1)
+  else
+    $error(
+        "%m: gates %b closed, detector idle %b, engines empty %b",
+        ~engine_clock_en,
+        detector_idle,
+        engine_empty
+    );
+
+  a_gate_closed_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(engine_clocks_on) && detector_idle |->
+      (engine_clock_en & engine_empty) == '0)
+  else $error("%m: gates %b open with the detector idle and the engines empty",
+              engine_clock_en & engine_empty);
+
+  // the first gated edge loads the pass parameters before any input arrives
+  a_input_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_input_valid != '0 |-> !go_transfer && !$past(go_transfer))
+  else $error("%m: engine input valid less than two edges after the go");
 
 endmodule
 

@@ -41,7 +41,7 @@ def main():
                 if not line.startswith("+")]
     sources += [ROOT / "dv" / "checkers" / name for name in (
         "mt_chan_chk.sv", "mt_eb_chk.sv", "mt_eb_bind.sv", "mt_det_chk.sv", "mt_det_engine_chk.sv",
-        "mt_det_bind.sv")]
+        "mt_det_fetch_chk.sv", "mt_det_bind.sv")]
     sources.append(HERE / "tb_mt_det.sv")
 
     runner = TopPublicVerilator()
