@@ -49,6 +49,8 @@ WINDOW = 2304
 SUB = 64
 SLOTS = 6
 WATCHDOG = 4000
+# 1 runs every test with the engine clocks running, as CLOCK_CTRL.ENGINE_CLOCKS_ON does
+CLOCKS_ON = int(os.environ.get("DET_ENGINE_CLOCKS_ON", "0"))
 
 
 def field(value, lsb, width):
@@ -144,8 +146,9 @@ class SlotArrays:
 
 
 class Bench:
-    def __init__(self, dut, seed, stop_rate=0.05):
+    def __init__(self, dut, seed, stop_rate=0.05, clocks_on=CLOCKS_ON):
         self.dut = dut
+        self.clocks_on = clocks_on
         self.rng = random.Random(seed)
         self.mem = SlotArrays(self.rng)
         self.stop_rate = stop_rate
@@ -167,6 +170,7 @@ class Bench:
                      "sbf_dlrd_rsp_valid", "det_srd_req_stop", "det_lrd_req_stop",
                      "det_lwr_stop", "det_ddone_stop"):
             getattr(dut, name).value = 0
+        dut.engine_clocks_on.value = self.clocks_on
         dut.sch_dgo_data.value = 0
         dut.sch_kill_det_data.value = 0
         dut.sbf_srd_rsp_data.value = 0
@@ -584,3 +588,101 @@ async def extreme_joint(dut):
               nprng.random(N) < 0.02)
     apriori = nprng.choice([-32, -31, 31], N)
     await checked_two_reader_pass(bench, 0, 2, params, sector, apriori)
+
+
+CLOCK_SETTINGS = {0: "engine clocks gated", 1: "engine clocks running"}
+
+
+@cocotb.test()
+async def clocks_gated_and_running(dut):
+    """The same pass with the engine clocks gated and running gives the same LLRs, the model's."""
+    bench = Bench(dut, seed_of("clocks_gated_and_running"), stop_rate=0.1)
+    await bench.start()
+    params = two_reader_params(bench.rng, MODE_JOINT)
+    sector = two_reader_sector(bench.rng, params, "both")
+    apriori = random_apriori(bench.rng)
+    results = {}
+    for clocks_on in (0, 1, 0):
+        dut.engine_clocks_on.value = clocks_on
+        await checked_two_reader_pass(bench, 2, 2, params, sector, apriori)
+        results.setdefault(clocks_on, []).append(bench.mem.read_llrs(2))
+    for got in results[1] + results[0][1:]:
+        assert np.array_equal(got, results[0][0]), "LLRs differ between gated and running clocks"
+
+
+@cocotb.test()
+async def kill_then_go(dut):
+    """A kill followed at once by the next go, late and early in the pass, clocks gated and running."""
+    bench = Bench(dut, seed_of("kill_then_go"), stop_rate=0.1)
+    await bench.start()
+    params = random_params(bench.rng)
+    samples, erased = random_sector(bench.rng, params)
+    apriori = random_apriori(bench.rng)
+    next_params = random_params(bench.rng)
+    next_samples, next_erased = random_sector(bench.rng, next_params)
+    bench.mem.load_samples(1, samples, erased)
+    bench.mem.load_llrs(1, apriori)
+    clean = await checked_pass(bench, 1, 2, params, samples, erased, apriori)
+    expected = detector.detect(next_samples, next_erased, np.zeros(N, dtype=np.int64), next_params)
+
+    # kills from the middle of the pass to past its done, so that every state meets one
+    delays = [bench.rng.randint(100, clean - 100)] + [clean - d for d in (40, 20, 10, 5, 2, 0)]
+    results = {}
+    for delay in delays:
+        for clocks_on in (0, 1):
+            dut.engine_clocks_on.value = clocks_on
+            bench.mem.load_llrs(1, apriori)
+            count = len(bench.dones)
+            await bench.go(1, 2, params)
+            await ClockCycles(dut.clk, delay)
+            next_value = 3 | (1 << P["DGO_PASS_LSB"])
+            next_value |= (next_params.to_bus() & ((1 << P["DET_PARAM_W"]) - 1)) << P["DGO_PARAM_LSB"]
+            bench.mem.load_samples(3, next_samples, next_erased)
+            bench.mem.scramble_llrs(3)
+            bench.kill_pending = 1
+            bench.go_pending = next_value
+            await bench.wait(lambda: len(bench.dones) >= count + 2, "done of the next pass")
+            first, second = bench.dones[count], bench.dones[count + 1]
+            assert first[1] == 1, f"first done for slot {first[1]}, expected 1"
+            assert second[1:] == (3, 0), f"expected a clean done for slot 3, got {second}"
+            got = bench.mem.read_llrs(3)
+            compare(dut, got, expected)
+            results.setdefault(delay, []).append(got)
+        assert np.array_equal(*results[delay]), f"LLRs differ with the kill {delay} cycles in"
+
+
+async def toggle_clocks(bench, low, high):
+    while True:
+        await ClockCycles(bench.dut.clk, bench.rng.randint(low, high))
+        bench.dut.engine_clocks_on.value = 1 - int(bench.dut.engine_clocks_on.value)
+
+
+@cocotb.test()
+async def clocks_toggled(dut):
+    """ENGINE_CLOCKS_ON toggled in mid-pass and between passes leaves every LLR as the model's."""
+    bench = Bench(dut, seed_of("clocks_toggled"), stop_rate=0.1)
+    await bench.start()
+    toggler = cocotb.start_soon(toggle_clocks(bench, 1, 400))
+    params = random_params(bench.rng)
+    samples, erased = random_sector(bench.rng, params)
+    await checked_pass(bench, 0, 1, params, samples, erased, None)
+    await checked_pass(bench, 0, 2, params, samples, erased, bench.mem.read_llrs(0))
+    toggler.cancel()
+
+
+@cocotb.test()
+async def go_after_reset(dut):
+    """A go waiting at the end of reset is taken in the first cycles and matches the model."""
+    bench = Bench(dut, seed_of("go_after_reset"))
+    params = random_params(bench.rng)
+    samples, erased = random_sector(bench.rng, params)
+    bench.mem.load_samples(4, samples, erased)
+    bench.mem.scramble_llrs(4)
+    expected = detector.detect(samples, erased, np.zeros(N, dtype=np.int64), params)
+    value = 4 | (1 << P["DGO_PASS_LSB"])
+    value |= (params.to_bus() & ((1 << P["DET_PARAM_W"]) - 1)) << P["DGO_PARAM_LSB"]
+    bench.go_pending = value
+    await bench.start()
+    await bench.wait(lambda: len(bench.dones) == 1, "done")
+    assert bench.go_cycles[0] <= 2, f"go taken {bench.go_cycles[0]} cycles after reset"
+    compare(dut, bench.mem.read_llrs(4), expected)
