@@ -469,6 +469,10 @@ the bits that drove ``irq`` in the cycle before that edge.
      - CAPS
      - RO
      - 3:0 number of readers supported, reads 2
+   * - 0x014
+     - CLOCK_CTRL
+     - RW
+     - 0 ENGINE_CLOCKS_ON, reset 0
    * - 0x040 to 0x05C
      - staging normal set
      - RW
@@ -566,9 +570,17 @@ the bits that drove ``irq`` in the cycle before that edge.
      - as staged
 
 Every address of release 1.0 keeps its meaning, and ID keeps its value. The
-addresses 0x010, 0x12C and 0x200 to 0x27C were unmapped in release 1.0 and
-now hold CAPS, EW_READERS and the reader 1 blocks. Every other address that
-was unmapped stays unmapped.
+addresses 0x010, 0x014, 0x12C and 0x200 to 0x27C were unmapped in release 1.0
+and now hold CAPS, CLOCK_CTRL, EW_READERS and the reader 1 blocks. Every other
+address that was unmapped stays unmapped.
+
+CLOCK_CTRL.ENGINE_CLOCKS_ON set to 1 keeps the clock of every detector engine
+running. At its reset value of 0 the clock of each engine is gated while the
+detector holds no pass and the engine holds no work (see the architecture
+specification, Engine clock gates). Every result, count, status bit and
+latency is identical either way. The bit is not part of a parameter set, APPLY
+does not copy it, and a write takes effect at the next clock edge. Bits 31:1
+read 0.
 
 Parameter registers
 ~~~~~~~~~~~~~~~~~~~
