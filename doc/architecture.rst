@@ -440,6 +440,57 @@ metric is 15 bits (the joint maximum is 11,906), the state metrics stay at
 pass absorbs: a pass takes 2,478 to 2,494 cycles in every mode
 (``make test-det``).
 
+Engine clock gates
+------------------
+
+Each ``mt_det_engine`` holds one clock gate, ``u_clock_gate``, an instance of
+the wrapper ``mt_clk_gate`` in ``rtl/common`` at its clock input. Every
+register and macro of the engine runs on the gated clock ``engine_clk``,
+including the local copies of the sequencer controls and pass parameters, the
+units' own copies of them and the alpha store. The rest of ``mt_det``
+(sequencer, fetch, write, elastic buffers, parameter register) runs on the
+free-running clock. The wrapper latches its enable while the clock is low and
+ANDs the clock with the latched value, so the enable in one cycle opens or
+closes the gate at the edge that ends that cycle. Its test enable is tied to
+0, because the block has no scan. Under ``MT_USE_MACROS`` it is the
+platform's integrated clock-gate cell, otherwise a behavioural latch.
+
+The enable of engine e is a register of ``mt_det`` (``clock_en_q`` in
+``g_engine[e]``), one per engine and kept apart in synthesis, which drives the
+gate with no logic between them. Its next value is
+
+   go accepted or ENGINE_CLOCKS_ON or not (idle next and engine empty next)
+
+where idle next means that the sequencer is in its idle state after the
+coming edge. An engine is empty when no valid bit is set in its pipelines
+(the local control copies, the branch-metric and issue stages, the
+recursions' inputs, the alpha-store write, the LLR unit and its delay line,
+and the sub-window done), and the engine reports this for the present cycle
+(``empty``) and for the next (``empty_next``). With ENGINE_CLOCKS_ON at 0 the
+gate of an engine is therefore closed at every edge that ends a cycle in
+which the detector is idle and the engine is empty, and open at every other
+edge.
+
+Two margins hold at the start of a pass. The first gated edge is the one
+after the go, and it loads the engine's copies of the pass parameters from
+the parameter register, which the go edge loaded. The first engine input is
+valid no earlier than two edges after the go. Every copy of a pass parameter
+sees a gated edge after the value last changed and before its first use.
+
+After a kill the detector passes through its abort state and the done, and
+the enable stays set until the detector is idle and the engine has drained.
+An aborted pass therefore empties inside its own gated time, and nothing of it
+reaches the next pass.
+
+The enable registers reset to 1, so every gate is open while reset is
+asserted and every engine register sees clock edges during reset, also when
+the reset is released without ever having had a falling edge in simulation.
+The enables clear at the first edge after reset at which the detector is
+idle, so the first go finds the gates closed and opens them.
+
+Results do not change by a bit with the gates, and every latency and the pass
+length stay as they are.
+
 Memories
 --------
 
