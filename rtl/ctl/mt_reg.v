@@ -289,9 +289,9 @@ module mt_reg #(
   wire hit_count_clear = paddr == ADDR_COUNT_CLEAR;
 
   wire hit_readable = hit_id || hit_status || hit_irq_status || hit_irq_enable || hit_caps ||
-      hit_clock_ctrl || hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
+      hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
       hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_ew_readers || hit_rec0 || hit_rec1 ||
-      hit_counter;
+      hit_counter || hit_clock_ctrl;
 
   reg [WRITE_KINDS-1:0] write_hit;
   always @* begin
