@@ -50,7 +50,9 @@ bind mt_det_fetch mt_det_fetch_chk #(
 bind mt_det_engine mt_det_engine_chk #(
     .ADDRESS_W(ALPHA_ADDRESS_W),
     .VALIDS(5 + ISSUE_VALIDS * ISSUE_LATENCY + 1 + 11 + 1),
-    .STATIC_W($bits({ideal_0, ideal_1, ideal_2, coef_1, coef_2, dshift, ashift, oshift, oscale, mode})),
+    .STATIC_W($bits(
+        {ideal_0, ideal_1, ideal_2, coef_1, coef_2, dshift, ashift, oshift, oscale, mode}
+    )),
     .COPY_SOURCE_W($bits({coef_1_q, coef_2_q, dshift_q, oshift_q, oscale_q}))
 ) u_mt_det_engine_chk (
     .clk(clk),
@@ -69,13 +71,28 @@ bind mt_det_engine mt_det_engine_chk #(
     .empty(empty),
     .empty_next(empty_next),
     .valids({
-        history_copy_q, forward_valid_q, warmup_valid_q, backward_valid_q, edge_capture_q,
-        issue_valid_q[0], issue_valid_q[1], issue_valid_q[2], issue_valid_q[3],
-        issue_valid_q[4], issue_valid_q[5], issue_valid_q[6], issue_valid_q[7],
-        valid_l0_q, u_llr.valid_q, done_q}),
+      history_copy_q,
+      forward_valid_q,
+      warmup_valid_q,
+      backward_valid_q,
+      edge_capture_q,
+      issue_valid_q[0],
+      issue_valid_q[1],
+      issue_valid_q[2],
+      issue_valid_q[3],
+      issue_valid_q[4],
+      issue_valid_q[5],
+      issue_valid_q[6],
+      issue_valid_q[7],
+      valid_l0_q,
+      u_llr.valid_q,
+      done_q
+    }),
     .inputs_valid(fill_sample_valid || fill_llr_valid || history_copy || forward_valid ||
         warmup_valid || backward_valid || edge_capture),
     .output_taken(subwindow_done),
-    .static_inputs({ideal_0, ideal_1, ideal_2, coef_1, coef_2, dshift, ashift, oshift, oscale, mode}),
+    .static_inputs({
+      ideal_0, ideal_1, ideal_2, coef_1, coef_2, dshift, ashift, oshift, oscale, mode
+    }),
     .copy_sources({coef_1_q, coef_2_q, dshift_q, oshift_q, oscale_q})
 );

@@ -97,6 +97,10 @@ module mt_det_chk (
   logic [DET_PARAM_W-1:0] go_param_q;
   logic [COUNT_W-1:0] sample_open_q;
   logic [COUNT_W-1:0] llr_open_q;
+  logic out_of_reset_q;
+  logic idle_next_q;
+  logic clocks_on_q;
+  logic go_transfer_q;
 
   assign go_transfer   = sch_dgo_valid && !sch_dgo_stop;
   assign done_transfer = det_ddone_valid && !det_ddone_stop;
@@ -399,12 +403,27 @@ module mt_det_chk (
 
   // Engine clock gates. An enable in a cycle opens or closes the gate of its
   // engine at the edge that ends the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+      idle_next_q <= 1'b0;
+      clocks_on_q <= 1'b0;
+      go_transfer_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      idle_next_q <= idle_next;
+      clocks_on_q <= engine_clocks_on;
+      go_transfer_q <= go_transfer;
+    end
+  end
+
   a_idle_next :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> detector_idle == $past(idle_next))
-  else $error("%m: detector idle %b, one cycle after idle_next %b", detector_idle, $past(idle_next));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> detector_idle == idle_next_q)
+  else $error("%m: detector idle %b, one cycle after idle_next %b", detector_idle, idle_next_q);
 
   a_gate_open_after_go :
-  assert property (@(posedge clk) disable iff (!rst_n) go_transfer |=> engine_clock_en == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) go_transfer_q |-> engine_clock_en == '1)
   else $error("%m: gates %b closed at the first edge after the go", ~engine_clock_en);
 
   // from the go until the detector is idle again and the engine has drained,
@@ -422,15 +441,17 @@ module mt_det_chk (
 
   a_gate_closed_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !$past(engine_clocks_on) && detector_idle |->
-      (engine_clock_en & engine_empty) == '0)
-  else $error("%m: gates %b open with the detector idle and the engines empty",
-              engine_clock_en & engine_empty);
+      out_of_reset_q && !clocks_on_q && detector_idle |-> (engine_clock_en & engine_empty) == '0)
+  else
+    $error(
+        "%m: gates %b open with the detector idle and the engines empty",
+        engine_clock_en & engine_empty
+    );
 
   // the first gated edge loads the pass parameters before any input arrives
   a_input_after_go :
   assert property (@(posedge clk) disable iff (!rst_n)
-      engine_input_valid != '0 |-> !go_transfer && !$past(go_transfer))
+      engine_input_valid != '0 |-> !go_transfer && !go_transfer_q)
   else $error("%m: engine input valid less than two edges after the go");
 
 endmodule

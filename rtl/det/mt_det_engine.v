@@ -360,7 +360,7 @@ module mt_det_engine (
 
   // control travels alongside the branch metrics
   assign issue_valid = {forward_valid_q, warmup_valid_q, backward_valid_q, edge_capture_q};
-  assign issue_tag = {alpha_bank_q, forward_position_q, forward_position_q == {POSITION_W{1'b1}}};
+  assign issue_tag   = {alpha_bank_q, forward_position_q, forward_position_q == {POSITION_W{1'b1}}};
 
   always @(posedge engine_clk or negedge rst_n) begin
     if (!rst_n) begin
