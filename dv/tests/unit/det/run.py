@@ -31,7 +31,7 @@ def main():
     # give undefined read data wherever the platform promises none.
     sources = []
     defines = {}
-    for models in ("macro_models.f", "cell_models.f"):
+    for models in ("macro_models.f",):
         for line in (ROOT / "dv" / "tests" / "unit" / "common" / models).read_text().split():
             if line.startswith("+define+"):
                 defines[line[len("+define+"):]] = 1
