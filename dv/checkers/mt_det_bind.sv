@@ -90,6 +90,8 @@ bind mt_det_engine mt_det_engine_chk #(
     }),
     .inputs_valid(fill_sample_valid || fill_llr_valid || history_copy || forward_valid ||
         warmup_valid || backward_valid || edge_capture),
+    .issue_inputs_valid(history_copy || forward_valid || warmup_valid || backward_valid ||
+        edge_capture),
     .output_taken(subwindow_done),
     .static_inputs({
       ideal_0, ideal_1, ideal_2, coef_1, coef_2, dshift, ashift, oshift, oscale, mode

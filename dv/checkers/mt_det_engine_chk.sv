@@ -16,6 +16,7 @@ module mt_det_engine_chk (
     empty_next,
     valids,
     inputs_valid,
+    issue_inputs_valid,
     output_taken,
     static_inputs,
     copy_sources
@@ -43,6 +44,7 @@ module mt_det_engine_chk (
   input wire empty_next;
   input wire [VALIDS-1:0] valids;
   input wire inputs_valid;
+  input wire issue_inputs_valid;
   input wire output_taken;
   input wire [STATIC_W-1:0] static_inputs;
   input wire [COPY_SOURCE_W-1:0] copy_sources;
@@ -90,8 +92,13 @@ module mt_det_engine_chk (
   else $error("%m: empty %b with valid bits %b", empty, valids);
 
   a_empty_next_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> empty == $past(empty_next))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(issue_inputs_valid) |-> empty == $past(empty_next))
   else $error("%m: empty %b, one cycle after empty_next %b", empty, $past(empty_next));
+
+  a_issue_fills :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(issue_inputs_valid) |-> !empty)
+  else $error("%m: empty one cycle after an issue input");
 
   a_no_input_gated :
   assert property (@(posedge clk) disable iff (!rst_n) inputs_valid |-> clock_en)

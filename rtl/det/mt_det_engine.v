@@ -647,8 +647,9 @@ module mt_det_engine (
 
   assign empty = !(issue_busy || (|issue_valid) || history_copy_q || valid_l0_q || llr_busy ||
       done_q);
-  assign empty_next = !(issue_busy_next || forward_valid || warmup_valid || backward_valid ||
-      edge_capture || history_copy || acs_backward_valid || valid_l0_q || llr_busy_next ||
+  // Input valids are left out, so no path runs from an input to this output.
+  // mt_det adds its own issue terms before it clears the engine's enable.
+  assign empty_next = !(issue_busy_next || acs_backward_valid || valid_l0_q || llr_busy_next ||
       (llr_valid && llr_last));
 
 endmodule
