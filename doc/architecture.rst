@@ -459,19 +459,20 @@ The enable of engine e is a register of ``mt_det`` (``clock_en_q`` in
 ``g_engine[e]``), one per engine and kept apart in synthesis, which drives the
 gate with no logic between them. Its next value is
 
-   go accepted or ENGINE_CLOCKS_ON or an engine input issued
-   or not (idle next and engine empty next)
+   go accepted or ENGINE_CLOCKS_ON or not (idle next and engine empty next)
 
 where idle next means that the sequencer is in its idle state after the coming
 edge. An engine is empty when no valid bit is set in its pipelines (the local
 control copies, the branch-metric and issue stages, the recursions' inputs,
 the alpha-store write, the LLR unit and its delay line, and the sub-window
 done), and the engine reports this for the present cycle (``empty``) and for
-the next cycle if no input is issued to it in this one (``empty_next``).
-mt_det adds the issue of its own sequencer to the second term, so no path runs
-through the engine from an input to the enable. With ENGINE_CLOCKS_ON at 0 the
-gate of an engine is therefore closed at every edge that ends a cycle in which
-the detector is idle and the engine is empty, and open at every other edge.
+the next cycle if no input is issued to it in this one (``empty_next``). The
+second leaves out the engine's inputs, so no path runs through the engine from
+an input to the enable. This is safe because the sequencer issues engine
+inputs only in its run state, when idle next is false and the enable stays
+set. With ENGINE_CLOCKS_ON at 0 the gate of an engine is therefore closed at
+every edge that ends a cycle in which the detector is idle and the engine is
+empty, and open at every other edge.
 
 Two margins hold at the start of a pass. The first gated edge is the one
 after the go, and it loads the engine's copies of the pass parameters from

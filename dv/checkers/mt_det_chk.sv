@@ -422,6 +422,12 @@ module mt_det_chk (
       out_of_reset_q |-> detector_idle == idle_next_q)
   else $error("%m: detector idle %b, one cycle after idle_next %b", detector_idle, idle_next_q);
 
+  // the engines' empty_next leaves their inputs out, which holds only because
+  // an input is issued in the run state alone
+  a_issue_not_idle_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (|engine_input_valid) |-> !idle_next)
+  else $error("%m: engine input issued with the sequencer idle after the edge");
+
   a_gate_open_after_go :
   assert property (@(posedge clk) disable iff (!rst_n) go_transfer_q |-> engine_clock_en == '1)
   else $error("%m: gates %b closed at the first edge after the go", ~engine_clock_en);

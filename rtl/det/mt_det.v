@@ -158,7 +158,6 @@ module mt_det (
 
   wire detector_idle;
   wire idle_next;
-  wire engine_issue;
   // the enables and empty flags are probed by the testbenches only
   // verilator lint_off UNUSEDSIGNAL
   wire [NUM_ENGINES-1:0] engine_clock_en;
@@ -228,8 +227,6 @@ module mt_det (
 
   // sequencer idle now and after the coming edge
   assign detector_idle = state_q == ST_IDLE;
-  assign engine_issue = forward_valid || warmup_valid || backward_valid || edge_capture ||
-      history_copy;
   assign idle_next = (detector_idle && !go_accept) || ((state_q == ST_DONE) && !done_stop) ||
       (state_q > ST_DONE);
 
@@ -428,8 +425,7 @@ module mt_det (
         if (!rst_n) begin
           clock_en_q <= 1'b1;
         end else begin
-          clock_en_q <= go_accept || engine_clocks_on || engine_issue ||
-              !(idle_next && engine_empty_next[e]);
+          clock_en_q <= go_accept || engine_clocks_on || !(idle_next && engine_empty_next[e]);
         end
       end
 

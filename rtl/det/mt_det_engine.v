@@ -648,7 +648,7 @@ module mt_det_engine (
   assign empty = !(issue_busy || (|issue_valid) || history_copy_q || valid_l0_q || llr_busy ||
       done_q);
   // Input valids are left out, so no path runs from an input to this output.
-  // mt_det adds its own issue terms before it clears the engine's enable.
+  // mt_det issues inputs only while it runs, when it keeps every enable set.
   assign empty_next = !(issue_busy_next || acs_backward_valid || valid_l0_q || llr_busy_next ||
       (llr_valid && llr_last));
 
