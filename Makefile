@@ -66,7 +66,12 @@ sv_results = $(foreach s,$(SV_SIMULATORS),$(foreach t,$(1),$(foreach n,$(2),\
 UNIT_RESULTS := $(call sv_results,$(UNIT_TESTS),$(UNIT_SEEDS))
 TOP_RESULTS := $(call sv_results,$(TOP_TESTS),$(TOP_SEEDS))
 MODEL_RESULT := $(BUILD)/test/model.result
-TEST_RESULTS := $(MODEL_RESULT) $(UNIT_RESULTS) $(TOP_RESULTS) $(EXTRA_TEST_RESULTS)
+# Longest first: make -j starts jobs in this order, so the top-level runs, the
+# mutant rows and the other runners go ahead of the short single testbenches
+# instead of waiting for a free slot.
+FIRST_TEST_RESULTS := $(filter $(TOP_RESULT) $(MUTANT_RESULT),$(EXTRA_TEST_RESULTS))
+TEST_RESULTS := $(FIRST_TEST_RESULTS) $(filter-out $(FIRST_TEST_RESULTS),$(EXTRA_TEST_RESULTS)) \
+	$(MODEL_RESULT) $(UNIT_RESULTS) $(TOP_RESULTS)
 
 # the Verilator runs of the testbenches give the line and branch coverage
 COV_TESTS += $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(foreach n,$(if $(filter $(t),$(TOP_TESTS)),$(TOP_SEEDS),$(UNIT_SEEDS)),\
