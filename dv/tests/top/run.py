@@ -60,6 +60,10 @@ def verilator_build(args, build_dir):
         "--assert", "--x-initial", "unique", "--x-assign", "unique",
         "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-O3", "--build-jobs", str(args.jobs), "-j", str(args.jobs),
+        # By default the C++ files are joined into one group a build job, and the last
+        # groups of 20 to 40 MB then compile alone for minutes. Groups of a few MB keep
+        # every job busy to the end.
+        "--output-groups", str(4 * args.jobs),
         f"+incdir+{ROOT / 'rtl' / 'include'}", "-f", str(filelist), *checkers, str(verilator_cpp),
     ]
     if args.opt:
