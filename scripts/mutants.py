@@ -185,7 +185,7 @@ def checker_message(paths):
 
 
 def run_logged(command, env, log, cwd, timeout):
-    """Runs a command in a session of its own; None when it ran past the time-out."""
+    """Runs a command in a process group of its own; None when it ran past the time-out."""
     environment = dict(os.environ)
     environment.update({key: str(value) for key, value in env.items()})
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
@@ -193,9 +193,12 @@ def run_logged(command, env, log, cwd, timeout):
     if OPTIMIZE:
         # the simulator's own make takes these as if given on its command line
         environment["MAKEFLAGS"] = " ".join(f"{name}={OPTIMIZE}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
+    # A process group, not a session: where the kernel shares the processor out
+    # by session, each row in a session of its own would take as much of it as
+    # the whole of the rest of make test.
     with open(log, "w") as handle:
         process = subprocess.Popen([str(part) for part in command], cwd=cwd, env=environment, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, process_group=0)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
