@@ -625,8 +625,10 @@ async def kill_then_go(dut):
     clean = await checked_pass(bench, 1, 2, params, samples, erased, apriori)
     expected = detector.detect(next_samples, next_erased, np.zeros(N, dtype=np.int64), next_params)
 
-    # kills from the middle of the pass to past its done, so that every state meets one
-    delays = [bench.rng.randint(100, clean - 100)] + [clean - d for d in (40, 20, 10, 5, 2, 0)]
+    # kills in the first two periods, when only forward and warm-up issues are in
+    # flight, then from the middle of the pass to past its done, so that every
+    # state meets one
+    delays = [40, 90, bench.rng.randint(100, clean - 100)] + [clean - d for d in (40, 20, 10, 5, 2, 0)]
     results = {}
     for delay in delays:
         for clocks_on in (0, 1):
