@@ -211,3 +211,87 @@ These cases concern the second reader and its joint detection.
      - top-level ReaderRegisters, RegisterDecode and Registers on the new
        map, and every release 1.0 test in reader-0 mode
      - passes
+
+Engine clock gates
+------------------
+
+These cases concern the clock gates of the idle detector engines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - G1
+     - A test starts with reset low and random register values, and the
+       synchronized reset never falls, so asynchronous resets act only at a
+       clock edge. An engine whose enable register and gate latch both start
+       at 0 gets no gated edge during reset and keeps a random control state
+       into its first pass.
+     - high, wrong result in simulation
+     - The enable registers reset to one, so every gate is open during
+       reset, and they clear at the first idle edge after it.
+     - top-level GateReset (seeds 1 to 3) and GateFirstGo, detector
+       go_after_reset
+     - passes
+   * - G2
+     - In the netlist test with zero-delay cells, an mt_det flip-flop output
+       and an engine's gated clock change in the same time step, so an
+       engine may capture its input a cycle early.
+     - high, netlist test not trustworthy
+     - The gated clock is formed by continuous assignment in the RTL, the
+       netlist test gives the sequential cells a clock-to-output delay in a
+       copy of their models made at run time, and every simulator reads a
+       model of the gate cell.
+     - make gls-test and make gls-reset with the gate cells, the clock-gate
+       unit test in both simulators and both views
+     - see the known issues
+   * - G3
+     - A kill in mid-pass returns the detector to idle once its writes land.
+       If the gates closed then, valid bits left in the branch-metric
+       pipeline, the LLR delay line or a pending alpha-store write would
+       come out at the first gated edges of the next pass, for another slot.
+     - high, wrong result
+     - An enable clears only when the detector is idle and its engine is
+       empty, and an assertion holds every valid bit clear when a gate
+       closes.
+     - top-level GateKillStates and GateKillNextGo (gating on and off,
+       compared), detector kill_then_go, assertion a_gate_closes_empty,
+       mutant row M47
+     - passes
+   * - G4
+     - The control bit takes a formerly unmapped address, so the probes of
+       unmapped addresses fail.
+     - low
+     - CLOCK_CTRL is at 0x014, which the interface specification lists
+       among the addresses taken since release 1.0, and only the probes of
+       unmapped addresses follow the new map.
+     - top-level GateRegister, Registers and ReaderRegisters on the new
+       map, control-unit test_clock_ctrl
+     - passes
+   * - G5
+     - A gate whose enable is stuck at one, or a control bit of inverted
+       sense, gives identical results and passes every result check.
+     - low
+     - An assertion holds every gate closed while the detector is idle and
+       the engine empty with gating on, and the stream tests fail if the
+       gated share falls short of the idle-and-empty share.
+     - assertion a_gate_closed_when_idle, top-level GateToggle,
+       GateOffStream and the gated share of StreamLineRate, JointStream and
+       JointStreamLineRate, mutant rows M46 and M47
+     - passes
+   * - G6
+     - The gate at the root of an engine's clock tree sees the clock earlier
+       than the enable register in mt_det, so the enable path is shorter
+       than a cycle.
+     - low
+     - One kept enable register per engine drives its gate with no logic
+       between them, and the engine layout checks the gate's enable.
+     - make pnr of mt_det_engine with the clock-gating checks at both
+       corners, make synth of mt_det and mt_det_engine
+     - see the known issues
