@@ -44,6 +44,7 @@ STATUS = 0x004
 IRQ_STATUS = 0x008
 IRQ_ENABLE = 0x00C
 CAPS = 0x010
+CLOCK_CTRL = 0x014
 STAGING_NORMAL = 0x040
 STAGING_RECOVERY = 0x060
 ACTIVE_NORMAL = 0x080
@@ -81,6 +82,9 @@ IRQ_RECORD_OVERFLOW = 1 << 4
 IRQ_ENC_ERROR = 1 << 5
 IRQ_MASK = 0x3F
 
+# CLOCK_CTRL bit 0, ENGINE_CLOCKS_ON
+CLOCK_CTRL_MASK = 0x1
+
 # readable fields of the eight parameter registers
 PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
                0x0F0F0707, 0x3F3F0707)
@@ -101,7 +105,7 @@ def register_access(addr):
         return None
     if addr in (ID, STATUS, CAPS):
         return RO
-    if addr in (IRQ_STATUS, IRQ_ENABLE, EW0, EW1, EW_CTRL, EW_READERS):
+    if addr in (IRQ_STATUS, IRQ_ENABLE, CLOCK_CTRL, EW0, EW1, EW_CTRL, EW_READERS):
         return RW
     if STAGING_NORMAL <= addr < ACTIVE_NORMAL or READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:
         return RW
@@ -262,6 +266,8 @@ class TopModel:
         self.irq_enable = 0
         self.ew = [0, 0, 0]
         self.ew_readers = 0
+        self.clock_ctrl = 0
+        self.clock_ctrl_cycle = cycle
         self.counters = {name: [0, 0] for name in COUNTER_NAMES}
         self.records = []
         self.queue = {}
@@ -386,6 +392,10 @@ class TopModel:
             self.ew[2] = wdata & 3
         elif addr == EW_READERS:
             self.ew_readers = wdata & 0xF
+        elif addr == CLOCK_CTRL:
+            # ENGINE_CLOCKS_ON only; no result depends on it
+            self.clock_ctrl = wdata & CLOCK_CTRL_MASK
+            self.clock_ctrl_cycle = cycle
         elif addr == APPLY:
             if wdata & 1:
                 self.active[0] = list(self.staging[0])
@@ -437,6 +447,8 @@ class TopModel:
             return ID_VALUE
         if addr == CAPS:
             return CAPS_VALUE
+        if addr == CLOCK_CTRL:
+            return self.clock_ctrl
         if addr == EW_READERS:
             return self.ew_readers
         if READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:

@@ -65,7 +65,7 @@ def test_new_register_map(bench):
     assert tlm.register_access(tlm.EW_READERS) == tlm.RW
     for base, access in ((0x200, tlm.RW), (0x220, tlm.RW), (0x240, tlm.RO), (0x260, tlm.RO)):
         assert all(tlm.register_access(base + 4 * i) == access for i in range(8))
-    for addr in (0x014, 0x03C, 0x0C4, 0x130, 0x13C, 0x168, 0x180, 0x1FC, 0x280, 0x2FC, 0xFFC, 0x202):
+    for addr in (0x018, 0x03C, 0x0C4, 0x130, 0x13C, 0x168, 0x180, 0x1FC, 0x280, 0x2FC, 0xFFC, 0x202):
         assert tlm.register_access(addr) is None
 
     assert bench.value(tlm.ID) == 0x4D540100
@@ -84,6 +84,50 @@ def test_new_register_map(bench):
     assert [bench.value(0x220 + 4 * i) for i in range(8)] == list(tlm.READER1_MASKS)
     bench.write(0x240, 0, slverr=True)
     assert bench.model.apb(bench.step(), 0x260, True, 0, 0, False)
+
+
+def test_clock_ctrl_register(bench, code):
+    assert tlm.register_access(tlm.CLOCK_CTRL) == tlm.RW
+    assert tlm.register_access(tlm.CLOCK_CTRL + 4) is None
+    assert bench.value(tlm.CLOCK_CTRL) == 0
+    assert not bench.read(tlm.CLOCK_CTRL, 0)
+    assert bench.read(tlm.CLOCK_CTRL, 1)
+
+    # ENGINE_CLOCKS_ON alone, the reserved bits read zero
+    bench.write(tlm.CLOCK_CTRL, 0xFFFFFFFF)
+    assert bench.value(tlm.CLOCK_CTRL) == 1
+    assert not bench.read(tlm.CLOCK_CTRL, 1)
+    assert bench.read(tlm.CLOCK_CTRL, 0x80000001)
+    assert bench.read(tlm.CLOCK_CTRL, 0)
+    bench.write(tlm.CLOCK_CTRL, 0xFFFFFFFE)
+    assert bench.value(tlm.CLOCK_CTRL) == 0
+
+    # outside the parameter sets, so APPLY leaves it alone, and reset clears it
+    bench.write(tlm.CLOCK_CTRL, 1)
+    bench.write(tlm.APPLY, 3)
+    assert bench.value(tlm.CLOCK_CTRL) == 1
+    assert all(bench.value(tlm.STAGING_NORMAL + 4 * i) == bench.value(tlm.ACTIVE_NORMAL + 4 * i) for i in range(8))
+    bench.model.reset(bench.step())
+    assert bench.value(tlm.CLOCK_CTRL) == 0
+
+
+def test_clock_ctrl_leaves_results_alone(code):
+    rng = np.random.default_rng(7)
+    bits = np.zeros(N, dtype=np.uint8)
+    bits[rng.choice(N, 40, replace=False)] = 1
+    samples = _noiseless(bits, [8, 14, 4, -2, 1]) + rng.integers(-3, 4, N)
+    erased = np.zeros(N, dtype=bool)
+    outcomes = []
+    for value in (0, 1, 0):
+        bench = Bench(code)
+        bench.write(tlm.CLOCK_CTRL, value)
+        sector = bench.sector(5, samples, erased)
+        outcomes.append((bench.model.expected_tuser(sector), bytes(bench.model.result(sector).dataword)))
+        bench.write(tlm.CLOCK_CTRL, 1 - value)
+        bench.deliver(5)
+        assert bench.model.counters["GOOD"][0] + bench.model.counters["FAILED"][0] \
+            + bench.model.counters["MISCORRECTED"][0] == 1
+    assert outcomes[0] == outcomes[1] == outcomes[2]
 
 
 def test_apply_copies_reader1_blocks(bench):
