@@ -570,6 +570,110 @@ also report the spacing of the first and the last packet.
        reset, later sectors against the model in joint mode
      - R5
 
+Clock gating
+~~~~~~~~~~~~
+
+Each detector engine has its own clock gate, closed while the detector is
+idle and the engine is empty, unless CLOCK_CTRL.ENGINE_CLOCKS_ON is set. No
+result depends on the gates, so the model keeps CLOCK_CTRL as a plain
+register and checks every packet, count and status bit as before. The
+release 1.0 and two-reader tests run with gating on, the reset value, and
+their probes of unmapped addresses take 0x018 where they took 0x014, which
+CLOCK_CTRL now holds.
+
+The testbench reads three signals of mt_det through the public list:
+``engine_clock_en`` (one enable per engine), ``detector_idle`` and
+``engine_empty`` (one flag per engine). The tests of ``test_gating.py`` hold
+every enable to its rule in every cycle: open from the third edge of a
+reset until the block has left it, open in every cycle while
+ENGINE_CLOCKS_ON is set (from the second edge after the write), and
+otherwise closed exactly in the cycles in which the detector is idle and
+the engine is empty. The stream tests count, for each engine, the cycles
+with its gate closed (the gated share) and the cycles with the detector
+idle and the engine empty (the idle-and-empty share) from the first beat
+of the stream until the block is quiet after the last packet, fail if the
+first falls short of the second for any engine, and report both.
+
+Two tests run one stimulus twice, each time from a reset, with the
+testbench's random draws seeded alike, once with gating on and once with
+ENGINE_CLOCKS_ON set. The packets (every beat, and the cycles of the first
+and last beat counted from the reset) and the edges of every detector go
+and every return to idle must be equal in both runs, besides the model's
+checks of each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - review cases
+   * - GateRegister
+     - CLOCK_CTRL read after reset, written with each reserved bit set and
+       clear and with bit 0 set and clear, APPLY of both sets, accesses at
+       0x015 to 0x018, 0x01C, 0x414 and 0x814, then reset
+     - reset value 0, only bit 0 kept, APPLY and neighbours leave it alone,
+       PSLVERR at the neighbours and aliases, 0 again after reset, the gates
+       all open with bit 0 set and all closed with it clear while idle
+     - G4, G5
+   * - GateReset
+     - a sector after the power-up reset from random initial state, reset
+       with every gate closed, then reset at a random point of the next
+       sector's pass with every gate open, then two sectors
+     - every packet against the model, the gates open in reset and closed
+       again after it, the enable rule in every cycle. Run with seeds 1, 2
+       and 3, which give other initial states and reset points.
+     - G1
+   * - GateFirstGo
+     - after the power-up reset and after a reset in the run, a push in the
+       first cycle, the parameter set and APPLY with no gaps, and the start
+       beat on the first edge the push window and the APPLY allow, at full
+       rate
+     - the packet against the model and the enable rule in every cycle, the
+       cycles from reset to the go reported. The earliest go follows the
+       sector's 4,608 beats, so it finds the gates closed.
+     - G1
+   * - GateKillStates
+     - one sector whose pass runs to its end, for the pass length, then one
+       ABORT per sector at full rate: from 2 cycles before to 3 after the
+       expected go, 8 and 40 cycles into the pass and half way, twice in a
+       row, together with the abort of the next sector as it arrives, and
+       at every cycle from 16 before to 3 after the end of the pass (9 of
+       these in the CI set)
+     - every packet against the model (the killed sector and the next one,
+       whose pass follows the killed one), the enable rule in every cycle,
+       passes cut short by some aborts and run to their end by others. Each
+       abort is reported with the pass length it gave.
+     - G3
+   * - GateKillNextGo
+     - held noise sectors, then pairs of RECOVER: the first recovery killed
+       half way through its pass and 10 cycles before its end (also 3 cycles
+       after its go in the long set) while the second waits for the
+       detector, run with gating on and again with ENGINE_CLOCKS_ON set
+     - the next go at most 16 cycles after the detector returns to idle,
+       every packet against the model, the two runs equal, the enable rule
+       in every cycle
+     - G3
+   * - GateToggle
+     - a held noise sector recovered with a cap of 3 passes and 2 iterations
+       and a sector at line rate, with CLOCK_CTRL toggled every 60 to 400
+       cycles throughout
+     - both packets against the model, the enable rule in every cycle, at
+       least 4 toggles in mid-pass and 2 between passes of the recovery
+     - G5
+   * - GateOffStream
+     - the stream of StreamLineRate in the CI set (4 sectors at 9 dB at line
+       rate), run with gating on and again with ENGINE_CLOCKS_ON set
+     - the two runs equal, every packet against the model, no gate closed
+       with the bit set, and the gated share against the idle-and-empty
+       share in the run with gating on
+     - G5
+   * - StreamLineRate, JointStream, JointStreamLineRate (long set)
+     - as above
+     - also the gated share of every engine at least its idle-and-empty
+       share, both reported
+     - G5
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 

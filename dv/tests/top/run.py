@@ -17,14 +17,14 @@ ROOT = HERE.parents[2]
 sys.path[:0] = [str(HERE), str(ROOT / "dv" / "model")]
 TOP = "mt_top"
 # test modules, each a group of pyuvm tests
-TEST_MODULES = ("test_top", "test_readers", "test_rules")
+TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating")
 
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate"}
 
 # The longest tests of the CI set start first, so that they do not start last
 # and hold up the whole set. A run's own times, when there are any, order it.
-SLOW_FIRST = ["ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "RecoveryTwoWindows", "SlotsFullInput",
+SLOW_FIRST = ["GateKillStates", "GateKillNextGo", "ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "RecoveryTwoWindows", "SlotsFullInput",
               "FirstPassConvergence", "AbortDecoding", "MixedStatuses", "Framing"]
 
 

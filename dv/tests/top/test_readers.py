@@ -6,6 +6,7 @@ import pyuvm
 from cocotb.triggers import Event, RisingEdge
 
 from env import cover, save_metrics
+from gating import GateMonitor
 from mtmodel import tlm
 from mtmodel.params import MODE_JOINT, MODE_READER0, MODE_READER1, RESET_READER1_REGS
 from mtmodel.sector import FAILED, GOOD
@@ -121,13 +122,18 @@ class ReaderTest(SectorTest):
         self.require(pair is not None and pair[1] - pair[0] >= count // 2,
                      f"no two sectors at least {count // 2} apart decode alike in the model, closest {pair}")
 
+        gates = GateMonitor(self)
+        cocotb.start_soon(gates.run())
         await self.run_jobs([(tag, False, False) for tag in range(min(count, tlm.QUEUE_DEPTH))])
+        since = gates.snapshot()
         sender = self.start_send(sectors)
         for tag in range(tlm.QUEUE_DEPTH, count):
             await self.wait_for(lambda: len(self.model.queue) < tlm.QUEUE_DEPTH - 2, step=16)
             await self.push(tag, expect=True)
         await sender
         await self.quiesce()
+        gate_figures = {}
+        gates.report(type(self).__name__, since, gate_figures)
 
         stalls, input_rate, output_rate, spacing, latency = self.measure_stream(sectors, pair or (0, count - 1))
         results = [self.model.result(sector) for sector in self.model.sectors if sector.tag < count]
@@ -144,7 +150,7 @@ class ReaderTest(SectorTest):
             "stalls_after_first": len(stalls), "input_cycles_per_sector": input_rate,
             "output_cycles_per_sector": output_rate, "output_pair": pair, "first_to_last_spacing": spacing,
             "first_latency": latency,
-            "model_passes": passes, "model_iterations": iterations})
+            "model_passes": passes, "model_iterations": iterations, **gate_figures})
         self.require(len(results) == count and passes <= MAX_AVERAGE_PASSES
                      and iterations <= MAX_AVERAGE_ITERATIONS,
                      f"{len(results)} sectors received, model averages {passes:.3f} passes and "
@@ -372,7 +378,7 @@ class ReaderRegisters(ReaderTest):
         await self.read_expect(tlm.ID, tlm.ID_VALUE, "after a write")
 
         # neighbours of the new registers stay unmapped
-        for addr in (0x014, 0x130, 0x1FC, 0x280, 0x2FC, 0x211, 0x600, 0xA40, 0x012):
+        for addr in (0x018, 0x130, 0x1FC, 0x280, 0x2FC, 0x211, 0x600, 0xA40, 0x012):
             await self.read(addr)
             await self.write(addr, 0xFFFFFFFF)
 

@@ -8,6 +8,7 @@ from cocotb.triggers import Event, FallingEdge, RisingEdge
 
 from encoder import FULL_LAST, LAST_KEEP, LONG, MIDDLE_KEEP, SHORT, PayloadItem, payload_beats, random_payload
 from env import TopTest, cover, save_metrics
+from gating import GateMonitor
 from mtmodel import tlm
 from mtmodel.params import RESET_REGS, ParamSet
 from mtmodel.sector import FAILED, GOOD, run_sector
@@ -137,13 +138,18 @@ class StreamLineRate(SectorTest):
                      f"model averages {planned_passes:.3f} passes and {planned_iterations:.3f} iterations "
                      f"over the stimulus")
 
+        gates = GateMonitor(self)
+        cocotb.start_soon(gates.run())
         await self.run_jobs([(tag, False, False) for tag in range(min(count, tlm.QUEUE_DEPTH))])
+        since = gates.snapshot()
         sender = self.start_send(sectors)
         for tag in range(tlm.QUEUE_DEPTH, count):
             await self.wait_for(lambda: len(self.model.queue) < tlm.QUEUE_DEPTH - 2, step=16)
             await self.push(tag, expect=True)
         await sender
         await self.quiesce()
+        gate_figures = {}
+        gates.report(type(self).__name__, since, gate_figures)
 
         first_end = sectors[0].last_cycle
         stalls = [c for c in self.source.stalls if c > first_end]
@@ -167,7 +173,7 @@ class StreamLineRate(SectorTest):
             "sectors": count, "snr_db": self.snr_db, "jitter": self.jitter,
             "stalls_after_first": len(stalls), "input_cycles_per_sector": input_rate,
             "output_cycles_per_sector": output_rate, "first_latency": done[0] - sectors[0].last_cycle,
-            "model_passes": passes, "model_iterations": iterations})
+            "model_passes": passes, "model_iterations": iterations, **gate_figures})
         self.require(len(results) == count and passes <= MAX_AVERAGE_PASSES
                      and iterations <= MAX_AVERAGE_ITERATIONS,
                      f"{len(results)} sectors received, model averages {passes:.3f} passes and "
@@ -653,7 +659,7 @@ class Registers(SectorTest):
             await self.write(addr, 0xFFFFFFFF)
         for addr in (tlm.APPLY, tlm.JOB_PUSH, tlm.ABORT, tlm.REC_POP, tlm.COUNT_CLEAR, tlm.TAG_UNRESERVE):
             await self.read(addr)
-        for addr in (0x014, 0x03C, 0x0C4, 0x130, 0x168, 0x180, 0xFFC, 0x002):
+        for addr in (0x018, 0x03C, 0x0C4, 0x130, 0x168, 0x180, 0xFFC, 0x002):
             await self.read(addr)
             await self.write(addr, 0)
         await self.read(tlm.ID)
