@@ -594,9 +594,10 @@ idle and the engine empty (the idle-and-empty share) from the first beat
 of the stream until the block is quiet after the last packet, fail if the
 first falls short of the second for any engine, and report both.
 
-Two tests run one stimulus twice, each time from a reset, with the
-testbench's random draws seeded alike, once with gating on and once with
-ENGINE_CLOCKS_ON set. The packets (every beat, and the cycles of the first
+Two tests run one stimulus twice, each time from a reset, once with gating
+on and once with ENGINE_CLOCKS_ON set. Every access of these runs goes
+without a gap, the sectors come at full rate and the output is always
+ready, so no random draw of the testbench moves an event between the runs. The packets (every beat, and the cycles of the first
 and last beat counted from the reset) and the edges of every detector go
 and every return to idle must be equal in both runs, besides the model's
 checks of each run.
@@ -662,8 +663,8 @@ checks of each run.
        least 4 toggles in mid-pass and 2 between passes of the recovery
      - G5
    * - GateOffStream
-     - the stream of StreamLineRate in the CI set (4 sectors at 9 dB at line
-       rate), run with gating on and again with ENGINE_CLOCKS_ON set
+     - 4 sectors at 9 dB back to back at full rate, run with gating on and
+       again with ENGINE_CLOCKS_ON set
      - the two runs equal, every packet against the model, no gate closed
        with the bit set, and the gated share against the idle-and-empty
        share in the run with gating on

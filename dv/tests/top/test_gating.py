@@ -11,7 +11,7 @@ from mtmodel import tlm
 from mtmodel.sector import FAILED
 from stimulus import NOISE
 from stream import FULL, LINE, SectorItem
-from test_top import PUSH_LEAD, SectorTest, seed_for
+from test_top import PUSH_LEAD, SectorTest
 from timing import cycle_now
 
 # a following go no later than this after the detector returns to idle counts as at once
@@ -57,6 +57,7 @@ class GatingTest(SectorTest):
 
     def start_of_simulation_phase(self):
         super().start_of_simulation_phase()
+        self.env.output.sink.ready_probability = 1.0
         self.gates = GateMonitor(self, check=self.check_gates)
         cocotb.start_soon(self.gates.run())
 
@@ -93,16 +94,32 @@ class GatingTest(SectorTest):
                      "no whole detector pass was seen")
         return self.gates.goes[-1], self.gates.ends[-1]
 
-    # runs of one stimulus from reset
+    # Runs of one stimulus from reset. Every access goes without a gap and the sectors come at full rate, so
+    # no random draw of the testbench moves an event and both runs see the same cycles.
 
     async def fresh_run(self, clocks_on):
-        """Resets the block, seeds the testbench's draws and sets ENGINE_CLOCKS_ON, so every run starts alike."""
+        """Resets the block and sets ENGINE_CLOCKS_ON, so every run starts alike."""
         await self.reset()
         start = self.model.leave_cycle
-        random.seed(seed_for(type(self).__name__) + 1)
         await self.clocks_on(clocks_on, gap=0)
         marks = (len(self.packet_log.packets), len(self.gates.goes), len(self.gates.ends))
         return start, marks
+
+    async def write_sets(self, normal, recovery=None):
+        for base, params, apply in ((tlm.STAGING_NORMAL, normal, 1), (tlm.STAGING_RECOVERY, recovery, 2)):
+            if params is None:
+                continue
+            for index, value in enumerate(params.to_regs()):
+                await self.write(base + 4 * index, value, gap=0)
+            await self.write(tlm.APPLY, apply, gap=0)
+
+    async def jobs_at_once(self, jobs):
+        """Pushes every job with no gap, then waits past the push window, with the source at full rate."""
+        self.source.pacing = FULL
+        for tag, in_order, hold in jobs:
+            item = await self.write(tlm.JOB_PUSH, tag | (int(in_order) << 8) | (int(hold) << 9), gap=0)
+            self.expect(not item.slverr, f"push of tag {tag} rejected")
+        await self.cycles(PUSH_LEAD)
 
     def outcome(self, start, marks):
         """Every packet and every detector pass of a run, in cycles from the run's reset."""
@@ -369,10 +386,8 @@ class GateKillNextGo(GatingTest):
         runs, gaps = [], []
         for clocks_on in (0, 1):
             start, marks = await self.fresh_run(clocks_on)
-            self.env.output.sink.ready_probability = 1.0
-            await self.set_params(normal)
-            await self.set_recovery_params(recovery)
-            await self.run_jobs([(item.tag, False, True) for item in held], FULL)
+            await self.write_sets(normal, recovery)
+            await self.jobs_at_once([(item.tag, False, True) for item in held])
             await self.send([clone(item) for item in held])
             await self.quiesce()
             go, end = self.reference_pass()
@@ -381,8 +396,9 @@ class GateKillNextGo(GatingTest):
             run_gaps = []
             for pair, offset in enumerate(self.offsets(length)):
                 killed, waiting = held[2 * pair].tag, held[2 * pair + 1].tag
-                first = await self.recover(killed, killed + 20, expect=True)
-                await self.recover(waiting, waiting + 20, expect=True)
+                first = await self.write(tlm.RECOVER, killed | (killed + 20) << 8, gap=0)
+                second = await self.write(tlm.RECOVER, waiting | (waiting + 20) << 8, gap=0)
+                self.expect(not first.slverr and not second.slverr, f"RECOVER of tag {killed} or {waiting} rejected")
                 go = await self.next_go(first.cycle - 1)
                 await self.until(go + offset - 2)
                 item = await self.abort(killed + 20, gap=0)
@@ -393,7 +409,7 @@ class GateKillNextGo(GatingTest):
                              f"next go {following - end} cycles after the detector returned to idle from the kill")
                 await self.quiesce()
             for item in held[1::2]:
-                await self.write(tlm.RELEASE, item.tag + 20)
+                await self.write(tlm.RELEASE, item.tag + 20, gap=0)
             await self.quiesce()
             runs.append(self.outcome(start, marks))
             gaps.append(run_gaps)
@@ -459,7 +475,8 @@ class GateToggle(GatingTest):
 
 @pyuvm.test()
 class GateOffStream(GatingTest):
-    """The CI stream at line rate run with gating on, then from reset with ENGINE_CLOCKS_ON set, packet for packet."""
+    """Four sectors at 9 dB back to back at full rate, run with gating on, then from reset with ENGINE_CLOCKS_ON
+    set, packet for packet."""
 
     snr_db = 9.0
     sectors = 4
@@ -471,10 +488,9 @@ class GateOffStream(GatingTest):
         metrics = {}
         for clocks_on in (0, 1):
             start, marks = await self.fresh_run(clocks_on)
-            self.env.output.sink.ready_probability = 1.0
-            await self.setup_channel()
+            await self.write_sets(self.stim.params)
+            await self.jobs_at_once([(item.tag, False, False) for item in sectors])
             since = self.gates.snapshot()
-            await self.run_jobs([(item.tag, False, False) for item in sectors], LINE)
             await self.send([clone(item) for item in sectors])
             await self.quiesce()
             if clocks_on:
