@@ -643,8 +643,12 @@ checks of each run.
        these in the CI set)
      - every packet against the model (the killed sector and the next one,
        whose pass follows the killed one), the enable rule in every cycle,
-       passes cut short by some aborts and run to their end by others. Each
-       abort is reported with the pass length it gave.
+       passes whose end the abort moved (one of them past the end of an
+       unkilled pass, from an abort in its last cycles) and a pass that ran
+       as if unkilled. Each abort is reported with the pass length it gave.
+       An abort takes effect in the detector only while it runs a pass, so
+       the edges of the detector's later states are found by the sweep and
+       not named.
      - G3
    * - GateKillNextGo
      - held noise sectors, then pairs of RECOVER: the first recovery killed
@@ -656,7 +660,7 @@ checks of each run.
        in every cycle
      - G3
    * - GateToggle
-     - a held noise sector recovered with a cap of 3 passes and 2 iterations
+     - a held noise sector recovered in 3 passes of 2 iterations each
        and a sector at line rate, with CLOCK_CTRL toggled every 60 to 400
        cycles throughout
      - both packets against the model, the enable rule in every cycle, at

@@ -332,7 +332,8 @@ class GateKillStates(GatingTest):
         self.classify(kills, delay, length)
 
     def classify(self, kills, delay, length):
-        """Where each abort met the sector's pass: before its go, at it, in time to cut it, or after a whole pass."""
+        """Where each abort met the sector's pass: before its go, at it, in time to change where the pass ends,
+        or too late to change it."""
         found = {}
         rows = []
         for kind, offset, sector, abort in kills:
@@ -345,8 +346,8 @@ class GateKillStates(GatingTest):
                 cycles = None if end is None else end - go
                 if abort <= go:
                     where = "at_go"
-                elif cycles is not None and cycles < length - 1:
-                    where = "cut"
+                elif cycles is not None and cycles != length:
+                    where = "moved_end"
                 else:
                     where = "whole_pass"
             found[where] = found.get(where, 0) + 1
@@ -358,8 +359,10 @@ class GateKillStates(GatingTest):
                          f"{sorted(set(drains)) or 'never needed'}")
         save_metrics(type(self).__name__, {"pass_cycles": length, "kills": rows, "outcomes": found,
                                            "drain_cycles": sorted(set(drains))})
-        self.require(found.get("cut", 0) >= 2 and found.get("whole_pass", 0) >= 1,
-                     f"aborts by outcome {found}, expected passes cut short and a pass that ran to its end")
+        late = [row for row in rows if row[4] == "moved_end" and row[3] > length]
+        self.require(found.get("moved_end", 0) >= 3 and late and found.get("whole_pass", 0) >= 1,
+                     f"aborts by outcome {found}, expected passes ended by their abort, one of them in its last "
+                     f"cycles, and a pass that ran to its end")
 
 
 @pyuvm.test()
@@ -374,7 +377,8 @@ class GateKillNextGo(GatingTest):
     async def body(self):
         self.require_probes()
         normal = self.stim.fast_fail_params()
-        recovery = self.stim.capped_params(2, 1, 2)
+        # one iteration a pass, so the recovery runs two passes
+        recovery = self.stim.capped_params(2, 2, 1)
         pairs = 3 if self.long else 2
         held = [self.stim.sector(tag, NOISE) for tag in range(180, 180 + 2 * pairs)]
         for item in held[:1]:
@@ -435,7 +439,8 @@ class GateToggle(GatingTest):
         self.require_probes()
         self.env.output.sink.ready_probability = 1.0
         normal = self.stim.fast_fail_params()
-        recovery = self.stim.capped_params(3, 2, 3)
+        # two iterations a pass, so the recovery runs three passes with the decoder between them
+        recovery = self.stim.capped_params(3, 6, 2)
         noise = self.stim.sector(200, NOISE)
         result = self.model_result(noise, recovery)
         self.require(result.status == FAILED and result.passes == 3,
