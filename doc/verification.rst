@@ -1213,6 +1213,35 @@ figures of the use cases below (``--set long --tests``, 7 passed), with the
 same settings. Their figures equal those below, and StreamLineRate took
 6,209 cycles from the last beat of the first sector to its packet.
 
+The tree with the engine clock gates (RTL of 7addcaf, checkers of 1cbf420)
+ran with seed 1, random initial state, every bound checker and the macro
+simulation models, through the runner with three jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - CI set, with the seven clock gating tests
+     - 59 passed, every cover bin of the plan hit
+   * - long set, ``--set long --tests`` StreamLineRate, JointStreamLineRate,
+       GateKillStates and GateKillNextGo
+     - 4 passed
+   * - GateReset and GateFirstGo with seeds 2 and 3 (``--seed``)
+     - 4 passed
+
+In every stream test the gated share of each engine equals its
+idle-and-empty share: 71.95% in StreamLineRate and 70.69% in JointStream
+of the CI set, 58.43% in GateOffStream, and 67.45% and 63.47% in
+StreamLineRate and JointStreamLineRate of the long set. In GateKillStates
+an ABORT whose access ends up to 2,474 cycles after the go ends the pass
+37 cycles later, so aborts in the last 12 cycles of the detector's run
+give passes of up to 2,511 cycles, and an ABORT from 2,475 cycles on leaves
+the pass at its 2,479 cycles. The engines were empty at every return of the
+detector to idle, so no gate was held open by an engine still draining. In
+GateKillNextGo the next go came 5 cycles after the killed pass ended, in
+both runs.
+
 Build time
 ~~~~~~~~~~
 
