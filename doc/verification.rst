@@ -1230,6 +1230,11 @@ simulation models, through the runner with three jobs.
    * - GateReset and GateFirstGo with seeds 2 and 3 (``--seed``)
      - 4 passed
 
+The CI set passed again on the RTL of df90566, in two runs of the runner
+(the clock gating tests with StreamLineRate, JointStream and the register
+tests, then the other 47 tests), 59 passed, with every cover bin of the
+plan hit by one run or the other.
+
 In every stream test the gated share of each engine equals its
 idle-and-empty share: 71.95% in StreamLineRate and 70.69% in JointStream
 of the CI set, 58.43% in GateOffStream, and 67.45% and 63.47% in
