@@ -1,15 +1,15 @@
 import os
-from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 import pytest
 
-from mtmodel.channel import ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors, pick_registers
+from mtmodel import code_tables, float_ref
+from mtmodel.accuracy import FIRMWARE, REFERENCE_SCALE, Setup, calibrate, draw_sectors, reference_failures, setup
+from mtmodel.channel import ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors
 from mtmodel.code import default_code
 from mtmodel.detector import detect_debug
 from mtmodel.float_ref import FloatDetectorParams, float_branch_metrics, float_decode, float_detect, float_sectors
-from mtmodel.params import ParamSet
-from mtmodel.sector import GOOD, run_sector
+from mtmodel.params import MODE_JOINT, MODE_READER0, ParamSet
 
 N = 36864
 JITTER = 0.05
@@ -39,6 +39,57 @@ def test_float_decoder():
     assert np.array_equal(result.hard, codeword)
 
 
+def _layered_sum_product(parity_check, llr, iterations):
+    # one message an edge, layers of the base matrix in the code's layer order
+    checks = parity_check.check
+    bits = parity_check.bit
+    messages = np.zeros(len(checks))
+    posterior = np.array(llr, dtype=float)
+    for _ in range(iterations):
+        for row in code_tables.LAYER_ORDER:
+            edges = np.flatnonzero(checks // 256 == row)
+            q = posterior[bits[edges]] - messages[edges]
+            log_t = np.log(np.tanh(np.abs(q) / 2.0))
+            total = np.bincount(checks[edges], weights=log_t, minlength=parity_check.checks)[checks[edges]]
+            parity = np.bincount(checks[edges], weights=(q < 0), minlength=parity_check.checks)[checks[edges]]
+            magnitude = 2.0 * np.arctanh(np.exp(total - log_t))
+            negative = (parity - (q < 0)) % 2 == 1
+            messages[edges] = np.where(negative, -magnitude, magnitude)
+            posterior[bits[edges]] = q + messages[edges]
+    return posterior
+
+
+def test_float_decoder_is_layered_sum_product(parity_check):
+    code = default_code()
+    rng = np.random.default_rng(62)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    sigma = 0.9
+    llr = 2.0 * ((1.0 - 2.0 * codeword) + rng.normal(0, sigma, N)) / sigma ** 2
+    for iterations in (1, 2):
+        result = float_decode(llr, iterations, code)
+        assert not result.converged
+        expected = _layered_sum_product(parity_check, llr, iterations)
+        assert np.allclose(result.posterior, expected, rtol=1e-9, atol=1e-9)
+        assert np.allclose(result.extrinsic, np.clip(expected - llr, -60.0, 60.0), rtol=1e-9, atol=1e-9)
+
+
+def test_float_decoder_clean_codeword():
+    code = default_code()
+    rng = np.random.default_rng(63)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    llr = 8.0 * (1.0 - 2.0 * codeword)
+    result = float_decode(llr, 10, code)
+    assert result.converged and result.iterations == 0
+    assert np.array_equal(result.hard, codeword)
+
+    # weak wrong signs on a few bits are corrected by the checks
+    flipped = rng.choice(N, 40, replace=False)
+    llr[flipped] = -0.5 * llr[flipped]
+    result = float_decode(llr, 10, code)
+    assert result.converged and result.iterations >= 1
+    assert np.array_equal(result.hard, codeword)
+
+
 def test_float_sector_round_trip():
     code = default_code()
     rng = np.random.default_rng(54)
@@ -51,62 +102,21 @@ def test_float_sector_round_trip():
     assert result.dataword == dataword
 
 
-def _sector_batch(snr, seeds, fixed_too):
-    code = default_code()
-    channel = ChannelModel(snr_db=snr, jitter=JITTER, seed=1000)
-    fit = fit_predictors(channel)
-    fp = FloatDetectorParams.from_fit(fit)
-    p = pick_registers(channel, fit=fit)
-    samples, erased, datawords = [], [], []
-    for seed in seeds:
-        rng = np.random.default_rng(seed)
-        codeword, dataword = code.encode_payload(rng.bytes(4220))
-        sector_channel = ChannelModel(snr_db=snr, jitter=JITTER, seed=seed + 1)
-        s, e = sector_channel.make_samples(codeword)
-        samples.append(s)
-        erased.append(e)
-        datawords.append(dataword)
-    floats = float_sectors(np.array(samples), np.array(erased), fp)
-    float_fail = sum(1 for f, d in zip(floats, datawords) if not (f.good and f.dataword == d))
-    fixed_fail = 0
-    if fixed_too:
-        for s, e, d in zip(samples, erased, datawords):
-            result = run_sector(s, e, p)
-            if result.status != GOOD or result.dataword != d:
-                fixed_fail += 1
-    return float_fail, fixed_fail
-
-
-def _failures(snr, seeds, fixed_too, workers):
-    chunks = [seeds[i::workers] for i in range(workers)]
-    with ProcessPoolExecutor(workers) as pool:
-        results = list(pool.map(_sector_batch, [snr] * workers, chunks, [fixed_too] * workers))
-    return sum(r[0] for r in results), sum(r[1] for r in results)
+def _workers():
+    return int(os.environ.get("MT_MODEL_WORKERS", "4"))
 
 
 @pytest.mark.slow
 def test_accuracy_against_float_reference():
-    workers = int(os.environ.get("MT_MODEL_WORKERS", "4"))
-
-    # bisect the snr at which the floating-point reference fails 10%
-    low, high = 6.0, 11.0
     probe = list(range(10_000, 10_000 + 64 * 7, 7))
-    for _ in range(6):
-        middle = (low + high) / 2
-        float_fail, _ = _failures(middle, probe, False, workers)
-        if float_fail / len(probe) > 0.10:
-            low = middle
-        else:
-            high = middle
-    snr = (low + high) / 2
-
-    seeds = list(range(50_000, 50_000 + 400 * 7, 7))
-    float_fail, fixed_fail = _failures(snr, seeds, True, workers)
-    float_rate = float_fail / len(seeds)
-    fixed_rate = fixed_fail / len(seeds)
-    print(f"snr {snr:.3f} dB: float reference fails {float_rate:.3f}, fixed-point model fails {fixed_rate:.3f}")
-    assert 0.05 <= float_rate <= 0.15, "calibration missed the 10% point of the float reference"
-    assert fixed_rate <= 0.15
+    grid = list(range(90_000, 90_000 + 400 * 7, 7))
+    other = list(range(50_000, 50_000 + 400 * 7, 7))
+    result = calibrate(MODE_READER0, probe, grid, other, 6.0, 11.0, _workers())
+    print(f"reader 0: reference x {result.scale} fails {result.reference_rate:.4f} and fixed point "
+          f"{result.fixed_rate:.4f} at {result.snr:.4f} dB")
+    assert 0.05 <= result.reference_rate <= 0.15, "calibration missed the 10% point of the reference"
+    assert result.reference_failures <= result.fixed_failures, "the reference fails more sectors than fixed point"
+    assert result.fixed_rate <= 0.15
 
 
 def test_float_joint_detector():
@@ -162,3 +172,64 @@ def test_float_windows_follow_the_fixed_point_detector():
     inside = np.abs(windowed) < 59.0
     assert inside.mean() > 0.9
     assert np.allclose(100.0 * windowed[inside], lam[inside], rtol=0.0, atol=1e-6)
+
+
+def test_fixed_point_scale_maps_the_reference_onto_lc():
+    rng = np.random.default_rng(64)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    samples, erased = ChannelModel(snr_db=6.0, seed=65).make_samples(bits)
+    p = ParamSet(taps=[10, 12, 2, 0, 0], np=[[0, 0]] * 8, dshift=0, ashift=0, oshift=9, oscale=10)
+    lc = detect_debug(samples, erased, np.zeros(N, dtype=np.int64), p)["lc"]
+
+    fp = FloatDetectorParams(np.array(p.taps, dtype=float), np.zeros((8, 2)), np.full(8, 40.0))
+    scale = Setup(MODE_READER0, 8.0, (), p, (fp,)).fixed_point_scale
+    assert scale == pytest.approx(80.0 * 10 / 512)
+    reference = scale * float_detect(samples, erased, np.zeros(N), fp, log_map=False, windows=True)[0]
+    inside = np.abs(lc) < 31
+    assert inside.mean() > 0.5
+    assert np.all(np.abs(reference[inside] - lc[inside]) <= 0.5 + 1e-9)
+
+
+def test_reference_scale_reaches_the_decoder(monkeypatch):
+    code = default_code()
+    settings = setup(MODE_READER0, 12.0)
+    sectors = draw_sectors(MODE_READER0, 12.0, [66], code=code)
+    seen = []
+    decode = float_ref.float_decode
+
+    def recording(lc, budget, code=None):
+        seen.append(np.array(lc))
+        return decode(lc, budget, code)
+
+    monkeypatch.setattr(float_ref, "float_decode", recording)
+    assert reference_failures(sectors, settings, 0.6, code) == [False]
+    detected = float_detect(sectors.samples, sectors.erased, np.zeros((1, N)), settings.reference[0], log_map=False,
+                            windows=True)[0]
+    assert len(seen) == 1
+    assert np.allclose(seen[0], 0.6 * detected)
+
+
+def test_reference_decodes_both_modes():
+    code = default_code()
+    for mode, snr in ((MODE_READER0, 12.0), (MODE_JOINT, 9.0)):
+        settings = setup(mode, snr)
+        sectors = draw_sectors(mode, snr, [67, 74], code=code)
+        assert reference_failures(sectors, settings, REFERENCE_SCALE[mode], code) == [False, False]
+
+
+def test_accuracy_setup():
+    reader0 = setup(MODE_READER0, 8.0)
+    assert len(reader0.reference) == 1
+    joint = setup(MODE_JOINT, 5.5)
+    assert len(joint.reference) == 2
+    for settings in (reader0, joint):
+        assert settings.registers.mode == settings.mode
+        assert settings.registers.offset == FIRMWARE[settings.mode]["offset"]
+        assert settings.registers.oscale == FIRMWARE[settings.mode]["oscale"]
+        for fit, fp in zip(settings.fits, settings.reference):
+            # one noise variance a reader
+            assert np.allclose(fp.variances, np.mean(fit.variances))
+            assert np.array_equal(fp.coefficients, fit.coefficients)
+    fp = joint.reference[0]
+    p = joint.registers
+    assert joint.fixed_point_scale == pytest.approx(2.0 * fp.variances[0] * p.oscale / 2.0 ** (p.dshift + p.oshift))

@@ -1,0 +1,206 @@
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass, replace
+from typing import Optional
+
+import numpy as np
+
+from .channel import (READER1_TARGET, ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors,
+                      pick_registers, pick_two_reader_registers)
+from .code import PAYLOAD_BYTES, default_code
+from .float_ref import FloatDetectorParams, float_sectors
+from .params import MODE_JOINT, MODE_READER0
+from .sector import GOOD, run_sector
+
+JITTER = 0.05
+CORRELATION = 0.5
+FIT_SEED = 1000
+
+# factor ahead of the reference's decoder, from the sweep of accuracy_sweep.py on seeds the figures never use
+REFERENCE_SCALE = {MODE_READER0: 0.75, MODE_JOINT: 0.75}
+
+# OFFSET and OSCALE of fixed point, from the same sweep
+FIRMWARE = {MODE_READER0: dict(offset=2, oscale=10), MODE_JOINT: dict(offset=2, oscale=10)}
+
+MODE_NAMES = {MODE_READER0: "reader 0", MODE_JOINT: "joint"}
+
+
+@dataclass
+class Setup:
+    """What the reference and fixed point take from the channel at one SNR, drawn from sectors of their own."""
+    mode: int
+    snr: float
+    fits: tuple
+    registers: object
+    reference: tuple
+
+    @property
+    def fixed_point_scale(self):
+        """Factor from the reference's LLR to the fixed point's channel LLR, as a real number."""
+        p = self.registers
+        return 2.0 * self.reference[0].variances[0] * p.oscale / 2.0 ** (p.dshift + p.oshift)
+
+
+def setup(mode, snr, correlation=CORRELATION, offset=None, oscale=None):
+    firmware = dict(FIRMWARE[mode])
+    if offset is not None:
+        firmware["offset"] = offset
+    if oscale is not None:
+        firmware["oscale"] = oscale
+    if mode == MODE_READER0:
+        channel = ChannelModel(snr_db=snr, jitter=JITTER, seed=FIT_SEED)
+        fits = (fit_predictors(channel),)
+        registers = pick_registers(channel, fit=fits[0])
+    elif mode == MODE_JOINT:
+        channel = TwoReaderChannel(target1=READER1_TARGET, snr_db=snr, jitter=JITTER, correlation=correlation,
+                                   seed=FIT_SEED)
+        fits = fit_two_reader_predictors(channel)
+        registers = pick_two_reader_registers(channel, mode=MODE_JOINT, fits=fits)
+    else:
+        raise ValueError(f"no accuracy setup for reader mode {mode}")
+
+    # one noise variance a reader, the mean of the fit's set variances
+    reference = tuple(FloatDetectorParams.from_fit(fit, per_set_variance=False) for fit in fits)
+    return Setup(mode, snr, fits, replace(registers, **firmware), reference)
+
+
+@dataclass
+class Sectors:
+    samples: np.ndarray
+    erased: np.ndarray
+    samples1: Optional[np.ndarray]
+    erased1: Optional[np.ndarray]
+    datawords: list
+
+    def __len__(self):
+        return len(self.datawords)
+
+
+def draw_sectors(mode, snr, seeds, correlation=CORRELATION, code=None):
+    code = code or default_code()
+    streams = ([], [], [], [])
+    datawords = []
+    for seed in seeds:
+        rng = np.random.default_rng(seed)
+        codeword, dataword = code.encode_payload(rng.bytes(PAYLOAD_BYTES))
+        if mode == MODE_READER0:
+            samples = ChannelModel(snr_db=snr, jitter=JITTER, seed=seed + 1).make_samples(codeword)
+        else:
+            channel = TwoReaderChannel(target1=READER1_TARGET, snr_db=snr, jitter=JITTER, correlation=correlation,
+                                       seed=seed + 1)
+            samples = channel.make_samples(codeword)
+        for stream, value in zip(streams, samples):
+            stream.append(value)
+        datawords.append(dataword)
+    if mode == MODE_READER0:
+        return Sectors(np.array(streams[0]), np.array(streams[1]), None, None, datawords)
+    return Sectors(*(np.array(stream) for stream in streams), datawords)
+
+
+def reference_failures(sectors: Sectors, settings: Setup, scale, code=None):
+    """Failure flags of the floating-point reference with its decoder's input multiplied by scale."""
+    reader1 = {}
+    if settings.mode == MODE_JOINT:
+        reader1 = dict(samples1=sectors.samples1, erased1=sectors.erased1, fp1=settings.reference[1])
+    results = float_sectors(sectors.samples, sectors.erased, settings.reference[0], log_map=False, code=code,
+                            llr_scale=scale, windows=True, **reader1)
+    return [not (r.good and r.dataword == d) for r, d in zip(results, sectors.datawords)]
+
+
+def fixed_failures(sectors: Sectors, registers, code=None):
+    code = code or default_code()
+    flags = []
+    for index, dataword in enumerate(sectors.datawords):
+        reader1 = {}
+        if registers.mode == MODE_JOINT:
+            reader1 = dict(samples1=sectors.samples1[index], erased1=sectors.erased1[index])
+        result = run_sector(sectors.samples[index], sectors.erased[index], registers, code=code, keep_debug=False,
+                            **reader1)
+        flags.append(result.status != GOOD or result.dataword != dataword)
+    return flags
+
+
+TARGET_RATE = 0.10
+GRID_STEP = 0.025
+
+
+def _batch(mode, snr, seeds, scale, fixed_too, correlation):
+    code = default_code()
+    sectors = draw_sectors(mode, snr, seeds, correlation, code)
+    settings = setup(mode, snr, correlation)
+    reference = sum(reference_failures(sectors, settings, scale, code)) if scale is not None else None
+    fixed = sum(fixed_failures(sectors, settings.registers, code)) if fixed_too else None
+    return reference, fixed
+
+
+def failures(mode, snr, seeds, workers, scale=None, fixed_too=False, correlation=CORRELATION):
+    """Sector failures of the reference (with scale given) and of fixed point (with fixed_too) at one SNR."""
+    workers = max(1, min(workers, len(seeds)))
+    chunks = [seeds[i::workers] for i in range(workers)]
+    with ProcessPoolExecutor(workers) as pool:
+        results = list(pool.map(_batch, [mode] * workers, [snr] * workers, chunks, [scale] * workers,
+                                [fixed_too] * workers, [correlation] * workers))
+    reference = sum(r[0] for r in results) if scale is not None else None
+    fixed = sum(r[1] for r in results) if fixed_too else None
+    return reference, fixed
+
+
+@dataclass
+class Calibration:
+    mode: int
+    scale: float
+    bracket: float
+    grid: dict
+    snr: float
+    sectors: int
+    reference_failures: int
+    fixed_failures: int
+
+    @property
+    def reference_rate(self):
+        return self.reference_failures / self.sectors
+
+    @property
+    def fixed_rate(self):
+        return self.fixed_failures / self.sectors
+
+
+def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6, scale=None, log=print):
+    """The reference's 10% point, then both models on other sectors at that point."""
+    scale = REFERENCE_SCALE[mode] if scale is None else scale
+    name = MODE_NAMES[mode]
+
+    # coarse bracket by bisection on the probe sectors
+    for _ in range(steps):
+        middle = (low + high) / 2
+        failed, _ = failures(mode, middle, probe, workers, scale=scale)
+        log(f"{name}: bracket {middle:.4f} dB, reference fails {failed} of {len(probe)}")
+        if failed / len(probe) > TARGET_RATE:
+            low = middle
+        else:
+            high = middle
+    bracket = (low + high) / 2
+
+    rates = {}
+
+    def rate_at(snr):
+        key = round(snr, 6)
+        if key not in rates:
+            failed, _ = failures(mode, key, grid_seeds, workers, scale=scale)
+            rates[key] = failed / len(grid_seeds)
+            log(f"{name}: grid {key:.3f} dB, reference fails {failed} of {len(grid_seeds)}")
+        return rates[key]
+
+    # two neighbouring grid points that straddle 10%, interpolated linearly
+    lower = round(bracket / GRID_STEP) * GRID_STEP
+    while rate_at(lower) <= TARGET_RATE:
+        lower -= GRID_STEP
+    while rate_at(lower + GRID_STEP) > TARGET_RATE:
+        lower += GRID_STEP
+    upper = lower + GRID_STEP
+    low_rate, high_rate = rate_at(lower), rate_at(upper)
+    snr = round(lower + (upper - lower) * (low_rate - TARGET_RATE) / (low_rate - high_rate), 4)
+
+    reference, fixed = failures(mode, snr, other_seeds, workers, scale=scale, fixed_too=True)
+    log(f"{name}: {snr:.4f} dB on {len(other_seeds)} other sectors, reference fails {reference}, "
+        f"fixed point {fixed}")
+    return Calibration(mode, scale, bracket, dict(sorted(rates.items())), snr, len(other_seeds), reference, fixed)
