@@ -8,8 +8,8 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from mtmodel.accuracy import (CORRELATION, MODE_NAMES, draw_sectors, fixed_failures, reference_failures,  # noqa: E402
-                              setup)
+from mtmodel.accuracy import (CORRELATION, MODE_NAMES, draw_sectors, fixed_failures, hybrid_failures,  # noqa: E402
+                              reference_failures, setup)
 from mtmodel.code import default_code  # noqa: E402
 from mtmodel.params import MODE_JOINT, MODE_READER0  # noqa: E402
 
@@ -17,7 +17,7 @@ MODES = {"reader0": MODE_READER0, "joint": MODE_JOINT}
 
 
 def parse_scale(text):
-    return text if text == "fixed-point" else float(text)
+    return text if text in ("fixed-point", "hybrid") else float(text)
 
 
 def parse_firmware(text):
@@ -35,6 +35,9 @@ def sector_batch(mode, snr, seeds, correlation, scales, firmware):
         failed[f"fixed offset {offset} oscale {oscale}"] = fixed_failures(sectors, settings.registers, code)
     base = setup(mode, snr, correlation)
     for scale in scales:
+        if scale == "hybrid":
+            failed["reference detector, fixed decoder"] = hybrid_failures(sectors, base, code)
+            continue
         value = base.fixed_point_scale if scale == "fixed-point" else scale
         failed[f"reference x {scale}"] = reference_failures(sectors, base, value, code)
     return seeds, failed, base.fixed_point_scale
@@ -48,7 +51,8 @@ def main():
     parser.add_argument("--first-seed", type=int, required=True)
     parser.add_argument("--correlation", type=float, default=CORRELATION)
     parser.add_argument("--scales", default="",
-                        help="comma-separated factors ahead of the reference's decoder, or fixed-point")
+                        help="comma-separated factors ahead of the reference's decoder, fixed-point, or hybrid for the "
+                             "reference's detector ahead of the fixed-point decoder")
     parser.add_argument("--firmware", default="2:10", help="comma-separated OFFSET:OSCALE pairs of fixed point")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--flags", help="file for the failed seeds of every variant, as JSON")

@@ -6,8 +6,9 @@ import numpy as np
 
 from .channel import (READER1_TARGET, ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors,
                       pick_registers, pick_two_reader_registers)
-from .code import PAYLOAD_BYTES, default_code
-from .float_ref import FloatDetectorParams, float_sectors
+from .code import INFO_COLS, N, PAYLOAD_BYTES, Z, bytes_from_bits, default_code
+from .decoder import LLR_MAX, decode
+from .float_ref import FloatDetectorParams, float_detect, float_sectors
 from .params import MODE_JOINT, MODE_READER0
 from .sector import GOOD, run_sector
 
@@ -16,10 +17,10 @@ CORRELATION = 0.5
 FIT_SEED = 1000
 
 # factor ahead of the reference's decoder, from the sweep of accuracy_sweep.py on seeds the figures never use
-REFERENCE_SCALE = {MODE_READER0: 0.75, MODE_JOINT: 0.75}
+REFERENCE_SCALE = {MODE_READER0: 0.8, MODE_JOINT: 0.75}
 
 # OFFSET and OSCALE of fixed point, from the same sweep
-FIRMWARE = {MODE_READER0: dict(offset=2, oscale=10), MODE_JOINT: dict(offset=2, oscale=10)}
+FIRMWARE = {MODE_READER0: dict(offset=2, oscale=12), MODE_JOINT: dict(offset=2, oscale=10)}
 
 MODE_NAMES = {MODE_READER0: "reader 0", MODE_JOINT: "joint"}
 
@@ -104,6 +105,35 @@ def reference_failures(sectors: Sectors, settings: Setup, scale, code=None):
     results = float_sectors(sectors.samples, sectors.erased, settings.reference[0], log_map=False, code=code,
                             llr_scale=scale, windows=True, **reader1)
     return [not (r.good and r.dataword == d) for r, d in zip(results, sectors.datawords)]
+
+
+def hybrid_failures(sectors: Sectors, settings: Setup, code=None):
+    """Failure flags of the reference's detector feeding the fixed-point decoder through the fixed-point scale."""
+    code = code or default_code()
+    p = settings.registers
+    scale = settings.fixed_point_scale
+    reader1 = {}
+    flags = []
+    for index, dataword in enumerate(sectors.datawords):
+        if settings.mode == MODE_JOINT:
+            reader1 = dict(samples1=sectors.samples1[index], erased1=sectors.erased1[index],
+                           fp1=settings.reference[1])
+        apriori = np.zeros(N)
+        used = 0
+        for pass_number in range(1, p.pass_limit + 1):
+            llr = float_detect(sectors.samples[index], sectors.erased[index], apriori, settings.reference[0],
+                               log_map=False, windows=True, **reader1)[0]
+            lc = np.clip(np.round(scale * llr), -LLR_MAX, LLR_MAX).astype(np.int64)
+            remaining = p.iter_limit - used
+            final = pass_number == p.pass_limit or p.budget_limit >= remaining
+            result = decode(lc, min(p.budget_limit, remaining), final, p.offset, code)
+            used += result.iterations
+            if result.converged or final:
+                good = result.converged and result.crc_ok
+                flags.append(not (good and bytes_from_bits(result.hard[:INFO_COLS * Z]) == dataword))
+                break
+            apriori = result.extrinsic / scale
+    return flags
 
 
 def fixed_failures(sectors: Sectors, registers, code=None):

@@ -111,7 +111,7 @@ def test_accuracy_against_float_reference():
     probe = list(range(10_000, 10_000 + 64 * 7, 7))
     grid = list(range(90_000, 90_000 + 400 * 7, 7))
     other = list(range(50_000, 50_000 + 400 * 7, 7))
-    result = calibrate(MODE_READER0, probe, grid, other, 6.0, 11.0, _workers())
+    result = calibrate(MODE_READER0, probe, grid, other, 7.0, 10.0, _workers())
     print(f"reader 0: reference x {result.scale} fails {result.reference_rate:.4f} and fixed point "
           f"{result.fixed_rate:.4f} at {result.snr:.4f} dB")
     assert 0.05 <= result.reference_rate <= 0.15, "calibration missed the 10% point of the reference"
