@@ -17,10 +17,10 @@ CORRELATION = 0.5
 FIT_SEED = 1000
 
 # factor ahead of the reference's decoder, from the sweep of accuracy_sweep.py on seeds the figures never use
-REFERENCE_SCALE = {MODE_READER0: 0.8, MODE_JOINT: 0.75}
+REFERENCE_SCALE = {MODE_READER0: 0.8, MODE_JOINT: 0.8}
 
 # OFFSET and OSCALE of fixed point, from the same sweep
-FIRMWARE = {MODE_READER0: dict(offset=2, oscale=12), MODE_JOINT: dict(offset=2, oscale=10)}
+FIRMWARE = {MODE_READER0: dict(offset=2, oscale=12), MODE_JOINT: dict(offset=2, oscale=12)}
 
 MODE_NAMES = {MODE_READER0: "reader 0", MODE_JOINT: "joint"}
 

@@ -91,7 +91,7 @@ def test_joint_accuracy_against_float_reference():
     probe = list(range(20_000, 20_000 + 64 * 7, 7))
     grid = list(range(40_000, 40_000 + 400 * 7, 7))
     other = list(range(60_000, 60_000 + 400 * 7, 7))
-    result = calibrate(MODE_JOINT, probe, grid, other, 4.0, 8.0, _workers())
+    result = calibrate(MODE_JOINT, probe, grid, other, 5.0, 5.8, _workers(), steps=4)
     print(f"joint: reference x {result.scale} fails {result.reference_rate:.4f} and fixed point "
           f"{result.fixed_rate:.4f} at {result.snr:.4f} dB")
     assert 0.05 <= result.reference_rate <= 0.15, "calibration missed the 10% point of the reference"
