@@ -663,97 +663,290 @@ averages below, which the test's own check reproduced.
 
 Reader 0 alone failed every one of the 24 sectors at 6.25 dB.
 
-Joint-mode accuracy
-~~~~~~~~~~~~~~~~~~~
+Accuracy
+~~~~~~~~
 
-The slow model test ``test_joint_accuracy_against_float_reference``
-compares fixed point in joint mode with a floating-point reference on the
-two-reader channel of the joint stream tests (reader 1 with the target
-(1.0, 1.0, 0.3, 0, 0), jitter of 0.05 bit periods, half of it common to both
-readers). The reference decodes with a layered sum-product decoder and
-detects with the detector of the algorithm specification in floating point.
-Its predictor coefficients are the unrounded fit, the metric of reader r is
-w_r^2 / (2 sigma_r^2) with one noise variance sigma_r^2 per reader (the
-mean of the fit's eight set variances), and the recursions take minima.
-Nothing is rounded. To keep the arithmetic finite, the detector's LLRs and
-the decoder's extrinsic values are clipped at +/-60 and its posteriors at
-+/-240. The recursions follow the window schedule
-of the specification. With no predictor and one variance, its LLRs equal
-the fixed-point Lambda_k over 2 sigma^2 on a sector of 36,864 bits with a
-flagged burst (``test_float_windows_follow_the_fixed_point_detector``). Both
-models use 6 passes, 40 iterations and a budget of 10 iterations a pass.
+Use case 4 is measured in two modes against one floating-point reference:
+in reader-0 mode on the channel of release 1.0 (target (1.0, 1.2, 0.2, 0,
+0), jitter of 0.05 bit periods), and in joint mode on the two-reader
+channel of the joint stream tests (reader 1 with the target (1.0, 1.0, 0.3,
+0, 0), jitter of 0.05 bit periods, half of it common to both readers). Both
+models fit their predictors on two training sectors drawn at the SNR of the
+run, and both use 6 passes, 40 iterations and a budget of 10 iterations a
+pass.
 
-The test first brackets the reference's 10% point by six bisection steps
-between 4 and 8 dB on 64 sectors (seeds 20,000 + 7i). It then runs the
-reference on 400 sectors (seeds 40,000 + 7i, i = 0 to 399) at points of a
-0.025 dB grid, starting at the grid point nearest the bracket, until two
-neighbouring points straddle 10%, and interpolates the 10% point linearly
-between them. The waterfall is steep enough to need these counts, because
-64 sectors had placed the point of the earlier reference at 5.438 dB, where
-400 sectors failed 16.0%. Fixed point and the reference then run 400 other
-sectors (seeds 60,000 + 7i) at the interpolated SNR. The reference must fail
-5% to 15% of them, so that the calibration holds, and fixed point at most
-15%.
+The reference detects with the detector of the algorithm specification in
+floating point. Its predictor coefficients are the unrounded fit, the
+metric of reader r is w_r^2 / (2 sigma_r^2) with one noise variance
+sigma_r^2 per reader (the mean of the fit's eight set variances), and the
+recursions take minima in the window schedule of the specification. Nothing
+is rounded. The detector's LLRs are multiplied by a factor s and go to a
+layered sum-product decoder, which takes the layers in the code's layer
+order and forms every check message by the tanh rule. To keep the
+arithmetic finite, the detector's LLRs and the decoder's extrinsic values
+are clipped at +/-60 and its posteriors at +/-240. The reference of release
+1.0, with a noise variance for each predictor set and log-MAP recursions,
+is no longer used.
 
-``MT_MODEL_WORKERS=3 PYTHONPATH=dv/model pytest -m slow -s
-dv/model/tests/test_joint.py -k accuracy`` passed with the figures below, in
-17 minutes with three workers. The same reference with whole-sector
-recursions gave every figure of the table unchanged.
+The model tests check the reference piece by piece. With no predictor and
+one variance, its LLRs equal the fixed-point Lambda_k over 2 sigma^2 on a
+sector with a flagged burst
+(``test_float_windows_follow_the_fixed_point_detector``). Its decoder gives
+the posteriors of a sum-product decoder that the test builds from the base
+matrix alone, after one and after two iterations
+(``test_float_decoder_is_layered_sum_product``), and it decodes a clean
+codeword and one with weak wrong signs
+(``test_float_decoder_clean_codeword``). The factor s reaches the decoder's
+input (``test_reference_scale_reaches_the_decoder``), and the reference
+decodes clean sectors of both modes (``test_reference_decodes_both_modes``).
+
+Scale of the reference
+^^^^^^^^^^^^^^^^^^^^^^
+
+The max-log recursions overstate the LLR magnitudes, and the sum-product
+decoder takes them as exact, so the reference needs a scale ahead of its
+decoder. Two scales were measured:
+
+- the scale that the fixed-point settings apply, c = 2 sigma_0^2 OSCALE /
+  2^(DSHIFT + OSHIFT), by which fixed point turns the reference's LLR into
+  its own channel LLR up to rounding and saturation
+  (``test_fixed_point_scale_maps_the_reference_onto_lc``)
+- a factor chosen once for each mode, the one that failed fewest sectors in
+  a sweep on sectors that no figure uses.
+
+``python dv/model/accuracy_sweep.py --mode M --snr S --count C --first-seed
+F --scales ... --firmware ...`` draws sectors and fits the predictors as the
+tests do, and runs every variant on the same sectors with three jobs. It
+gave the failures below.
 
 .. list-table::
    :header-rows: 1
 
-   * - step
+   * - factor s
+     - reader 0, 150 sectors at 8.3 dB (F = 100,000)
+     - joint, 120 sectors at 5.3 dB (F = 110,000)
+   * - 0.6
+     - 150
+     - not run
+   * - 0.7
+     - 74
+     - 66
+   * - 0.75
+     - 36
+     - 47
+   * - 0.8
+     - 32
+     - 41
+   * - 0.9
+     - 39
+     - 54
+   * - 1.0
+     - 77
+     - 81
+   * - c (2.80 and 2.60, at OSCALE 10)
+     - 150
+     - 120
+
+With the fixed-point scale (2.80 in reader-0 mode and 2.60 in joint mode,
+at OSCALE 10) the reference failed every sector in both modes. OSCALE 12,
+which the tests take, makes c a fifth larger still. The swept factor is
+taken, 0.8 in both modes (``REFERENCE_SCALE`` of ``mtmodel/accuracy.py``).
+
+Firmware settings of fixed point
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The same runs chose OFFSET and OSCALE of fixed point, as firmware would
+tune them on the drive, and the tests take the pair that failed fewest
+sectors (``FIRMWARE`` of ``mtmodel/accuracy.py``). DSHIFT, ASHIFT and
+OSHIFT follow from the fit's residual variance as in the stimulus, which
+itself keeps OFFSET 2 and OSCALE 10.
+
+.. list-table::
+   :header-rows: 1
+
+   * - OFFSET
+     - OSCALE
+     - reader 0, 150 sectors at 8.3 dB
+     - joint, 120 sectors at 5.3 dB
+   * - 2
+     - 8
+     - 123
+     - not run
+   * - 2
+     - 10
+     - 81
+     - 87
+   * - 2
+     - 12
+     - 74
+     - 85
+   * - 2
+     - 13
+     - 84
+     - not run
+   * - 2
+     - 14
+     - 98
+     - not run
+   * - 2
+     - 15
+     - 118
+     - not run
+   * - 1
+     - 10
+     - 86
+     - not run
+   * - 1
+     - 12
+     - 107
+     - not run
+   * - 3
+     - 10
+     - 128
+     - not run
+   * - 3
+     - 15
+     - 97
+     - not run
+
+Calibration
+^^^^^^^^^^^
+
+The test of each mode first brackets the reference's 10% point by
+bisection on 64 sectors. It then runs the reference on 400 sectors at
+points of a 0.025 dB grid, starting at the grid point nearest the bracket,
+until two neighbouring points straddle 10%, and interpolates the 10% point
+linearly between them. Fixed point and the reference then run 400 other
+sectors at the interpolated SNR. The reference must fail 5% to 15% of them,
+so that the calibration holds, and no more sectors than fixed point, and
+fixed point must fail at most 15%. Seeds are 7 apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - test
+     - bracket
+     - probe seeds
+     - grid seeds
+     - other seeds
+   * - reader 0
+     - ``test_accuracy_against_float_reference``
+     - 7 to 10 dB, six steps
+     - 64 from 10,000
+     - 400 from 90,000
+     - 400 from 50,000
+   * - joint
+     - ``test_joint_accuracy_against_float_reference``
+     - 5.0 to 5.8 dB, four steps
+     - 64 from 20,000
+     - 400 from 40,000
+     - 400 from 60,000
+
+``MT_MODEL_WORKERS=3 PYTHONPATH=dv/model pytest -m slow -s
+dv/model/tests/test_float_ref.py -k accuracy`` and the same with
+``test_joint.py`` gave the figures below, in 30 and 38
+minutes with three workers on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - step
      - SNR (dB)
      - sector failures
-   * - bracket, 64 sectors
-     - 5.469
+   * - reader 0
+     - bracket, 64 sectors
+     - 8.336
      -
-   * - grid, 400 sectors
-     - 5.450
-     - reference 14.0%
-   * - grid, 400 sectors
-     - 5.475
-     - reference 9.0%
-   * - 400 other sectors
-     - 5.470
-     - reference 10.0%, fixed point 6.5%
+   * - reader 0
+     - grid, 400 sectors
+     - 8.325
+     - reference 11.25%
+   * - reader 0
+     - grid, 400 sectors
+     - 8.350
+     - reference 6.25%
+   * - reader 0
+     - 400 other sectors
+     - 8.331
+     - reference 9.75%, fixed point 29.75%
+   * - joint
+     - bracket, 64 sectors
+     - 5.375
+     -
+   * - joint
+     - grid, 400 sectors
+     - 5.375
+     - reference 12.75%
+   * - joint
+     - grid, 400 sectors
+     - 5.400
+     - reference 7.75%
+   * - joint
+     - 400 other sectors
+     - 5.389
+     - reference 8.0%, fixed point 27.5%
 
-Fixed point fails fewer sectors than the reference, because the reference
-feeds its decoder over-confident LLRs. The max-log recursions of the
-specification overstate the LLR magnitudes. The offset min-sum decoder of
-the design depends on their scale only through its offset and saturation,
-but the sum-product decoder takes them as exact probabilities. Scaling the
-reference's LLRs by 0.75 ahead of its decoder removed almost every failure,
-and no sector failed that the unscaled reference decoded. The scale matters
-in both directions, because halving the LLRs of the earlier reference made
-every sector fail. The reference is left as the specification defines it,
-without a scale.
+At its calibration point the reference fails fewer sectors than fixed point
+in both modes, so it meets the condition of the tests. Fixed point misses
+the target of 15% in both modes.
 
-The reference of the test had earlier kept a noise variance for each
-predictor set, with its log term, and log-MAP recursions, as the reference
-of the reader-0 comparison still does. These are not the specification's
-detector. The set variances also follow the 6-bit sample range rather than
-the noise. At 5.44 dB a reader-0 sample at the peak level of 24 exceeds 31
-with a probability of 0.19, so the test's fit (``fit_two_reader_predictors``
-at 5.44 dB) gave sets 0 and 7 the variances 49 and 52 against 59 to 75 for
-the other sets, and the metric over-weights them. One variance per reader
-alone cut the earlier reference's failures from 30 to 17 of 200.
+The cause is the decoder. ``accuracy_sweep.py --scales 0.8,hybrid
+--firmware 2:12`` also runs the reference's detector ahead of the
+fixed-point decoder: every pass rounds the reference's LLRs, times the
+fixed-point scale c, to the 6-bit channel LLRs, decodes them with the
+offset min-sum decoder of the model, and gives the detector the decoder's
+extrinsic values over c as a-priori values. On sectors that the figures do
+not use, at the calibration points, it gave the failures below.
 
-The common share of the jitter is not the cause. The joint metric adds the
-two readers' metrics as if their noise were independent, yet with
-independent jitter (correlation 0) fixed point still failed fewer sectors
-than the reference, 4 against 14 of 200. Every model failed less there,
-because the common share does not average out between the readers and the
-waterfall is steep.
+.. list-table::
+   :header-rows: 1
 
+   * - model
+     - reader 0, 99 sectors at 8.331 dB (F = 100,000)
+     - joint, 99 sectors at 5.389 dB (F = 110,000)
+   * - fixed point
+     - 37
+     - 25
+   * - reference, s = 0.8
+     - 14
+     - 5
+   * - reference's detector, fixed-point decoder
+     - 58
+     - 35
+
+With the reference's own LLRs the offset min-sum decoder fails more sectors
+than fixed point, so the fixed-point detector is not what the reference
+gains over. The layered sum-product decoder with its input scaled by 0.8
+corrects sectors that the offset min-sum decoder with 6-bit messages does
+not. The waterfall is steep, because the reference's failures on the grid
+fall by about two fifths over 0.025 dB in both modes, so a small loss of
+the decoder shows as a large ratio of failures. How much of the loss the
+min-sum approximation takes and how much the 6-bit quantization was not
+measured.
+
+Noise estimate
+^^^^^^^^^^^^^^
+
+Both modes take one noise variance per reader. The set variances of the
+fit follow the 6-bit sample range rather than the noise. At 5.44 dB a
+reader-0 sample at the peak level of 24 exceeds 31 with a probability of
+0.19, so the joint fit at 5.44 dB gave sets 0 and 7 the variances 49 and 52
+against 59 to 75 for the other sets, and a metric with set variances
+over-weights them. A per-set fit that accounts for the clipping was not
+tried.
+
+The runs below were made before the scale and the firmware settings were
+chosen, on the joint channel at 5.44 dB with correlation C of the jitter.
 ``python dv/model/joint_diagnosis.py --snr 5.44 --count 200 --correlation C
---variants V`` draws sectors and fits the predictors as the test does, and
-runs the variants V on the same 200 sectors (seeds 80,000 + 7i,
-i = 0 to 199). It gave the figures below at 5.44 dB with three jobs and
-whole-sector recursions. With ``--windows`` the first three rows came out
-the same. The last two columns count the sectors that failed in the variant
-alone and in fixed point alone.
+--variants V`` runs the variants V on the same 200 sectors (seeds 80,000 +
+7i) with whole-sector recursions. With ``--windows`` the first three rows
+came out the same. The last two columns count the sectors that failed in
+the variant alone and in fixed point alone. One variance per reader cut the
+failures of the release 1.0 reference from 30 to 17 of 200. The common
+share of the jitter is not what separates the models, because with
+independent jitter (C = 0) the ordering stayed the same.
 
 .. list-table::
    :header-rows: 1
@@ -766,37 +959,37 @@ alone and in fixed point alone.
      - fixed point alone
    * - 0.5
      - ``fixed``
-     - fixed point, joint mode
+     - fixed point, OSCALE 10
      - 28
      -
      -
    * - 0.5
      - ``float-one-variance-max-log``
-     - reference of the test
+     - one variance a reader, max-log, s = 1
      - 35
      - 12
      - 5
    * - 0.5
      - ``float-one-variance-max-log-scale-0.75``
-     - the same, LLRs x 0.75
+     - the same, s = 0.75
      - 2
      - 0
      - 26
    * - 0.5
      - ``float``
-     - earlier reference (set variances, log-MAP)
+     - release 1.0 reference (set variances, log-MAP)
      - 30
      - 10
      - 8
    * - 0.5
      - ``float-scale-0.75``
-     - the same, LLRs x 0.75
+     - the same, s = 0.75
      - 13
      - 0
      - 15
    * - 0.5
      - ``float-scale-0.5``
-     - the same, LLRs x 0.5
+     - the same, s = 0.5
      - 200
      - 172
      - 0
@@ -814,25 +1007,25 @@ alone and in fixed point alone.
      - 0
    * - 0
      - ``fixed``
-     - fixed point, joint mode
+     - fixed point, OSCALE 10
      - 4
      -
      -
    * - 0
      - ``float-one-variance-max-log``
-     - reference of the test
+     - one variance a reader, max-log, s = 1
      - 14
      - 11
      - 1
    * - 0
      - ``float-one-variance-max-log-scale-0.75``
-     - the same, LLRs x 0.75
+     - the same, s = 0.75
      - 0
      - 0
      - 4
    * - 0
      - ``float``
-     - earlier reference
+     - release 1.0 reference
      - 16
      - 13
      - 1
@@ -1209,8 +1402,8 @@ f834e25.
      - 0 stall cycles, 7,372.8 input and 7,372.8 output cycles a sector,
        every packet equal to the model
 
-Use case 4 is a run of the reference models alone and has no part in this
-testbench.
+Use case 4 is a run of the reference models alone (see Accuracy) and has
+no part in this testbench.
 
 Known failures
 ~~~~~~~~~~~~~~

@@ -16,10 +16,10 @@ JITTER = 0.05
 CORRELATION = 0.5
 FIT_SEED = 1000
 
-# factor ahead of the reference's decoder, from the sweep of accuracy_sweep.py on seeds the figures never use
+# scale ahead of the reference's decoder, chosen by accuracy_sweep.py
 REFERENCE_SCALE = {MODE_READER0: 0.8, MODE_JOINT: 0.8}
 
-# OFFSET and OSCALE of fixed point, from the same sweep
+# fixed-point OFFSET and OSCALE, chosen by the same sweep
 FIRMWARE = {MODE_READER0: dict(offset=2, oscale=12), MODE_JOINT: dict(offset=2, oscale=12)}
 
 MODE_NAMES = {MODE_READER0: "reader 0", MODE_JOINT: "joint"}

@@ -4,7 +4,8 @@ import numpy as np
 import pytest
 
 from mtmodel import code_tables, float_ref
-from mtmodel.accuracy import FIRMWARE, REFERENCE_SCALE, Setup, calibrate, draw_sectors, reference_failures, setup
+from mtmodel.accuracy import (FIRMWARE, REFERENCE_SCALE, Setup, calibrate, draw_sectors, hybrid_failures,
+                              reference_failures, setup)
 from mtmodel.channel import ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors
 from mtmodel.code import default_code
 from mtmodel.detector import detect_debug
@@ -215,6 +216,7 @@ def test_reference_decodes_both_modes():
         settings = setup(mode, snr)
         sectors = draw_sectors(mode, snr, [67, 74], code=code)
         assert reference_failures(sectors, settings, REFERENCE_SCALE[mode], code) == [False, False]
+        assert hybrid_failures(sectors, settings, code) == [False, False]
 
 
 def test_accuracy_setup():
