@@ -714,10 +714,22 @@ decoder. Two scales were measured:
 - a factor chosen once for each mode, the one that failed fewest sectors in
   a sweep on sectors that no figure uses.
 
-``python dv/model/accuracy_sweep.py --mode M --snr S --count C --first-seed
-F --scales ... --firmware ...`` draws sectors and fits the predictors as the
-tests do, and runs every variant on the same sectors with three jobs. It
-gave the failures below.
+``dv/model/accuracy_sweep.py`` draws sectors and fits the predictors as the
+tests do, and runs every variant on the same sectors. These runs, with
+three jobs, gave the failures below. The first ran at 14b0353 and the
+others at cf38903, and both commits gave the first two runs OSCALE 10 for
+the fixed-point scale c.
+
+.. code-block:: text
+
+    python dv/model/accuracy_sweep.py --mode reader0 --snr 8.3 --count 150 \
+        --first-seed 100000 --scales 0.6,0.7,0.75,0.8,0.9,1.0,fixed-point \
+        --firmware 2:10,1:10,3:10,2:8,2:12
+    python dv/model/accuracy_sweep.py --mode joint --snr 5.3 --count 120 \
+        --first-seed 110000 --scales 0.7,0.75,0.8,0.9,1.0,fixed-point \
+        --firmware 2:10,2:12
+    python dv/model/accuracy_sweep.py --mode reader0 --snr 8.3 --count 150 \
+        --first-seed 100000 --firmware 2:12,2:13,2:14,2:15,3:15,1:12
 
 .. list-table::
    :header-rows: 1
@@ -893,8 +905,8 @@ in both modes, so it meets the condition of the tests. Fixed point misses
 the target of 15% in both modes.
 
 The cause is the decoder. ``accuracy_sweep.py --scales 0.8,hybrid
---firmware 2:12`` also runs the reference's detector ahead of the
-fixed-point decoder: every pass rounds the reference's LLRs, times the
+--firmware 2:12``, with ``--snr 8.3313`` and ``--snr 5.3887``, also runs the
+reference's detector ahead of the fixed-point decoder: every pass rounds the reference's LLRs, times the
 fixed-point scale c, to the 6-bit channel LLRs, decodes them with the
 offset min-sum decoder of the model, and gives the detector the decoder's
 extrinsic values over c as a-priori values. On sectors that the figures do
