@@ -81,7 +81,7 @@ summarize = awk '{ passed += $$1; failed += $$2 } \
 	END { printf "$(1): %d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' $(2)
 
 .SECONDEXPANSION:
-.PHONY: all lint test unit-test top-test model-test elab formal synth pnr pnr-report clean FORCE
+.PHONY: all lint test unit-test top-test model-test elab formal synth pnr pnr-report pnr-parents clean FORCE
 
 all: lint test elab
 
@@ -223,7 +223,7 @@ SYNTH_HEADROOM_PS := 208
 SYNTH_TIGHT_COLUMNS := headroom_by tight_wns_ps tight_wns_ideal_ps tight_tns_ideal_ps tight_port_to_port
 
 # one synthesis at a time
-.NOTPARALLEL: synth pnr
+.NOTPARALLEL: synth pnr pnr-parents
 
 # $(call synth_block,file list,top,folder,parameters,black boxes,box libraries,constraints),
 # run from the folder of the sources, with SYNTH_SDC unless other constraints are given
@@ -327,6 +327,11 @@ pnr: $(foreach b,$(PNR_BLOCKS),$(BUILD)/pnr/$(b)/layout.done)
 
 pnr-report:
 	@$(call pnr_report,$(PNR_BLOCKS))
+
+# The parents, laid out after their units in the same build folder, outside
+# the release list.
+pnr-parents: $(foreach b,$(PNR_PARENTS),$(BUILD)/pnr/$(b)/layout.done)
+	@$(call pnr_report,$(PNR_PARENTS))
 
 pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_UNIT=$(1) PNR_NETLIST=$(2)/1_2_yosys.v \

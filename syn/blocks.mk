@@ -1,10 +1,9 @@
 # Blocks of the layout. A block is laid out from its own file list
 # (rtl/<block>.f) unless PNR_LIST_<block> names another, and
-# PNR_PARAMS_<block> gives parameters of its top as name=value words. The
-# parents mt_dec and mt_det come after the units that they place.
+# PNR_PARAMS_<block> gives parameters of its top as name=value words.
 PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_sbuf \
 	mt_cnu mt_shf mt_synd mt_lseq mt_det_engine mt_det_write mt_det_llr \
-	mt_det_delay mt_det_fetch mt_dec_queue mt_dec mt_det
+	mt_det_delay mt_det_fetch mt_dec_queue
 
 # The decoder (some 270,000 cells) and the detector (some 1.5 million) are laid
 # out unit by unit, from the file list of their parent. Every other block is
@@ -28,10 +27,11 @@ PNR_PARAMS_mt_det_delay := WIDTH=14 DEPTH=7
 # of three stages in mt_lseq_ul.
 PNR_PARAMS_mt_dec_queue := WIDTH=1611 STAGES=3
 
-# Parents laid out with their units as abstracts. PNR_MACROS_<parent> names the
-# units that the parent places as macros, each from its own layout, which must
-# be run first. The parent's synthesis and equivalence proof keep those units
-# as black boxes.
+# Parents laid out with their units as abstracts, by make pnr-parents and not
+# in the release list, since the decoder and the detector are released unit by
+# unit. PNR_MACROS_<parent> names the units that the parent places as macros,
+# each from its own layout in the same build folder, which must be run first.
+# The parent's synthesis and equivalence proof keep those units as black boxes.
 PNR_PARENTS := mt_dec mt_det
 PNR_MACROS_mt_dec := mt_lseq mt_shf mt_cnu mt_synd
 
@@ -40,3 +40,4 @@ PNR_MACROS_mt_dec := mt_lseq mt_shf mt_cnu mt_synd
 # buffers are laid out flat in it.
 PNR_MACROS_mt_det := mt_det_engine
 PNR_MACRO_UNITS := $(sort $(foreach parent,$(PNR_PARENTS),$(PNR_MACROS_$(parent))))
+
