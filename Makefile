@@ -320,7 +320,8 @@ pnr_box_libs = $(foreach unit,$(PNR_MACROS_$(1)),\
 	$(abspath $(BUILD)/pnr/$(unit)/flow/results/$(PNR_PLATFORM)/$(unit)/base/$(unit)_WC.lib))
 pnr_root = $(if $(PNR_REV),$(abspath $(BUILD)/pnr/$(1)/src),$(CURDIR))
 pnr_report = $(PYTHON) scripts/pnr_report.py --build $(BUILD)/pnr --platform $(PNR_PLATFORM) \
-	--table $(BUILD)/pnr/summary.txt $(if $(PNR_MACRO_UNITS),--abstract $(PNR_MACRO_UNITS) --) $(1)
+	--table $(BUILD)/pnr/summary.txt $(if $(PNR_MACRO_UNITS),--abstract $(PNR_MACRO_UNITS)) \
+	$(if $(PNR_GATED_UNITS),--gated $(PNR_GATED_UNITS)) -- $(1)
 
 pnr: $(foreach b,$(PNR_BLOCKS),$(BUILD)/pnr/$(b)/layout.done)
 	@$(call pnr_report,$(PNR_BLOCKS))

@@ -41,3 +41,9 @@ PNR_MACROS_mt_dec := mt_lseq mt_shf mt_cnu mt_synd
 PNR_MACROS_mt_det := mt_det_engine
 PNR_MACRO_UNITS := $(sort $(foreach parent,$(PNR_PARENTS),$(PNR_MACROS_$(parent))))
 
+# Units with a clock gate at their clock input, each with the input port that
+# drives the gate's enable. The sign-off reports the setup and hold checks of
+# every gate's enable at both corners and the unit's idle power with the gate
+# open and closed, and the layout report fails such a unit without them.
+PNR_CLOCK_ENABLE_mt_det_engine := clock_en
+PNR_GATED_UNITS := $(strip $(foreach block,$(PNR_ALL_BLOCKS) $(PNR_PARENTS),$(if $(PNR_CLOCK_ENABLE_$(block)),$(block))))

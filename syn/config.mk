@@ -44,6 +44,12 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),)
 export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_unit.tcl
 endif
 
+# The clock gate of a gated unit is kept as synthesis left it, so that the
+# tree starts below it and the routed netlist holds the same gate cell as the
+# RTL. Its enable port goes to the sign-off.
+export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))clock_gate_keep.tcl
+export PNR_CLOCK_ENABLE = $(PNR_CLOCK_ENABLE_$(PNR_UNIT))
+
 ifneq ($(PNR_MACROS_$(PNR_UNIT)),)
 PNR_UNIT_VIEWS := $(foreach unit,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_HOME)/$(unit)/flow/results/$(PLATFORM)/$(unit)/base/$(unit))
 export ADDITIONAL_LEFS += $(addsuffix .lef,$(PNR_UNIT_VIEWS))

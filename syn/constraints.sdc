@@ -28,6 +28,17 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# engine clock enable
+# clock_en of a detector engine comes from its own enable register in the
+# detector, with no logic after it, so it has the budget of a register and the
+# wire. It is checked at the engine's clock gate, which sits at the root of the
+# engine's tree, so unlike the other inputs it gains no insertion delay.
+set clock_enables [get_ports -quiet clock_en]
+if {[llength $clock_enables] > 0} {
+  set_input_delay -clock clk -max $input_max $clock_enables
+  set_input_delay -clock clk -min $input_min $clock_enables
+}
+
 # reset synchronizer
 # The full design takes rst_n without a clock and deasserts it through its
 # reset synchronizer, so the path from the port into the synchronizer is not

@@ -39,4 +39,66 @@ foreach corner $::env(CORNERS) {
     >> $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
 }
 
+# clock gates
+# A gate counts as checked at a corner when a setup and a hold check end at
+# one of its inputs other than the clock. The test input is tied low, so the
+# checks are those of the enable.
+set gates [get_cells -quiet -filter "is_clock_gate == 1" *]
+puts $report "clock_gates [llength $gates]"
+if {[llength $gates] > 0} {
+  set gate_inputs {}
+  foreach gate $gates {
+    set inputs {}
+    foreach pin [get_pins -of_objects $gate -filter "direction == input"] {
+      if {![get_property [get_property $pin liberty_port] is_clock]} { lappend inputs $pin }
+    }
+    lappend gate_inputs $inputs
+  }
+  foreach corner $::env(CORNERS) {
+    foreach {delay name} {max setup min hold} {
+      set checked 0
+      set worst ""
+      foreach inputs $gate_inputs {
+        set paths [find_timing_paths -to $inputs -path_delay $delay -corner $corner]
+        if {[llength $paths] == 0} { continue }
+        incr checked
+        foreach path $paths {
+          set slack [get_property $path slack]
+          if {$worst eq "" || $slack < $worst} { set worst $slack }
+        }
+      }
+      puts $report "gating_${name}_checked_$corner $checked"
+      if {$worst ne ""} {
+        puts $report "gating_${name}_$corner [format %.1f $worst]"
+      }
+    }
+    report_checks -corner $corner -path_delay min_max -to [concat {*}$gate_inputs] \
+      -fields {fanout cap slew} > $::env(REPORTS_DIR)/signoff_gating_$corner.rpt
+  }
+}
+
 close $report
+
+# idle power at the slow corner (WC)
+# A gated unit names the input port of its gate's enable in PNR_CLOCK_ENABLE.
+# The clock runs, every other input is still and the reset is released. The
+# enable is held at 1 and then at 0, both as a constant for timing and as the
+# duty of the port for the activity that the power analysis propagates, since
+# that analysis takes no constant through the gate's latch.
+if {[info exists ::env(PNR_CLOCK_ENABLE)] && $::env(PNR_CLOCK_ENABLE) ne ""} {
+  set enable [get_ports $::env(PNR_CLOCK_ENABLE)]
+  set_power_activity -input -activity 0
+  if {[llength [get_ports -quiet rst_n]] > 0} {
+    set_case_analysis 1 [get_ports rst_n]
+    set_power_activity -input_ports [get_ports rst_n] -activity 0 -duty 1
+  }
+  foreach {state value} {open 1 closed 0} {
+    set_case_analysis $value $enable
+    set_power_activity -input_ports $enable -activity 0 -duty $value
+    report_power -corner WC -format json -digits 5 > $::env(REPORTS_DIR)/idle_power_$state.json
+    report_power -corner WC -digits 5 > $::env(REPORTS_DIR)/idle_power_$state.rpt
+    if {[llength $gates] > 0} {
+      report_power -corner WC -instances $gates -digits 5 >> $::env(REPORTS_DIR)/idle_power_$state.rpt
+    }
+  }
+}
