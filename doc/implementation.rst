@@ -235,9 +235,11 @@ mt_det_delay at its largest (14 bits by 7 stages, in mt_det_llr). Every
 other block is laid out at its shipped parameters, and no block was reduced.
 A block passes with every net routed, no violation in the router's DRC
 report, no negative setup or hold slack at the slow (WC) and fast (BC)
-corners, and the equivalence proof. Every block of the table passes but the
-two parents mt_dec and mt_det. ``scripts/pnr_report.py`` checks every
-block's reports and prints the table.
+corners, and the equivalence proof. ``scripts/pnr_report.py`` checks every
+block's reports and prints the table. The release list
+(``PNR_ALL_BLOCKS``) holds every unit of the table but the two parents
+mt_dec and mt_det, which ``make pnr-parents`` lays out and which do not
+pass.
 
 The decoder's own logic (the wiring of its four units and one OR of two
 stops) and the detector's own logic (its sequencer, the engines'
@@ -258,9 +260,9 @@ the units and land on their M7 pins. The equivalence proof compares the
 parent's routed netlist with its RTL, with the units as black boxes compared
 at their pins. A copy of the decoder's synthesized netlist with two nets
 swapped at the pins of a box failed that proof. A parent is laid out after
-its units, for example with
-``make pnr PNR_BLOCKS="mt_lseq mt_shf mt_cnu mt_synd mt_dec"``, and
-``scripts/pnr_report.py`` fails a unit that has left no abstract views.
+its units in the same build folder, by ``make pnr`` and then
+``make pnr-parents``, and ``scripts/pnr_report.py`` fails a unit that has
+left no abstract views.
 
 .. list-table::
    :header-rows: 1
