@@ -11,13 +11,14 @@ PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
 include tools/tools.mk
 
 MACRO_BLACKBOXES := rtl/common/mt_macro_blackboxes.v
+CLOCK_GATE_MODULE := mt_clk_gate
 LINT_WAIVERS := lint/waivers.vlt
 
 # shipped builds: the top once it exists, else every file list
 RTL_LISTS := $(if $(wildcard rtl/mt_top.f),rtl/mt_top.f,$(wildcard rtl/*.f))
 
 # tops of a file list that holds no design of its own name
-TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync
+TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync mt_clk_gate
 
 # memories of the design (WIDTHxDEPTH), checked in their macro tiling
 RAM_SP_SHAPES := 448x864 192x864 256x792 4352x12 64x576
@@ -31,6 +32,10 @@ BUILDS := $(foreach l,$(RTL_LISTS),$(foreach t,$(call list_tops,$(l)),\
 	$(call list_name,$(l))__$(t)__default__flops $(call list_name,$(l))__$(t)__default__macros)) \
 	$(foreach s,$(RAM_SP_SHAPES),mt_common__mt_ram_sp__$(s)__macros) \
 	$(foreach s,$(RAM_1R1W_SHAPES),mt_common__mt_ram_1r1w__$(s)__macros)
+
+# the clock gate on its own, in both views, also while the top holds it
+CLOCK_GATE_BUILDS := mt_common__mt_clk_gate__default__flops mt_common__mt_clk_gate__default__macros
+BUILDS += $(filter-out $(BUILDS),$(CLOCK_GATE_BUILDS))
 
 build_word = $(word $(2),$(subst __, ,$(1)))
 build_list = rtl/$(call build_word,$(1),1).f
@@ -66,7 +71,12 @@ sv_results = $(foreach s,$(SV_SIMULATORS),$(foreach t,$(1),$(foreach n,$(2),\
 UNIT_RESULTS := $(call sv_results,$(UNIT_TESTS),$(UNIT_SEEDS))
 TOP_RESULTS := $(call sv_results,$(TOP_TESTS),$(TOP_SEEDS))
 MODEL_RESULT := $(BUILD)/test/model.result
-TEST_RESULTS := $(MODEL_RESULT) $(UNIT_RESULTS) $(TOP_RESULTS) $(EXTRA_TEST_RESULTS)
+# Longest first: make -j starts jobs in this order, so the top-level runs, the
+# mutant rows and the other runners go ahead of the short single testbenches
+# instead of waiting for a free slot.
+FIRST_TEST_RESULTS := $(filter $(TOP_RESULT) $(MUTANT_RESULT),$(EXTRA_TEST_RESULTS))
+TEST_RESULTS := $(FIRST_TEST_RESULTS) $(filter-out $(FIRST_TEST_RESULTS),$(EXTRA_TEST_RESULTS)) \
+	$(MODEL_RESULT) $(UNIT_RESULTS) $(TOP_RESULTS)
 
 # the Verilator runs of the testbenches give the line and branch coverage
 COV_TESTS += $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(foreach n,$(if $(filter $(t),$(TOP_TESTS)),$(TOP_SEEDS),$(UNIT_SEEDS)),\
@@ -211,6 +221,7 @@ SYNTH_UNITS ?= mt_enc mt_sbuf mt_lseq mt_shf mt_cnu mt_synd mt_dec_queue mt_dec 
 	mt_sched mt_out mt_rec mt_top
 SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE := $(CELL_DONT_USE)
+SYNTH_PLACED_CELLS := $(CLOCK_GATE_CELL)
 SYNTH_SUMMARIES := $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/summary.tsv)
 
 # Every unit must leave a tenth of the 2,083 ps period to spare in a build for
@@ -219,7 +230,7 @@ SYNTH_HEADROOM_PS := 208
 
 # Where synthesis gives no headroom figure, the unit is synthesized a second
 # time at the period less the headroom, with the constraints otherwise as they
-# are, and that tight run must meet its clock in every figure.
+# are, and that tight run must meet its clock by the layout estimate.
 SYNTH_TIGHT_COLUMNS := headroom_by tight_wns_ps tight_wns_ideal_ps tight_tns_ideal_ps tight_port_to_port
 
 # one synthesis at a time
@@ -236,10 +247,11 @@ synth_block = rm -rf $(3) && mkdir -p $(3) && \
 		|| { tail -n 20 $(3)/synth.log; echo "synth: $(2) failed, see $(3)/synth.log"; exit 1; }; } && \
 	echo $$(( $$(date +%s) - start )) > $(3)/seconds
 
-# The slack by the layout estimate decides. The ideal-clock figure leaves wide
-# nets unbuffered and is kept for reference only, except in a tight run. The
-# headroom of a unit is the spare time that synthesis gives, or else the tight
-# run, whose slacks must all be positive.
+# The slack by the layout estimate decides, at the period and in a tight run
+# alike. The ideal-clock figures leave wide nets unbuffered, so they are kept in
+# the summary for reference and a miss on them is only noted, with its paths by
+# group in ideal_paths.txt. The headroom of a unit is the spare time that
+# synthesis gives, or else the estimate of the tight run.
 synth: $(SYNTH_SUMMARIES)
 	@{ echo "$(SYNTH_SUMMARY_COLUMNS) $(SYNTH_TIGHT_COLUMNS) minutes"; \
 		for u in $(SYNTH_UNITS); do \
@@ -251,9 +263,21 @@ synth: $(SYNTH_SUMMARIES)
 		| column -t > $(BUILD)/syn/worst_paths.txt
 	@{ echo "$(SYNTH_PATH_COLUMNS)"; cat $(wildcard $(foreach u,$(SYNTH_UNITS),$(BUILD)/syn/$(u)/tight/worst_paths.tsv)) \
 		/dev/null; } | column -t > $(BUILD)/syn/tight_paths.txt
+	@for u in $(SYNTH_UNITS); do \
+		for f in $(BUILD)/syn/$$u/ideal_paths.tsv $$([ ! -d $(BUILD)/syn/$$u/tight ] || echo $(BUILD)/syn/$$u/tight/ideal_paths.tsv); do \
+			[ -f $$f ] || { echo "synth: no ideal-clock path list $$f"; exit 1; }; \
+		done; \
+	done
+	@{ echo "run $(SYNTH_IDEAL_COLUMNS)"; \
+		for u in $(SYNTH_UNITS); do \
+			sed 's/^/period\t/' $(BUILD)/syn/$$u/ideal_paths.tsv; \
+			[ ! -d $(BUILD)/syn/$$u/tight ] || sed 's/^/tight\t/' $(BUILD)/syn/$$u/tight/ideal_paths.tsv; \
+		done; } | column -t > $(BUILD)/syn/ideal_paths.txt
 	@cat $(BUILD)/syn/summary.txt
 	@awk 'function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?$$/ } \
 		NR > 1 && NF != 16 { print "synth: " $$1 " has a summary of " NF " columns"; failed = 1; next } \
+		NR > 1 && !(number($$6) && number($$7) && number($$8) && $$9 ~ /^[0-9]+$$/) { \
+			print "synth: " $$1 " has an unparsed summary"; failed = 1; next } \
 		NR > 1 && $$6 < 0 { miss = -$$6; print "synth: " $$1 " misses the clock by " miss " ps"; failed = 1 } \
 		NR > 1 && $$9 > 0 { print "synth: " $$1 " has " $$9 " paths from an input to an output"; failed = 1 } \
 		NR > 1 && $$11 == "spare" && $$10 !~ /^[0-9]+$$/ { print "synth: " $$1 " has no headroom figure"; failed = 1; next } \
@@ -261,15 +285,20 @@ synth: $(SYNTH_SUMMARIES)
 			print "synth: " $$1 " has " $$10 " ps of headroom, under $(SYNTH_HEADROOM_PS) ps"; failed = 1 } \
 		NR > 1 && $$11 == "tight" && !(number($$12) && number($$13) && number($$14) && $$15 ~ /^[0-9]+$$/) { \
 			print "synth: " $$1 " has an unparsed tight run"; failed = 1; next } \
-		NR > 1 && $$11 == "tight" && ($$12 < 0 || $$13 < 0 || $$14 < 0) { \
-			print "synth: " $$1 " misses the period less $(SYNTH_HEADROOM_PS) ps, with a slack of " $$12 " ps by the estimate and " \
-				$$13 " ps (" $$14 " ps in all) by the ideal clock"; failed = 1 } \
+		NR > 1 && $$11 == "tight" && $$12 < 0 { \
+			print "synth: " $$1 " misses the period less $(SYNTH_HEADROOM_PS) ps by the estimate, with a slack of " $$12 " ps"; \
+			failed = 1 } \
+		NR > 1 && $$7 < 0 { \
+			print "synth: note, " $$1 " shows " $$7 " ps (" $$8 " ps in all) on the ideal clock at the period, not judged" } \
+		NR > 1 && $$11 == "tight" && $$13 < 0 { \
+			print "synth: note, " $$1 " shows " $$13 " ps (" $$14 " ps in all) on the ideal clock in the tight run, not judged" } \
 		NR > 1 && $$11 == "tight" && $$15 > 0 { \
 			print "synth: " $$1 " has " $$15 " paths from an input to an output in the tight run"; failed = 1 } \
 		NR > 1 && $$11 != "spare" && $$11 != "tight" { \
 			print "synth: " $$1 " has neither a headroom figure nor a tight run"; failed = 1 } \
 		END { exit failed }' $(BUILD)/syn/summary.txt
 	@echo "synth: $(words $(SYNTH_UNITS)) designs meet the clock with $(SYNTH_HEADROOM_PS) ps of headroom, see $(BUILD)/syn/worst_paths.txt"
+	@echo "synth: ideal-clock misses by group in $(BUILD)/syn/ideal_paths.txt"
 
 # A unit without a file list of its own is synthesized from its parent's.
 SYNTH_LIST_mt_lseq := rtl/mt_dec.f
@@ -381,15 +410,35 @@ $(BUILD)/pnr/%/layout.done: FORCE
 GLS_NETLIST ?= $(BUILD)/syn/mt_top/mt_top.v
 GLS_DIR ?= $(BUILD)/gls
 GLS_SEED ?= 1
-GLS_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_KIT_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_MACRO_MODELS := dv/tests/unit/common/macro_models.f
 
+# With zero-delay cells a register output and a gated clock change in the same
+# time step after a clock edge, in an order that the simulator chooses. The
+# netlist therefore reads a copy of the kit's sequential cells, made in the
+# build folder, whose flip-flops and latches drive their outputs after this
+# delay (in ns, the unit of the kit's models) and whose clock gates have none.
+GLS_CLOCK_TO_OUTPUT := 0.05
+GLS_KIT_SEQ_MODEL = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*SEQ_RVT*.v)
+GLS_SEQ_MODEL = $(GLS_DIR)/cells/$(notdir $(GLS_KIT_SEQ_MODEL))
+GLS_CELL_MODELS = $(filter-out $(GLS_KIT_SEQ_MODEL),$(GLS_KIT_MODELS)) $(GLS_SEQ_MODEL)
+
+# The netlist takes the kit's model of the gate cell, so the project's own,
+# written for simulators that read no kit primitives, is left out of the list.
+GLS_GATE_MODEL := dv/tests/unit/common/$(CLOCK_GATE_CELL).sv
+
 # $(call gls_files,file list,testbench)
-gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_CELL_MODELS))" \
+gls_files = test -n "$(filter %RVT_TT_201020.v,$(GLS_KIT_MODELS))" \
 		|| { echo "gls: no cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }; \
+	test "$(words $(GLS_KIT_SEQ_MODEL))" = 1 \
+		|| { echo "gls: not one sequential cell model in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }; \
+	mkdir -p $(dir $(GLS_SEQ_MODEL)); \
+	$(PYTHON) dv/tests/gls/cell_models.py --delay $(GLS_CLOCK_TO_OUTPUT) $(GLS_KIT_SEQ_MODEL) $(GLS_SEQ_MODEL); \
 	for model in $(GLS_CELL_MODELS); do test -f $$model || { echo "gls: no cell model $$model"; exit 1; }; done; \
+	grep -qxF '$(GLS_GATE_MODEL)' $(GLS_MACRO_MODELS) \
+		|| { echo "gls: $(GLS_MACRO_MODELS) has no line $(GLS_GATE_MODEL)"; exit 1; }; \
 	{ echo "+incdir+rtl/include"; echo "$(2)"; echo "$(GLS_NETLIST)"; \
-		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; echo "-f $(GLS_MACRO_MODELS)"; } > $(1)
+		for model in $(GLS_CELL_MODELS); do echo "$$model"; done; grep -vxF '$(GLS_GATE_MODEL)' $(GLS_MACRO_MODELS); } > $(1)
 
 .PHONY: gls-reset gls-test
 

@@ -15,7 +15,12 @@ SIM_ERROR_PATTERN = ^(ERROR|FATAL):
 
 # synthesis lint: $(call ELAB_RUN,file list,top,log)
 # Only the first --top gets the checks on built logic, so every top is a run of its own.
-ELAB_RUN = $(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1) > $(3) 2>&1
+# The clock gate of CLOCK_GATE_MODULE holds the one latch allowed. Every other
+# top keeps it as a black box and is read with latches barred, so a latch
+# anywhere else still fails. The gate's own build is read without the bar, and
+# its latch warning must then match its waiver in the elab waivers.
+elab_latch_options = $(if $(filter $(CLOCK_GATE_MODULE),$(1)),,--no-latches $(addprefix --blackbox ,$(CLOCK_GATE_MODULE)))
+ELAB_RUN = $(GATESYN) lint --top $(2) --rules chip $(call elab_latch_options,$(2)) -f $(1) > $(3) 2>&1
 
 # lines of a synthesis-lint log that are warnings, for the waiver check of elab
 ELAB_WARNING_PATTERN := ^Warning:
@@ -31,12 +36,13 @@ SYNTH_RUN = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(
 
 # synthesis with timing reports at the slow corner, by synth.tcl:
 # $(call SYNTH_TIMED_RUN,file list,top,sdc,folder,log,parameters,black boxes,box libraries),
-# with SYNTH_LIBS (macros last), the cell patterns of SYNTH_DONT_USE, parameters
+# with SYNTH_LIBS (macros last), the cell patterns of SYNTH_DONT_USE, the barred
+# cells of SYNTH_PLACED_CELLS that a source may place, parameters
 # of the top as name=value words, and modules kept as black boxes with the
 # Liberty files that time them. The folder gets the netlist
 # <top>.v, the stages for the equivalence check and the reports, among them
-# summary.tsv and worst_paths.tsv, whose columns SYNTH_SUMMARY_COLUMNS and
-# SYNTH_PATH_COLUMNS name.
+# summary.tsv, worst_paths.tsv and ideal_paths.tsv, whose columns
+# SYNTH_SUMMARY_COLUMNS, SYNTH_PATH_COLUMNS and SYNTH_IDEAL_COLUMNS name.
 SYNTH_SCRIPT := $(abspath tools/synth.tcl)
 SYNTH_EFFORT ?= medium
 # gatesyn sizes cells down to the clock, so a slack near zero is usual. The
@@ -44,7 +50,8 @@ SYNTH_EFFORT ?= medium
 # speed, or "-" where the clock is not loose.
 SYNTH_TIMED_RUN = $(GATESYN) $(SYNTH_SCRIPT) -top $(2) -f $(1) -sdc $(3) -out $(4) \
 	-threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) $(addprefix -lib ,$(SYNTH_LIBS)) \
-	$(addprefix -lib ,$(8)) $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') $(addprefix -param ,$(6)) \
+	$(addprefix -lib ,$(8)) $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') \
+	$(foreach c,$(SYNTH_PLACED_CELLS),-placed_cell '$(c)') $(addprefix -param ,$(6)) \
 	$(addprefix -blackbox ,$(7)) \
 	-define MT_USE_MACROS -reset rst_n > $(5) 2>&1 && \
 	spare=$$(sed -n 's/.*FLOW-041.*some \([0-9]*\) ps to spare.*/\1/p' $(5)) && \
@@ -52,6 +59,7 @@ SYNTH_TIMED_RUN = $(GATESYN) $(SYNTH_SCRIPT) -top $(2) -f $(1) -sdc $(3) -out $(
 SYNTH_SUMMARY_COLUMNS := unit cells registers macros area_um2 wns_ps wns_ideal_ps tns_ideal_ps port_to_port \
 	speed_spare_ps
 SYNTH_PATH_COLUMNS := unit slack_ps start end depth
+SYNTH_IDEAL_COLUMNS := unit slack_ps start end endpoints depth max_fanout wide_delay_ps
 
 # equivalence of a netlist with its reference: $(call EQCHECK_RUN,job file,log)
 EQCHECK_RUN = $(EQCHECK) --config $(1) > $(2) 2>&1

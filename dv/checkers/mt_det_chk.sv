@@ -29,7 +29,13 @@ module mt_det_chk (
     det_lwr_data,
     subwindow_done,
     writer_busy,
-    pass_param
+    pass_param,
+    engine_clocks_on,
+    engine_clock_en,
+    engine_empty,
+    detector_idle,
+    idle_next,
+    engine_input_valid
 );
 
   `include "mt_params.vh"
@@ -66,6 +72,12 @@ module mt_det_chk (
   input wire [NUM_ENGINES-1:0] subwindow_done;
   input wire writer_busy;
   input wire [DET_PARAM_W-1:0] pass_param;
+  input wire engine_clocks_on;
+  input wire [NUM_ENGINES-1:0] engine_clock_en;
+  input wire [NUM_ENGINES-1:0] engine_empty;
+  input wire detector_idle;
+  input wire idle_next;
+  input wire [NUM_ENGINES-1:0] engine_input_valid;
 
   logic go_transfer;
   logic done_transfer;
@@ -85,6 +97,10 @@ module mt_det_chk (
   logic [DET_PARAM_W-1:0] go_param_q;
   logic [COUNT_W-1:0] sample_open_q;
   logic [COUNT_W-1:0] llr_open_q;
+  logic out_of_reset_q;
+  logic idle_next_q;
+  logic clocks_on_q;
+  logic go_transfer_q;
 
   assign go_transfer   = sch_dgo_valid && !sch_dgo_stop;
   assign done_transfer = det_ddone_valid && !det_ddone_stop;
@@ -384,6 +400,65 @@ module mt_det_chk (
   c_killed_done :
   cover property (@(posedge clk) disable iff (!rst_n)
       done_transfer && det_ddone_data[DDONE_KILLED_LSB]);
+
+  // Engine clock gates. An enable in a cycle opens or closes the gate of its
+  // engine at the edge that ends the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+      idle_next_q <= 1'b0;
+      clocks_on_q <= 1'b0;
+      go_transfer_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      idle_next_q <= idle_next;
+      clocks_on_q <= engine_clocks_on;
+      go_transfer_q <= go_transfer;
+    end
+  end
+
+  a_idle_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> detector_idle == idle_next_q)
+  else $error("%m: detector idle %b, one cycle after idle_next %b", detector_idle, idle_next_q);
+
+  // the engines' empty_next leaves their inputs out, which holds only because
+  // an input is issued in the run state alone
+  a_issue_not_idle_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (|engine_input_valid) |-> !idle_next)
+  else $error("%m: engine input issued with the sequencer idle after the edge");
+
+  a_gate_open_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n) go_transfer_q |-> engine_clock_en == '1)
+  else $error("%m: gates %b closed at the first edge after the go", ~engine_clock_en);
+
+  // from the go until the detector is idle again and the engine has drained,
+  // also after a kill
+  a_gate_open_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (engine_clock_en | ({NUM_ENGINES{detector_idle}} & engine_empty)) == '1)
+  else
+    $error(
+        "%m: gates %b closed, detector idle %b, engines empty %b",
+        ~engine_clock_en,
+        detector_idle,
+        engine_empty
+    );
+
+  a_gate_closed_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q && !clocks_on_q && detector_idle |-> (engine_clock_en & engine_empty) == '0)
+  else
+    $error(
+        "%m: gates %b open with the detector idle and the engines empty",
+        engine_clock_en & engine_empty
+    );
+
+  // the first gated edge loads the pass parameters before any input arrives
+  a_input_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_input_valid != '0 |-> !go_transfer && !go_transfer_q)
+  else $error("%m: engine input valid less than two edges after the go");
 
 endmodule
 

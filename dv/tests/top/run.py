@@ -17,14 +17,14 @@ ROOT = HERE.parents[2]
 sys.path[:0] = [str(HERE), str(ROOT / "dv" / "model")]
 TOP = "mt_top"
 # test modules, each a group of pyuvm tests
-TEST_MODULES = ("test_top", "test_readers", "test_rules")
+TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating")
 
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate"}
 
 # The longest tests of the CI set start first, so that they do not start last
 # and hold up the whole set. A run's own times, when there are any, order it.
-SLOW_FIRST = ["ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "RecoveryTwoWindows", "SlotsFullInput",
+SLOW_FIRST = ["GateKillStates", "GateKillNextGo", "ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "RecoveryTwoWindows", "SlotsFullInput",
               "FirstPassConvergence", "AbortDecoding", "MixedStatuses", "Framing"]
 
 
@@ -60,6 +60,10 @@ def verilator_build(args, build_dir):
         "--assert", "--x-initial", "unique", "--x-assign", "unique",
         "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-O3", "--build-jobs", str(args.jobs), "-j", str(args.jobs),
+        # By default the C++ files are joined into one group a build job, and the last
+        # groups of 20 to 40 MB then compile alone for minutes. Groups of a few MB keep
+        # every job busy to the end.
+        "--output-groups", str(4 * args.jobs),
         f"+incdir+{ROOT / 'rtl' / 'include'}", "-f", str(filelist), *checkers, str(verilator_cpp),
     ]
     if args.opt:

@@ -31,16 +31,17 @@ def main():
     # give undefined read data wherever the platform promises none.
     sources = []
     defines = {}
-    for line in (ROOT / "dv" / "tests" / "unit" / "common" / "macro_models.f").read_text().split():
-        if line.startswith("+define+"):
-            defines[line[len("+define+"):]] = 1
-        else:
-            sources.append(ROOT / line)
+    for models in ("macro_models.f",):
+        for line in (ROOT / "dv" / "tests" / "unit" / "common" / models).read_text().split():
+            if line.startswith("+define+"):
+                defines[line[len("+define+"):]] = 1
+            else:
+                sources.append(ROOT / line)
     sources += [ROOT / line for line in (ROOT / "rtl" / "mt_det.f").read_text().split()
                 if not line.startswith("+")]
     sources += [ROOT / "dv" / "checkers" / name for name in (
         "mt_chan_chk.sv", "mt_eb_chk.sv", "mt_eb_bind.sv", "mt_det_chk.sv", "mt_det_engine_chk.sv",
-        "mt_det_bind.sv")]
+        "mt_det_fetch_chk.sv", "mt_det_bind.sv")]
     sources.append(HERE / "tb_mt_det.sv")
 
     runner = TopPublicVerilator()
