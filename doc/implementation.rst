@@ -314,12 +314,12 @@ left no abstract views.
      - passes
      - 9df6659
    * - mt_reg
-     - 13,805
+     - 14,036
      - 0
-     - +216.1 / +660.5
-     - +61.2 / +19.0
+     - +140.9 / +537.4
+     - +71.6 / +27.0
      - passes
-     - d0e7e75
+     - 2d189ff
    * - mt_sched
      - 12,602
      - 0
@@ -335,19 +335,19 @@ left no abstract views.
      - passes
      - dd58272
    * - mt_sbuf
-     - 112,848
+     - 112,477
      - 236
-     - +7.0 / +771.0
-     - +47.5 / +17.4
+     - +2.3 / +774.0
+     - +61.1 / +19.3
      - passes
-     - 0dd326b
+     - ec514fa
    * - mt_lseq
-     - 109,370
+     - 108,460
      - 0
-     - +105.1 / +814.7
-     - +44.1 / +12.6
+     - +136.3 / +851.1
+     - +42.1 / +12.2
      - passes
-     - 03439ad
+     - ec514fa
    * - mt_cnu
      - 174,327
      - 36
@@ -377,19 +377,19 @@ left no abstract views.
      - passes
      - 252a7a4
    * - mt_det_engine
-     - 169,401
+     - 170,957
      - 5
-     - +630.8 / +1,091.3
-     - +37.5 / +4.0
+     - +617.5 / +990.9
+     - +27.3 / +7.1
      - passes
-     - a3d8eca
+     - 892ce4f
    * - mt_det_fetch
-     - 21,263
+     - 21,250
      - 0
-     - +267.3 / +563.5
-     - +25.9 / +13.6
+     - +300.1 / +580.1
+     - +37.2 / +17.9
      - passes
-     - 9df6659
+     - 2d189ff
    * - mt_det_write
      - 35,510
      - 0
@@ -398,12 +398,12 @@ left no abstract views.
      - passes
      - cf83ff1
    * - mt_det_llr
-     - 7,588
+     - 7,603
      - 0
-     - +353.0 / +909.8
-     - +49.0 / +12.2
+     - +366.6 / +725.9
+     - +41.1 / +9.9
      - passes
-     - c2bc741
+     - 2d189ff
    * - mt_det_delay
      - 197
      - 0
@@ -426,12 +426,22 @@ left no abstract views.
      - fails
      - a3d8eca
 
-The detector's RTL changed after some of its layouts. mt_det_engine and
-mt_det ran at a3d8eca, which holds the copies of the output scale, the
-predictor sets and the restart selects and the new ACS, but not the copies
-of the distance shifts in each branch metric unit (f9f3902). mt_det_fetch
-ran at cf83ff1, before its next access was looked up ahead (2d418ee). Neither
-unit was laid out again at 2d418ee.
+The detector's units were laid out again for the RTL of 892ce4f, which
+puts each engine behind its own clock gate. mt_det_engine ran at 892ce4f,
+with its clock gate, its empty flags and the copies of the distance shifts
+of f9f3902. mt_det_llr, which now tells the engine whether its pipeline is
+busy, mt_det_fetch, whose next access is looked up ahead since 2d418ee, and
+mt_reg, which holds the new CLOCK_CTRL register, ran at 2d189ff, and mt_sbuf
+and mt_lseq, changed for synthesis timing, at ec514fa. The RTL of each of
+these units is the same at 892ce4f as at the commit that it ran at, and
+so is that of the current tree, whose mt_det_engine differs from 892ce4f's
+in one comment.
+mt_det_write and mt_det_delay were not laid out again. Their modules are
+unchanged since cf83ff1, they read none of the definitions changed since
+then (the second reader's fields), and the largest delay line is still 14
+bits by 7 stages. The other blocks use the elastic buffer, whose new
+eager-load option only mt_det sets, so their logic is unchanged from the
+commit named.
 
 mt_dec and mt_det do not pass. Their figures are from ``make pnr`` runs
 that were stopped before sign-off, at the step named in the table. In mt_dec
@@ -505,24 +515,93 @@ settings of one block are kept in ``syn/blocks/<block>.mk``:
   are port buffers.
 - mt_det places its 16 engines with the macro placer, with a halo of 10 um.
 
-The slow-corner setup slack of mt_sbuf (+7.0 ps) and mt_cnu (+6.7 ps) is
-thin, so a change of their netlists can turn it negative. The units of the
-two parents were laid out again with their M7 supply straps, which took
-routing tracks from M7 and the slow-corner setup slack of mt_shf from +99.7
-to +19.6 ps and that of mt_lseq from +138.8 to +105.1 ps. mt_lseq, mt_cnu
-and mt_synd ran on 03439ad with the flow settings of c40b4ac, which changed
-no RTL. mt_det_engine ran on a3d8eca, with the shortened scaling, predictor
-and ACS logic of that commit as well as the M7 straps, and its slow-corner
-setup slack went from +404.5 to +630.8 ps. mt_det_llr, which that commit changed, was laid out again on c2bc741. The RTL
-of every other block is unchanged from the commit named to the current tree.
-mt_enc and mt_out were not laid out again, because neither their RTL nor the
-definitions they use changed. Synthesized alone, mt_det_fetch has 200 paths
-from an input to an output and mt_det_write 4, which inside mt_det end in
-elastic buffers, so mt_det has none. On two threads, mt_synd took 4.0
-minutes with a peak of 0.4 GB, mt_det_engine 18.4 minutes and 2.8 GB,
-mt_lseq 30.7 minutes and 2.2 GB, mt_shf 35.3 minutes and 4.1 GB and mt_cnu
-40.6 minutes and 3.6 GB, each with its abstract views. Every other block
-took 1 to 31 minutes.
+The slow-corner setup slack of mt_sbuf (+2.3 ps) and mt_cnu (+6.7 ps) is
+thin, so a change of their netlists can turn it negative. The worst path of
+mt_sbuf at ec514fa runs from the decoder's LLR write data to the new clash
+table of its LLR array. At 0dd326b, before that table, mt_sbuf had +7.0 ps.
+The units of the two parents were laid out again with their M7 supply
+straps, which took routing tracks from M7 and the slow-corner setup slack of
+mt_shf from +99.7 to +19.6 ps and that of mt_lseq from +138.8 to +105.1 ps.
+mt_lseq ran again at ec514fa, whose read unit looks up its circulant column
+a cycle ahead, and reached +136.3 ps. mt_cnu and mt_synd ran on 03439ad with
+the flow settings of c40b4ac, which changed no RTL. The RTL of every block
+is unchanged from the commit named to the current tree. mt_enc and mt_out
+were not laid out again, because neither their RTL nor the definitions they
+use changed. Synthesized alone, mt_det_fetch has 200 paths from an input to
+an output and mt_det_write 4, which inside mt_det end in elastic buffers, so
+mt_det has none. On two threads, mt_synd took 4.0 minutes with a peak of 0.4
+GB, mt_shf 35.3 minutes and 4.1 GB and mt_cnu 40.6 minutes and 3.6 GB, each
+with its abstract views, and every block not named here 1 to 31 minutes. The
+runs at ec514fa, 2d189ff and 892ce4f shared the machine with other jobs: on
+two threads mt_sbuf took 83.9 minutes and mt_lseq 73.0 (30.7 at 03439ad),
+and mt_det_engine took 38.5 minutes on three.
+
+Clock gate of the engine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+mt_det_engine holds one integrated clock gate at its clock input
+(ICGx1_ASAP7_75t_R, which mt_clk_gate places in the builds with macros), and
+every register and macro of the engine runs on the gate's output. The
+gate's enable is the input clock_en, driven by the engine's own enable
+register in mt_det. The floorplan step marks every clock gate as fixed
+(``syn/clock_gate_keep.tcl``), so that no later step resizes, copies or
+rebuilds it. The clock tree is therefore built from the gate's output, the
+gated clock is clk through the gate with no clock of its own, and the
+routed netlist holds the same gate cell as the RTL, which the equivalence
+proof compares as a cell. The constraints give clock_en the budget of a
+register and its wire, as for a data input. Its checks are at the gate,
+ahead of the tree, so unlike the data inputs it gains none of the tree's
+insertion delay.
+
+The sign-off (``syn/signoff.tcl``) reports the setup and hold checks of the
+enable of every clock gate at both corners, in ``signoff_gating_WC.rpt``
+and ``signoff_gating_BC.rpt``. ``syn/blocks.mk`` names the enable port of
+each gated unit (``PNR_CLOCK_ENABLE_<unit>``), and ``scripts/pnr_report.py``
+fails such a unit without a gate, with a gate that lacks either check at
+either corner, with a negative slack on one, or without its idle power
+figures, and it fails any other unit whose gates lack their checks. The
+report prints the figures in a second table.
+
+The idle power is taken from the power analysis of the routed engine at WC
+on its extracted wires. The clock runs at 480 MHz, every other input holds
+still, rst_n is released, and clock_en is held at 1 (gate open) or at 0
+(gate closed). The enable is held both as a constant for timing and as the
+duty of the port, because the power analysis propagates the duty through
+the gate's latch but not the constant. The report fails the unit unless
+the power with the gate closed is below that with it open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mt_det_engine at 892ce4f
+     - WC
+     - BC
+   * - setup slack of the gate's enable (ps)
+     - +1,344.0
+     - +1,380.9
+   * - hold slack of the gate's enable (ps)
+     - +27.3
+     - +19.6
+   * - idle power, gate open (clock running)
+     - 34.87 mW
+     - not taken
+   * - idle power, gate closed
+     - 0.95 mW
+     - not taken
+
+With the gate open, the registers take 14.35 mW, the register
+files 13.56 mW and the clock tree with the gate 6.78 mW, with 0.93 mW of
+leakage in all. With the gate closed, the 0.95 mW is leakage but for the
+0.15 uW of the gate's own clock pin. For the 16 engines of the detector
+this is 558 mW against 15.2 mW while the detector idles.
+
+The enable's hold check is the worst hold check of the engine at WC. The
+worst setup path at WC (+617.5 ps) runs from the register
+backward_valid_q to the output empty_next, which gives the state of the
+engine's valid bits after the coming edge and so is combinational from the
+engine's registers. Synthesized alone, the engine has no path from an input
+to an output. mt_det_llr has one, from in_valid to busy_next, and inside the
+engine in_valid comes from a register.
 
 Gate-level simulation
 ---------------------
