@@ -212,7 +212,7 @@ include syn/macros.mk
 include syn/blocks.mk
 
 SYNTH_SDC := syn/constraints.sdc
-SYNTH_UNITS ?= mt_enc mt_sbuf mt_lseq mt_shf mt_cnu mt_synd mt_dec_queue mt_dec mt_det mt_reg \
+SYNTH_UNITS ?= mt_enc mt_sbuf mt_lseq mt_shf mt_cnu mt_synd mt_dec_queue mt_dec mt_det_engine mt_det mt_reg \
 	mt_sched mt_out mt_rec mt_top
 SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE := $(CELL_DONT_USE)
@@ -301,6 +301,7 @@ SYNTH_LIST_mt_shf := rtl/mt_dec.f
 SYNTH_LIST_mt_cnu := rtl/mt_dec.f
 SYNTH_LIST_mt_synd := rtl/mt_dec.f
 SYNTH_LIST_mt_dec_queue := rtl/mt_dec.f
+SYNTH_LIST_mt_det_engine := rtl/mt_det.f
 synth_list = $(or $(SYNTH_LIST_$(1)),rtl/$(1).f)
 
 # $(call synth_tight_sdc,file): SYNTH_SDC with the period of its clock less the
