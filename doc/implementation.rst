@@ -39,9 +39,13 @@ measuring the headroom in its column ``headroom_by``,
 worst paths by the estimate at 2,083 ps and in the tight runs, and
 ``build/syn/ideal_paths.txt`` groups the ideal-clock misses of every run.
 
-The units below were synthesized by ``make synth`` at f61bbbc. mt_sbuf,
-mt_lseq, mt_det, mt_reg and mt_top were not synthesized at that commit.
-mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
+The units below were synthesized by ``make synth`` at 8560456, one unit at a
+time. mt_det_engine is synthesized on its own from the detector's file list,
+because each of the 16 engines sits behind its own clock gate and must meet
+the headroom rule by itself. The netlists hold the platform's integrated clock
+gate ``ICGx1_ASAP7_75t_R`` where the clock-gate wrapper places it
+(``placed_cells.rpt``): once in mt_det_engine and 16 times in mt_det and in
+mt_top. No unit holds any other barred cell.
 
 .. list-table::
    :header-rows: 1
@@ -63,7 +67,25 @@ mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
      - +40.1 / 0
      - 891
      - spare
-     - 0.2
+     - 0.1
+   * - mt_sbuf
+     - 112,477
+     - 29,660
+     - 236
+     - +145.0
+     - -147.0 / -18,947.0
+     - 944
+     - spare
+     - 1.1
+   * - mt_lseq
+     - 108,460
+     - 22,943
+     - 0
+     - +4.9
+     - -9.7 / -12.9
+     - 920
+     - spare
+     - 1.5
    * - mt_shf
      - 46,769
      - 7,441
@@ -72,7 +94,7 @@ mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
      - -27.0 / -217.5
      - 960
      - spare
-     - 0.4
+     - 0.2
    * - mt_cnu
      - 174,327
      - 37,914
@@ -81,7 +103,7 @@ mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
      - -256.6 / -297,908.2
      - 855
      - spare
-     - 1.4
+     - 0.6
    * - mt_synd
      - 5,942
      - 748
@@ -90,7 +112,7 @@ mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
      - +442.7 / 0
      - 1,035
      - spare
-     - 0.1
+     - 0.0
    * - mt_dec_queue
      - 128
      - 36
@@ -101,14 +123,41 @@ mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
      - spare
      - 0.0
    * - mt_dec
-     - 297,720
-     - 57,430
+     - 299,885
+     - 57,446
      - 133
-     - +9.4
-     - -333.5 / -165,280.5
+     - +2.4
+     - -333.5 / -149,427.4
      - 945
      - spare
-     - 2.9
+     - 3.5
+   * - mt_det_engine
+     - 170,957
+     - 34,421
+     - 5
+     - +9.0
+     - +348.5 / 0
+     - at least 208
+     - tight run
+     - 1.9
+   * - mt_det
+     - 2,801,338
+     - 561,354
+     - 80
+     - +4.8
+     - +114.6 / 0
+     - at least 208
+     - tight run
+     - 26.2
+   * - mt_reg
+     - 14,036
+     - 3,338
+     - 0
+     - +34.7
+     - -99.2 / -498.1
+     - 567
+     - spare
+     - 0.1
    * - mt_sched
      - 12,602
      - 3,213
@@ -135,13 +184,60 @@ mt_dec contains mt_lseq, so its row holds for the mt_lseq of f61bbbc only.
      - +30.7 / 0
      - 955
      - spare
-     - 0.2
+     - 0.1
+   * - mt_top
+     - 3,278,547
+     - 663,616
+     - 459
+     - +50.0
+     - -339.9 / -162,825.6
+     - at least 208
+     - tight run
+     - 27.1
 
-Every unit of the table meets 2,083 ps by the estimate and has more than
-four times the 208 ps that the rule asks, so none needed a tight run.
-``make synth SYNTH_UNITS="mt_enc mt_shf mt_cnu mt_synd mt_dec_queue mt_dec
-mt_sched mt_out mt_rec"`` passes at f61bbbc after 5.3 minutes of synthesis,
-with a peak of 2.4 GB (mt_dec).
+mt_det_engine, mt_det and mt_top give no spare-time figure, so each was
+synthesized again at 1,875 ps. The tight runs give the following, with the
+worst slack by the layout estimate and the ideal-clock figures at 1,875 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst slack (ps)
+     - ideal-clock worst / total slack (ps)
+     - paths from an input to an output
+     - minutes
+   * - mt_det_engine
+     - 171,096
+     - +5.1
+     - +115.5 / 0
+     - 0
+     - 1.0
+   * - mt_det
+     - 2,806,746
+     - +9.7
+     - +118.2 / 0
+     - 0
+     - 13.1
+   * - mt_top
+     - 3,295,761
+     - +11.8
+     - -547.9 / -365,455.8
+     - 0
+     - 12.5
+
+Every design meets 2,083 ps by the estimate and has no path from an input
+to an output. The twelve units with a spare-time figure have 567 ps
+(mt_reg) to 1,192 ps, and the three tight runs meet 1,875 ps by the
+estimate, so every design keeps the 208 ps of headroom. ``make synth`` of
+the default list (``SYNTH_UNITS`` of the Makefile, with mt_det_engine)
+passes at 8560456, whose RTL is that of 892ce4f. Each unit ran in a make
+call of its own (``make synth SYNTH_UNITS=<unit>``), and the call over the
+default list judged those results without running them again (``make -o``
+with each unit's ``summary.tsv``). The synthesis took 62.7
+minutes, 26.2 of them for mt_det and 27.1 for mt_top, with a peak of 11.7 GB
+for mt_det and 14.0 GB for the tight run of mt_top.
 
 The detector was reworked for the synthesis timing without a change of
 latency or of any LLR bit (``make test-det``). Each LLR unit keeps its own copies of the
@@ -155,7 +251,7 @@ sign, which synthesis otherwise builds as a ripple chain. mt_det_fetch looks
 up its next access as its count moves. The copies in the distance units carry
 no keep attribute. With it, synthesis of mt_det grew past 16.9 GB and was
 stopped for lack of memory on the 23 GB machine, where it otherwise peaks at
-11.5 GB.
+11.7 GB.
 
 The decoder's elastic channels cost 5,000 registers over release 1.0, most
 of them the buffer of the finalized check state and of the shift commands.
@@ -166,13 +262,18 @@ synthesized alone the stops are ports and the entries stay.
 Ideal-clock misses
 ~~~~~~~~~~~~~~~~~~
 
-Four of these units miss 2,083 ps on the ideal clock. The table gives each
-group of ``build/syn/ideal_paths.txt`` with its worst path, named by start and
-end with the bit indexes left out, the number of endpoints and the cells
-after the start register or input. A group counts as a wide net where the
-stages that drive 16 pins or more take longer than the miss, so that the path
-can meet once layout has buffered them, and as logic depth where it misses even
-without those stages. Groups of one start and cause are given together.
+Eight of the fifteen designs miss 2,083 ps on the ideal clock: mt_sbuf,
+mt_lseq, mt_shf, mt_cnu, mt_dec, mt_reg, mt_sched and mt_top. mt_det and
+mt_det_engine meet it with 114.6 ps and 348.5 ps to spare, and mt_enc,
+mt_synd, mt_dec_queue, mt_out and mt_rec with 30.7 ps or more. The table
+gives each group of ``build/syn/ideal_paths.txt`` at 2,083 ps with its worst
+path, named by start and end with the bit indexes
+left out, the number of endpoints and the cells after the start register or
+input. A group counts as a wide net where the stages that drive 16 pins or
+more take longer than the miss, so that the path can meet once layout has
+buffered them, and as logic depth where it misses even without those stages.
+Groups of one start and cause are given together. A path that starts at an
+input is timed from the input budget of 625 ps.
 
 .. list-table::
    :header-rows: 1
@@ -184,22 +285,43 @@ without those stages. Groups of one start and cause are given together.
      - endpoints
      - cells
      - cause
-   * - mt_dec
-     - -333.5
-     - ``u_lseq.u_wr.post_waddr_q``
-     - ``waddr_in`` of the 64 macros of ``u_shf.u_post``
-     - 448
-     - 1
-     - wide net, one inverter drives each address bit to 64 macro pins
-       (2,234 ps)
-   * - mt_dec
-     - -176.7
-     - ``u_lseq.u_rd.rd_k_q``
-     - ``rd_iter_q``, ``rd_layer_q``, ``rd_pos_q``, ``rd_k_q``,
-       ``pending_q``, ``rd_done_q`` and ``s1_shift_q`` of ``u_lseq.u_rd``
-     - 154
-     - 27
-     - wide nets, five stages of 19 to 33 pins take 980 ps
+   * - mt_sbuf
+     - -147.0
+     - ``u_in.u_queue.read_ptr_q``
+     - the data of ``u_in.u_sev_eb``
+     - 385
+     - 8
+     - wide net, each queue-head bit drives the sample macro write data
+       and both entries of the event buffer (36 pins), three stages of
+       28 to 435 pins take 1,362 ps
+   * - mt_sbuf
+     - -93.9
+     - input ``det_lrd_req_data``
+     - ``clash_q`` of ``u_llr``
+     - 2
+     - 19
+     - wide net, one stage of 24 pins takes 203 ps
+   * - mt_sbuf
+     - -68.0
+     - input ``dec_lwr_data``
+     - ``clash_q`` of ``u_llr``
+     - 7
+     - 15
+     - wide nets, two stages of 20 and 25 pins take 274 ps
+   * - mt_lseq
+     - -9.7
+     - ``u_rd.st_col_q``
+     - the data of the first stage of ``u_ul.u_lwr_queue``
+     - 2
+     - 32
+     - wide nets, three stages of 31 to 66 pins take 472 ps
+   * - mt_shf
+     - -27.0
+     - input ``seq_shift_data``
+     - ``s3_post_q``
+     - 23
+     - 16
+     - wide nets, five stages of 21 to 59 pins take 709 ps
    * - mt_cnu
      - -256.6
      - input ``seq_write_data``
@@ -217,17 +339,40 @@ without those stages. Groups of one start and cause are given together.
    * - mt_cnu
      - -203.3
      - ``s5_pos_q``
-     - ``final_state_q``, ``run_state_q`` and the data of ``u_state_eb``
+     - ``final_state_q``, ``run_state_q`` and the data of
+       ``u_state_eb``
      - 225
      - 7
      - wide nets, two stages of 29 and 37 pins take 1,577 ps
-   * - mt_shf
-     - -27.0
-     - input ``seq_shift_data``
-     - ``s3_post_q``
-     - 23
-     - 16
-     - wide nets, five stages of 21 to 59 pins take 709 ps
+   * - mt_dec
+     - -333.5
+     - ``u_lseq.u_wr.post_waddr_q``
+     - ``waddr_in`` of the 64 macros of ``u_shf.u_post``
+     - 448
+     - 1
+     - wide net, one inverter drives each of the 7 low address bits to
+       64 macro pins (2,234 ps)
+   * - mt_reg
+     - -99.2
+     - input ``sch_lkp_data``
+     - ``u_rec.counter_q``
+     - 5
+     - 27
+     - wide nets, two stages of 18 and 20 pins take 244 ps
+   * - mt_reg
+     - -76.9
+     - input ``out_rec_valid``
+     - ``u_rec.counter_q``
+     - 5
+     - 25
+     - wide nets, two stages of 16 and 19 pins take 120 ps
+   * - mt_reg
+     - -21.3
+     - input ``out_rec_data``
+     - ``u_rec.counter_q``
+     - 4
+     - 35
+     - wide net, one stage of 19 pins takes 96 ps
    * - mt_sched
      - -7.6
      - input ``reg_cmd_data``
@@ -235,14 +380,96 @@ without those stages. Groups of one start and cause are given together.
      - 3
      - 21
      - wide nets, three stages of 21 to 24 pins take 505 ps
+   * - mt_top
+     - -339.9
+     - ``u_dec.u_lseq.u_wr.post_waddr_q``
+     - ``waddr_in`` of the 64 macros of ``u_dec.u_shf.u_post``
+     - 448
+     - 1
+     - wide net, as in mt_dec (2,241 ps)
+   * - mt_top
+     - -186.8
+     - input ``paddr``
+     - ``u_reg.prdata``
+     - 9
+     - 20
+     - wide nets, four stages of 20 to 27 pins take 486 ps
+   * - mt_top
+     - -146.6
+     - ``u_dec.u_lseq.u_rd.rd_k_q``
+     - ``u_dec.u_lseq.u_rd.rd_next_col_q``
+     - 8
+     - 15
+     - wide nets, five stages of 26 to 79 pins take 1,456 ps
+   * - mt_top
+     - -139.7
+     - ``u_sbuf.u_in.u_queue.read_ptr_q``
+     - the data of ``u_sbuf.u_in.u_sev_eb``
+     - 135
+     - 8
+     - wide net, as in mt_sbuf, three stages of 35 to 237 pins take
+       1,379 ps
+   * - mt_top
+     - -0.6
+     - input ``pwdata``
+     - ``u_reg.write_kind_q``
+     - 1
+     - 13
+     - wide nets, four stages of 17 to 55 pins take 831 ps
 
-The logic-depth group of mt_cnu forms q from the posterior and the old check
-message in the cycle in which the check tag arrives: the slot select of the old
-state, the position compare, the offset subtract, the sign, the subtraction
-from the posterior through a ripple carry of seven full adders, and the
-saturation. mt_cnu synthesized alone gives that path the input budget of
-625 ps. In mt_dec synthesized whole the same logic starts at the register of
-``u_lseq.u_rd.u_check_eb`` and meets the ideal clock with 148.0 ps to spare.
+Every group but one is a wide net, and none of them was changed in the RTL.
+The one logic-depth group is in mt_cnu synthesized alone. It forms q from the
+posterior and the old check message in the cycle in which the check tag
+arrives: the slot select of the old state, the position compare, the offset
+subtract, the sign, the subtraction from the posterior through a ripple carry
+of seven full adders, and the saturation. mt_cnu synthesized alone gives that
+path the input budget of 625 ps. In mt_dec synthesized whole the same logic
+starts at the register of ``u_lseq.u_rd.u_check_eb`` and meets the ideal clock
+with 81.3 ps to spare, and in mt_top none of its endpoints misses. It was not
+changed.
+
+The groups of mt_sbuf that end at the clash table and those of mt_reg that
+end at the record counters start at inputs, behind the input budget, and are
+15 to 35 cells deep. In mt_top none of those endpoints misses. In mt_top the register block's ``paddr`` and
+``pwdata`` are ports of the full design and keep their input budget. The
+group of ``rd_next_col_q``, the register of the circulant column looked up one
+cycle ahead, misses in mt_top only. In mt_dec synthesized whole it meets.
+
+Earlier synthesis runs of the RTL showed the following misses, which the RTL
+now avoids. None of them appears in the runs above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - path
+     - cause
+     - change
+   * - mt_det
+     - request valid of the load-request buffers ``u_srd_eb`` and
+       ``u_lrd_eb``, from the kill input and the bank and block arithmetic
+       of the fetch, to the load enable of about 100 data bits
+     - logic depth
+     - the buffers load whenever an entry is free (``EAGER_LOAD`` of mt_eb)
+   * - mt_reg
+     - ``pwdata`` to ``prdata``, through the access error, which included
+       the push, RELEASE and RECOVER rejects that look up the written tag
+     - logic depth
+     - the read data is decided without the write rejects
+   * - mt_dec (mt_lseq)
+     - reader count of ``u_lseq.u_rd``, from the circulant table lookup
+       through the 144:1 pending select and the read issue to the counter
+       (-176.7 ps and 27 cells at f61bbbc, where the rule above counted it
+       as wide nets, because its stages of 19 to 33 pins took 980 ps)
+     - logic depth
+     - the circulant column is looked up one cycle ahead
+       (``rd_next_col_q``)
+   * - mt_sbuf
+     - the head bank addresses of the detector compared with every older
+       decoder entry, ending in the LLR macro addresses
+     - logic depth ending in a wide net
+     - the compare is kept in a clash table. Each address net drives 21
+       macros and is left to layout, and none of them misses now
 
 Layout
 ------
@@ -530,16 +757,18 @@ unknown values, with the platform's cell models and the macro simulation
 models. Every flip-flop and latch drives its output 50 ps after its clock, and
 no other cell has a delay. The delay is put into a copy of the platform's
 sequential cell models that each run makes in its build folder, and the clock
-gates of that copy keep a zero-delay output. A register output therefore
-changes only after the gated clock edges that the same clock edge produces,
-whatever order the simulator picks within a time step. The figures
-below come from the netlist of the RTL at d0e7e75 (3,218,769 cells), which
-has no clock gates, simulated before the delay was added.
+gates of that copy, the integrated clock gate of the engines among them, keep
+a zero-delay output. A register output therefore changes only after the gated
+clock edges that the same clock edge produces, whatever order the simulator
+picks within a time step. The figures below come from the netlist that
+``make synth`` wrote of the RTL at 8560456 (3,278,547 cells, 16 of them the
+integrated clock gate of the engines), simulated with that delay.
 
 ``make gls-reset`` checks that ``s_axis_tready``, ``m_axis_tvalid``,
 ``m_axis_tlast``, ``m_axis_tuser``, ``pready``, ``pslverr``, ``irq``,
 ``s_axis_enc_tready``, ``m_axis_enc_tvalid`` and ``m_axis_enc_tlast`` are
-known two cycles after reset and for 64 idle cycles after that. It passed.
+known two cycles after reset and for 64 idle cycles after that. It passed in
+26 s with a peak of 4.2 GB.
 
 ``make gls-test`` runs ``dv/tests/gls/tb_gls_test.sv`` on the netlist. The
 testbench reads ID, loads and applies a parameter set and reads it back,
@@ -548,5 +777,7 @@ joint mode after both parameter blocks of the normal set are written, read
 back and applied. It checks the three 264-beat packets beat by beat, then
 the status, interrupt, counter and record registers, against values that the
 model writes before the run. Any unknown bit on a compared output fails the
-test. It passed with seed 1 in 18.8 minutes (22,380 cycles) with a peak of
-5.3 GB.
+test. It passed with seed 1 in 4.4 minutes and with seed 2
+(``GLS_SEED=2``) in 4.3 minutes, each in 22,380 cycles with 46 register
+reads and a peak of 8.1 GB. The times include the model's writing of the
+vectors.
