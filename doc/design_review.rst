@@ -250,7 +250,7 @@ These cases concern the clock gates of the idle detector engines.
        model of the gate cell.
      - make gls-test and make gls-reset with the gate cells, the clock-gate
        unit test in both simulators and both views
-     - see the known issues
+     - passes
    * - G3
      - A kill in mid-pass returns the detector to idle once its writes land.
        If the gates closed then, valid bits left in the branch-metric
@@ -294,4 +294,4 @@ These cases concern the clock gates of the idle detector engines.
        between them, and the engine layout checks the gate's enable.
      - make pnr of mt_det_engine with the clock-gating checks at both
        corners, make synth of mt_det and mt_det_engine
-     - see the known issues
+     - passes
