@@ -1,8 +1,9 @@
 # row M18 of the mutant table: the reset value of the drain count is never read
 
 # The sequencer state and the drain count start from their reset values and
-# are left unmatched, so that the proof follows them from reset. Every other
-# register is matched and starts anywhere.
+# are left unmatched, with the idle flags decoded from the state, so that the
+# proof follows them from reset. Every other register is matched and starts
+# anywhere.
 
 [gold]
 read_verilog -I rtl/include rtl/det/mt_det.v
@@ -23,6 +24,10 @@ gold-nomatch state_q
 gate-nomatch state_q
 gold-nomatch drain_q
 gate-nomatch drain_q
+gold-nomatch detector_idle
+gate-nomatch detector_idle
+gold-nomatch idle_next
+gate-nomatch idle_next
 
 [strategy pdr]
 use sby
