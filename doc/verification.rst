@@ -1613,8 +1613,9 @@ the encoder are excluded, because they run at elaboration only. So are the
 default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
-The figures below come from ``.ci/run`` on the tree at beedee6, with
-every test passing.
+The figures below come from ``make coverage`` on the results of ``.ci/run``
+on a fresh clone of 2612191, with every test passing, and the exclusions of
+this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1623,14 +1624,14 @@ every test passing.
      - lines
      - branches
    * - common
-     - 100.0% (54/54)
-     - 96.9% (31/32)
+     - 100.0% (62/62)
+     - 97.6% (40/41)
    * - dec
-     - 99.3% (597/601)
+     - 99.3% (609/613)
      - 99.1% (211/213)
    * - det
-     - 95.5% (422/442)
-     - 96.0% (170/177)
+     - 96.8% (452/467)
+     - 96.9% (185/191)
    * - enc
      - 100.0% (222/222)
      - 100.0% (96/96)
@@ -1641,17 +1642,17 @@ every test passing.
      - 100.0% (38/38)
      - 95.5% (21/22)
    * - reg
-     - 99.7% (369/370)
-     - 99.4% (178/179)
+     - 99.7% (377/378)
+     - 99.5% (182/183)
    * - sbuf
-     - 100.0% (121/121)
-     - 100.0% (70/70)
+     - 100.0% (139/139)
+     - 100.0% (86/86)
    * - sched
      - 98.3% (396/403)
      - 96.0% (166/173)
    * - total
-     - 98.7% (2450/2482)
-     - 98.1% (1034/1054)
+     - 98.9% (2526/2553)
+     - 98.3% (1078/1097)
 
 The branch of ``mt_ram_sp``'s flop array that reads the last word for an
 address past a depth that is not a power of two was hit only by the flop
