@@ -137,6 +137,11 @@ Ports
      - out
      - 1
      - last beat of a codeword
+   * - ``m_axis_enc_tuser``
+     - out
+     - 2
+     - bit 0 parity codeword of a write group, bit 1 last parity codeword of
+       its group, the same on every beat of a codeword (see Write groups)
 
 Every stream follows AXI4-Stream rules: a beat transfers on a rising edge
 with TVALID and TREADY high, and a source holds TVALID and its payload until
@@ -268,6 +273,14 @@ scheduling, traffic or backpressure.
      - FORMAT_ERROR
      - 4
      - one status-only beat
+   * - payload rebuilt by the outer code, check passed or not made
+     - RECOVERED
+     - 5
+     - 264 data beats, the rebuilt payload and its CRC-32
+   * - payload rebuilt by the outer code, check failed
+     - RECOVERY_MISMATCH
+     - 6
+     - 264 data beats, the rebuilt payload and its CRC-32
 
 A sector whose job asked for hold-on-fail and that ends FAILED or
 MISCORRECTED is delivered as usual, and its slot is then held with its
@@ -313,8 +326,9 @@ Delivery order
 A job in completion mode (in-order flag clear) is delivered as soon as the
 output is free. A job in in-order mode is delivered only when its sequence
 number is the oldest among bound sectors whose packets have not left.
-Slotless aborted jobs and recovery jobs have no sequence number, are always
-delivered in completion order, and never hold back an in-order sector. The
+Slotless aborted jobs, recovery jobs and rebuilt packets have no sequence
+number, are always delivered in completion order, and never hold back an
+in-order sector. The
 output takes the oldest eligible completion first. Backpressure on
 ``m_axis`` never blocks the completion of other sectors.
 
@@ -416,6 +430,163 @@ codeword. Its beats are discarded up to and including TLAST, and
 IRQ_STATUS.ENC_ERROR is set. The encoder takes the next payload while it
 sends the previous codeword.
 
+Outer erasure code
+------------------
+
+The sectors of a track can be written in groups that carry one or two parity
+sectors of an outer erasure code, and a payload of a group that cannot be
+decoded can then be rebuilt from the other members of the group. The code,
+its field and its byte order are defined in the algorithm specification,
+Outer erasure code. A group has G data payloads at indices 0 to G - 1 and E
+parity payloads (E = 1 or 2) at indices G and G + 1, with G >= 1 and
+G + E <= 64. Firmware names each group by a 15-bit group number, unique
+among the groups it has in flight. Nothing changes for a payload written
+while ENC_GROUP.ENABLE is clear, or for a read job that is not a member.
+
+Write groups
+~~~~~~~~~~~~
+
+ENC_GROUP holds G, E and ENABLE. A write with ENABLE set and G = 0, E not 1
+or 2, or G + E > 64 is rejected with PSLVERR and has no effect. A read
+returns the last accepted value.
+
+With ENABLE set, the encoder counts good payloads (payloads that produce a
+codeword) at its input, and the good payloads at counts 0 to G - 1 of a group
+are its data payloads at those indices. A payload with a length error counts
+for nothing. From the edge that transfers the TLAST of the G-th good
+payload, ``s_axis_enc_tready`` is low until the last parity codeword of the
+group has been formed, so the next payload waits. After the last beat of the
+G-th data codeword has left ``m_axis_enc``, the encoder sends the E parity
+codewords, index G first. A parity codeword is an ordinary codeword of its
+parity payload (CRC-32 and LDPC parity), and has ``m_axis_enc_tuser[0]``
+set on every beat, with ``m_axis_enc_tuser[1]`` also set on every beat of
+the last parity codeword of the group. Data codewords and every codeword
+written with ENABLE clear have ``m_axis_enc_tuser`` zero. The next group
+starts with the next good payload, with the same settings.
+
+An accepted write to ENC_GROUP takes effect at the next payload boundary of
+the encoder input: at once when no payload is partly taken, otherwise after
+the TLAST of the payload being taken. At that point, a group that has fewer
+than G good payloads is dropped (its data codewords leave without parity),
+and the next good payload is index 0 of a new group with the new settings.
+A group whose G-th good payload has been taken sends its parity codewords
+first, and the new settings apply from the next payload. Reset clears
+ENC_GROUP and drops a partly written group, and a parity codeword in
+progress on ``m_axis_enc`` is cut off like any other.
+
+Membership of read jobs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A JOB_PUSH with bit 10 set makes the job a member of the group whose number
+is in bits 31:17, at the index in bits 16:11. The fields are not checked at
+the push. A recovery job made by RECOVER keeps the membership of the held
+job. Membership names a group number, not a context.
+
+Contexts
+~~~~~~~~
+
+The read path has four group contexts. A context is open for one group
+number, with its G and E, and holds a bitmap of the indices collected, a
+member count, and the flags BROKEN, NOT_COLLECTED, FROZEN and COLLECTING.
+All contexts are closed after reset.
+
+An OEC_OPEN write opens context c for a group number with G and E. It is
+rejected with PSLVERR and has no effect when context c has a rebuild in
+progress, when another open context has the same group number, or when
+G = 0, E is not 1 or 2, or G + E > 64. An accepted open takes effect on the
+edge that ends its access phase: the context is open for the new group, its
+bitmap, count and flags are clear, and its sums are zero. A packet that was
+being collected into the context adds nothing more to it and does not set a
+bit. Opening a context closes the group that it held before.
+
+Collection
+~~~~~~~~~~
+
+A packet is a member packet when its job is a member. A member packet with
+status GOOD is collected when, at its first beat, its group number is open
+in a context, its index is below that context's G + E, the index is not yet
+in the bitmap, and the context is not frozen. Its payload bytes (bytes 0 to
+4,219 of the dataword) are added into the context's sums, and when its last
+beat has left, its index is set in the bitmap and the count goes up by one,
+within 8 cycles after the edge that transfers the last beat. COLLECTING is
+set from the first beat of a collected packet until its bit is set.
+Collection never delays a beat of ``m_axis``.
+
+A member packet with status GOOD that is not collected (its group is not
+open, its index is out of range or already in the bitmap, or its context is
+frozen) changes no sums and sets IRQ_STATUS.MEMBER_DROP, and, where its
+group is open in a context, that context's NOT_COLLECTED flag. A member
+packet of any other status is ignored. A collected packet that is cut short
+by an ABORT marks its context BROKEN and sets IRQ_STATUS.GROUP_BROKEN. A
+broken context can no longer be rebuilt from until it is opened again.
+A rebuilt packet is never collected.
+
+Rebuild
+~~~~~~~
+
+An OEC_REBUILD write names a context c, a data index a, optionally a second
+missing index b (bit 31 set), and a new tag. It is rejected with PSLVERR and
+has no effect unless all of these hold, on the state before the edge that
+ends its setup phase:
+
+- context c is open and not BROKEN;
+- no rebuild is in progress;
+- context c is not COLLECTING;
+- a < G and a is not in the bitmap;
+- with b named: b differs from a, b < G + E, b is not in the bitmap, E = 2,
+  and the count is G + E - 2;
+- without b: the count is G + E - 1;
+- the new tag is not in use.
+
+An accepted rebuild is in progress, and its tag is in use, from that edge
+until its packet has left ``m_axis`` (the tag becomes free within 8 cycles
+after the last beat, as any other). Context c is FROZEN from that edge until
+the rebuild has read the last of its sums: no packet whose first beat comes
+later is collected into it, so the sums that the rebuild reads are those
+that its acceptance checked. A rebuild leaves the context unchanged, so a
+second missing data payload is rebuilt by a second command with a and b
+exchanged.
+
+With E = 2 and b not named, the rebuild first checks the second sum at
+every byte (the check of the algorithm specification). The packet carries
+the new tag, status RECOVERY_MISMATCH when that check fails and RECOVERED
+otherwise, zero passes, iterations and unsatisfied checks, and 264 data
+beats: the rebuilt payload d_a in bytes 0 to 4,219 and the CRC-32 of those
+bytes in bytes 4,220 to 4,223. With the output idle, its first beat is
+offered at most 600 cycles after the edge that accepted the command. It
+pushes one completion record, with the held flag clear.
+
+An ABORT of the rebuild's tag while it is in progress ends it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state of the rebuild
+     - outcome
+   * - checking, or its packet not yet ready for the output
+     - one status-only ABORTED packet
+   * - packet ready, first beat not yet offered
+     - the packet becomes one status-only ABORTED beat
+   * - packet in progress, from the cycle its first beat is offered
+     - the packet ends at its next beat, which has TLAST and status ABORTED
+
+A second ABORT of the tag, from the access after the first until the tag is
+free, sets ABORT_UNKNOWN and has no other effect. The next rebuild can be
+accepted once the aborted one's packet has left.
+
+Status
+~~~~~~
+
+CTX_STATUS, CTX_FLAGS and the bitmap registers show each context, and
+OEC_STATUS the rebuild in progress. CTX_BITMAP_HI returns the high half of
+the bitmap as it stood when the same context's CTX_BITMAP_LO was last read
+(zero after reset), so reading LO and then HI gives one consistent bitmap.
+NOT_COLLECTED and BROKEN stay set until the context is opened again.
+
+Reset closes every context, clears every bitmap, count, flag and sum, and
+abandons a rebuild in progress: its packet is cut off like any other and
+leaves no record.
+
 Registers
 ---------
 
@@ -460,7 +631,7 @@ the bits that drove ``irq`` in the cycle before that edge.
      - IRQ_STATUS
      - RW1C
      - 0 RECORD, 1 JOB_REJECT, 2 UNKNOWN_TAG, 3 ABORT_UNKNOWN,
-       4 RECORD_OVERFLOW, 5 ENC_ERROR
+       4 RECORD_OVERFLOW, 5 ENC_ERROR, 6 MEMBER_DROP, 7 GROUP_BROKEN
    * - 0x00C
      - IRQ_ENABLE
      - RW
@@ -497,7 +668,9 @@ the bits that drove ``irq`` in the cycle before that edge.
    * - 0x100
      - JOB_PUSH
      - WO
-     - 7:0 tag, 8 in-order, 9 hold-on-fail
+     - 7:0 tag, 8 in-order, 9 hold-on-fail, 10 member of a group,
+       16:11 index in the group, 31:17 group number (see Outer erasure
+       code)
    * - 0x104
      - ABORT
      - WO
@@ -543,11 +716,11 @@ the bits that drove ``irq`` in the cycle before that edge.
      - EW_READERS
      - RW
      - 1:0 readers of EW0, 3:2 readers of EW1 (see Recovery), reset 0
-   * - 0x140 to 0x164
+   * - 0x140 to 0x16C
      - counters
      - RO
      - SECTORS, GOOD, FAILED, MISCORRECTED, ABORTED, FORMAT_ERROR, UNKNOWN,
-       RECORD_DROPS, ITERATIONS, PASSES
+       RECORD_DROPS, ITERATIONS, PASSES, RECOVERED, RECOVERY_MISMATCH
    * - 0x17C
      - COUNT_CLEAR
      - WO
@@ -568,11 +741,47 @@ the bits that drove ``irq`` in the cycle before that edge.
      - active recovery set, reader 1 block
      - RO
      - as staged
+   * - 0x300
+     - ENC_GROUP
+     - RW
+     - 5:0 G, 9:8 E, 16 ENABLE, reset 0 (see Write groups)
+   * - 0x304
+     - OEC_OPEN
+     - WO
+     - 14:0 group number, 21:16 G, 25:24 E, 29:28 context
+   * - 0x308
+     - OEC_REBUILD
+     - WO
+     - 7:0 new tag, 9:8 context, 21:16 index a, 29:24 index b, 31 b named
+   * - 0x30C
+     - OEC_STATUS
+     - RO
+     - 0 rebuild in progress, 5:4 its context, 15:8 its tag
+   * - 0x310 + 0x10 c
+     - CTX_STATUS of context c (0 to 3)
+     - RO
+     - 14:0 group number, 15 open, 21:16 G, 23:22 E, 30:24 member count
+   * - 0x314 + 0x10 c
+     - CTX_FLAGS of context c
+     - RO
+     - 0 BROKEN, 1 NOT_COLLECTED, 2 FROZEN, 3 COLLECTING
+   * - 0x318 + 0x10 c
+     - CTX_BITMAP_LO of context c
+     - RO
+     - bitmap of collected indices 31 to 0
+   * - 0x31C + 0x10 c
+     - CTX_BITMAP_HI of context c
+     - RO
+     - bitmap of collected indices 63 to 32, as it stood at the last read
+       of the context's CTX_BITMAP_LO
 
 Every address of release 1.0 keeps its meaning, and ID keeps its value. The
 addresses 0x010, 0x014, 0x12C and 0x200 to 0x27C were unmapped in release 1.0
-and now hold CAPS, CLOCK_CTRL, EW_READERS and the reader 1 blocks. Every other
-address that was unmapped stays unmapped.
+and now hold CAPS, CLOCK_CTRL, EW_READERS and the reader 1 blocks. The
+addresses 0x168, 0x16C and 0x300 to 0x34C, and bits 31:10 of JOB_PUSH and
+bits 7:6 of IRQ_STATUS and IRQ_ENABLE, were unmapped or reserved before the
+outer erasure code and now hold its registers and fields. Every other address
+that was unmapped stays unmapped.
 
 CLOCK_CTRL.ENGINE_CLOCKS_ON set to 1 keeps the clock of every detector engine
 running. At its reset value of 0 the clock of each engine is gated while the
@@ -697,6 +906,9 @@ of their sums. SECTORS counts sectors bound at their start
 beat, not recovery jobs, GOOD to
 FORMAT_ERROR count packets by status, UNKNOWN counts discarded sectors with
 unknown tags, ITERATIONS and PASSES add the counts of every packet.
+RECOVERED and RECOVERY_MISMATCH count rebuilt packets by status, and an
+aborted rebuild counts in ABORTED. A rebuilt packet adds zero to ITERATIONS
+and PASSES and is not a sector.
 
 Meeting requests
 ----------------
@@ -741,6 +953,32 @@ Meeting requests
        passes of a sector in flight
      - every pass of the sector, including the later ones, uses the mode
        and reader 1's parameters of the shadow taken at its start beat
+   * - OEC_OPEN of a context and a beat of a packet being collected into
+       it
+     - the packet adds nothing to the new group and sets no bit
+   * - OEC_OPEN of a group number and the first beat of a GOOD member
+       packet of that group within 8 cycles
+     - order free: the packet is collected into the new group or not
+       collected (MEMBER_DROP)
+   * - OEC_REBUILD of a context and the first beat of a GOOD member packet
+       of its group within 8 cycles
+     - order free: the rebuild is rejected and the packet collected, or the
+       rebuild accepted and the packet not collected (NOT_COLLECTED)
+   * - OEC_REBUILD and the last beat of a member packet of its context
+       within 8 cycles
+     - order free: the rebuild is rejected while the context is
+       COLLECTING, or decided on the bitmap with the packet's bit set
+   * - ABORT of a rebuild's tag and its packet becoming ready or its first
+       beat being offered
+     - order free, the tag leaves once as ABORTED
+   * - OEC_REBUILD, OEC_OPEN, ABORT, JOB_PUSH, RECOVER and RELEASE with
+       each other
+     - APB serializes them, each decided on the state its setup edge sees
+   * - reset during a collection or a rebuild
+     - see Outer erasure code, Status: every context closed, the rebuild
+       abandoned without a record
+   * - ENC_GROUP write and a payload being taken
+     - the write takes effect after its TLAST (see Write groups)
    * - RECOVER and a write of EW_READERS in consecutive accesses
      - as for APPLY, the job takes the window readers that stand before
        the edge that ends the RECOVER access phase, together with the

@@ -65,6 +65,8 @@ localparam [STATUS_W-1:0] ST_FAILED = 3'd1;
 localparam [STATUS_W-1:0] ST_MISCORRECTED = 3'd2;
 localparam [STATUS_W-1:0] ST_ABORTED = 3'd3;
 localparam [STATUS_W-1:0] ST_FORMAT_ERROR = 3'd4;
+localparam [STATUS_W-1:0] ST_RECOVERED = 3'd5;
+localparam [STATUS_W-1:0] ST_RECOVERY_MISMATCH = 3'd6;
 
 // parameter set bus: the detector's fields below the decoder's, reader 1's
 // fields above the shared detector fields
@@ -231,5 +233,84 @@ localparam OU_PASSES_LSB = 12;
 localparam OU_ITERS_LSB = 16;
 localparam OU_UNSAT_LSB = 24;
 localparam OUT_TUSER_W = 36;
+
+
+// outer erasure code
+localparam GF_SYM_W = 8;
+localparam OEC_CONTEXTS = 4;
+localparam OEC_CTX_W = 2;
+localparam OEC_GROUP_W = 15;
+localparam OEC_INDEX_W = 6;
+localparam OEC_G_W = 6;
+localparam OEC_E_W = 2;
+localparam OEC_MEMBERS_MAX = 64;
+localparam OEC_COUNT_W = 7;
+localparam OEC_BEAT_W = 128;
+localparam OEC_WORDS = 264;
+
+// group membership of a slot's job, reg to out
+localparam MB_MEMBER_LSB = 0;
+localparam MB_GROUP_LSB = 1;
+localparam MB_INDEX_LSB = 16;
+localparam MB_W = 22;
+
+// collection beat, out to oec
+localparam COL_DATA_LSB = 0;
+localparam COL_FIRST_LSB = 128;
+localparam COL_LAST_LSB = 129;
+localparam COL_CUT_LSB = 130;
+localparam COL_GROUP_LSB = 131;
+localparam COL_INDEX_LSB = 146;
+localparam COL_W = 152;
+
+// rebuilt completion, oec to out
+localparam RCP_TAG_LSB = 0;
+localparam RCP_STATUS_LSB = 8;
+localparam RCP_STATUS_ONLY_LSB = 11;
+localparam RCP_W = 12;
+
+// rebuilt beat, oec to out
+localparam RBT_DATA_LSB = 0;
+localparam RBT_LAST_LSB = 128;
+localparam RBT_W = 129;
+
+// open command, reg to oec
+localparam OPN_GROUP_LSB = 0;
+localparam OPN_G_LSB = 15;
+localparam OPN_E_LSB = 21;
+localparam OPN_CTX_LSB = 23;
+localparam OPN_W = 25;
+
+// rebuild command, reg to oec
+localparam RBC_TAG_LSB = 0;
+localparam RBC_CTX_LSB = 8;
+localparam RBC_A_LSB = 10;
+localparam RBC_B_LSB = 16;
+localparam RBC_TWO_LSB = 22;
+localparam RBC_W = 23;
+
+// context state, oec to reg, one field set per context
+localparam CST_OPEN_LSB = 0;
+localparam CST_GROUP_LSB = 1;
+localparam CST_G_LSB = 16;
+localparam CST_E_LSB = 22;
+localparam CST_COUNT_LSB = 24;
+localparam CST_BROKEN_LSB = 31;
+localparam CST_DROP_LSB = 32;
+localparam CST_FROZEN_LSB = 33;
+localparam CST_COLLECTING_LSB = 34;
+localparam CST_BITMAP_LSB = 35;
+localparam CST_W = 99;
+
+// write group setting, reg to enc
+localparam EGR_G_LSB = 0;
+localparam EGR_E_LSB = 6;
+localparam EGR_ENABLE_LSB = 8;
+localparam EGR_W = 9;
+
+// encoder output sideband
+localparam ENC_TUSER_PARITY = 0;
+localparam ENC_TUSER_LAST_PARITY = 1;
+localparam ENC_TUSER_W = 2;
 
 // verilator lint_on UNUSEDPARAM
