@@ -18,8 +18,12 @@ localparams).
                │  ▲  ▲
                │  │  └──(LLR blocks, hard decisions)── mt_lseq, mt_shf, mt_cnu, mt_synd
                │  └──(hard-decision reads)── mt_out ──► m_axis
+               │                               ▲  │
+               │          (rebuilt packets)    │  ▼ (collected beats)
+               │                               mt_oec (group contexts, sums)
     APB ──► mt_reg ──► mt_sched (slot table, dispatch, kill) ◄──► det, decoder, out, rec
-    s_axis_enc ──► mt_enc ──► m_axis_enc
+             └──► mt_oec (open, rebuild, kill)
+    s_axis_enc ──► mt_enc (group parity) ──► m_axis_enc
 
 Units
 -----
@@ -46,8 +50,11 @@ Units
        the cyclic shifter, check node array, syndrome and CRC
    * - mt_out
      - per-slot completion table, delivery order, output stream, records
+   * - mt_oec
+     - outer erasure code read path: four group contexts with their sums,
+       collection, rebuild, check and rebuilt packets
    * - mt_enc
-     - write-path encoder
+     - write-path encoder, with the write groups of the outer code
    * - mt_top
      - connections only
 
@@ -104,6 +111,14 @@ Control channels
    * - recovery command, recovery job
      - reg, rec, sched
      - held tag, new tag, erasure windows and recovery set; job to sched
+   * - collection
+     - out, oec
+     - every beat of a GOOD member packet as it transfers on ``m_axis``,
+       with first, last, cut, group number and index
+   * - rebuilt completion, rebuilt beats
+     - oec, out
+     - tag and status of a rebuild, then its 264 beats, or a marker beat
+       after a kill
 
 Parameter set bus
 -----------------
@@ -493,6 +508,90 @@ idle, so the first go finds the gates closed and opens them.
 
 Results do not change by a bit with the gates, and every latency and the pass
 length stay as they are.
+
+Outer erasure code
+------------------
+
+The write path keeps the outer code in ``mt_enc`` and the read path in
+``mt_oec``, which sits beside ``mt_out``. The code and the arithmetic are
+those of the algorithm specification. Products use ``mt_gf_mul``, a
+combinational GF(2^8) multiplier, and the per-group constants come from the
+log and antilog tables of ``mt_gf_tables.vh``, which
+``scripts/gen_gf_tables.py`` writes. The inverse of a constant x is
+antilog(255 - log x), so no divide or loop is needed.
+
+Write groups
+~~~~~~~~~~~~
+
+``mt_enc`` counts good payloads after the length check of its input stage and
+holds ``s_axis_enc_tready`` low from the TLAST of the G-th one until the last
+parity payload of the group has entered the CRC and parity engine. Two write
+accumulators of 528 words of 64 bits sit behind ``mt_ram_1r1w``. As each beat
+of a data codeword's payload leaves the output, the accumulator word of that
+beat is read, the beat and alpha^i times the beat are added, and the word is
+written back, so the accumulators take one beat a cycle and never slow the
+output. After the G-th data codeword has left, the parity builder reads the
+accumulators and feeds the E parity payloads into the engine as ordinary
+payloads. ENC_GROUP reaches ``mt_enc`` as a registered value with a write
+pulse, and the group control adopts it at the next payload boundary of the
+input.
+
+Membership
+~~~~~~~~~~
+
+``mt_reg`` keeps the three membership fields with each queued job and copies
+them into a table of one entry a slot when it answers the scheduler's lookup
+with the job. A recovery job runs in the slot of its held job, so it keeps
+the membership without a copy. ``mt_out`` reads the entry of a packet's slot
+when the packet starts.
+
+Collection
+~~~~~~~~~~
+
+``mt_out`` hands every beat of a GOOD member packet to ``mt_oec`` on the
+collection channel as it transfers, and the cut beat of a packet that an
+ABORT ends, marked as such. ``mt_oec`` takes one beat a cycle. At a packet's
+first beat it binds the packet to the context open for its group number, or
+to none, and from then on adds each beat into the context's sums with a
+read-modify-write of one word of each sum. Each context has its own sums
+in macros of its own, so a rebuild reading one context never meets a
+collection into another on a port. A written flag per word, cleared when the
+context is opened, replaces a clear of the memory. A word whose flag is clear
+reads as zero.
+
+The binding decision and the rebuild acceptance meet on the context's sums.
+``mt_oec`` therefore decides a binding one cycle before it takes effect and
+shows it at once as COLLECTING. ``mt_reg`` decides a rebuild on the edge that
+ends the command's setup phase and registers the command on that edge, and
+``mt_oec`` refuses any binding to that context at the next edge. A binding
+that took effect before the decision is seen as COLLECTING and rejects the
+rebuild, and a later one finds the context frozen, so the sums that a rebuild
+reads are always those that its acceptance checked. Opens are registered the
+same way, and an open stops a collection in progress into the context,
+including its beats still in the read-modify-write pipeline.
+
+Rebuild
+~~~~~~~
+
+A rebuild reads the two sums of its context word by word. With E = 2 and
+one missing index it first makes the check pass over every word, then hands
+its completion (tag and status) to ``mt_out``, then reads the sums again and
+streams the 264 beats of the rebuilt dataword, the CRC-32 being accumulated
+as the beats are formed and placed in the last beat. ``mt_out`` queues the
+completion as a slotless completion and reads the beats over an elastic
+channel as it sends them.
+
+A rebuild has a tag of its own, which ``mt_reg`` holds from acceptance until
+the rebuilt packet's record returns, so an ABORT of it is sent as a kill by
+tag to both ``mt_oec`` and ``mt_out``. Before the completion has been handed
+over, ``mt_oec`` answers the kill itself with a status-only ABORTED
+completion. After that, ``mt_out`` keeps the kill until the completion
+reaches its packet engine and ends the packet as it would a sector's, while
+``mt_oec`` stops reading and sends a marker beat that ends the stream.
+``mt_out`` drops the beats it does not send, up to the marker or the last
+beat, and then signals ``mt_oec`` that the rebuild has left, which ends the
+rebuild. Only one rebuild is in progress at a time, so each side keeps one
+kill and one completion at most.
 
 Memories
 --------
