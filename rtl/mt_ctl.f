@@ -2,6 +2,7 @@
 +incdir+rtl/ctl
 rtl/ctl/mt_reg_tags.v
 rtl/ctl/mt_reg_rec.v
+rtl/ctl/mt_reg_oec.v
 rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
 rtl/ctl/mt_sched_go.v

@@ -33,6 +33,15 @@
 #define MT_R1_STAGE_RECOVERY 0x220u
 #define MT_R1_ACTIVE_NORMAL 0x240u
 #define MT_R1_ACTIVE_RECOVERY 0x260u
+#define MT_ENC_GROUP 0x300u
+#define MT_OEC_OPEN 0x304u
+#define MT_OEC_REBUILD 0x308u
+#define MT_OEC_STATUS 0x30Cu
+#define MT_CTX_STATUS(c) (0x310u + 0x10u * (c))
+#define MT_CTX_FLAGS(c) (0x314u + 0x10u * (c))
+#define MT_CTX_BITMAP_LO(c) (0x318u + 0x10u * (c))
+#define MT_CTX_BITMAP_HI(c) (0x31Cu + 0x10u * (c))
+#define MT_OEC_CONTEXTS 4u
 
 #define MT_ID_VALUE 0x4D540100u
 
@@ -90,6 +99,8 @@
 #define MT_IRQ_ABORT_UNKNOWN (1u << 3)
 #define MT_IRQ_RECORD_OVERFLOW (1u << 4)
 #define MT_IRQ_ENC_ERROR (1u << 5)
+#define MT_IRQ_MEMBER_DROP (1u << 6)
+#define MT_IRQ_GROUP_BROKEN (1u << 7)
 
 /* APPLY, each set with its reader 1 block */
 #define MT_APPLY_NORMAL (1u << 0)
@@ -140,6 +151,11 @@
 #define MT_JOB_TAG_MASK 0xFFu
 #define MT_JOB_IN_ORDER (1u << 8)
 #define MT_JOB_HOLD_ON_FAIL (1u << 9)
+#define MT_JOB_MEMBER (1u << 10)
+#define MT_JOB_INDEX_SHIFT 11
+#define MT_JOB_INDEX_MASK 0x3Fu
+#define MT_JOB_GROUP_SHIFT 17
+#define MT_JOB_GROUP_MASK 0x7FFFu
 
 /* RECOVER */
 #define MT_RECOVER_HELD_TAG_SHIFT 0
@@ -182,6 +198,8 @@
 #define MT_ST_MISCORRECTED 2u
 #define MT_ST_ABORTED 3u
 #define MT_ST_FORMAT_ERROR 4u
+#define MT_ST_RECOVERED 5u
+#define MT_ST_RECOVERY_MISMATCH 6u
 
 /* counters, at MT_COUNTERS + 4 * index */
 #define MT_CNT_SECTORS 0u
@@ -194,6 +212,61 @@
 #define MT_CNT_RECORD_DROPS 7u
 #define MT_CNT_ITERATIONS 8u
 #define MT_CNT_PASSES 9u
+#define MT_CNT_RECOVERED 10u
+#define MT_CNT_RECOVERY_MISMATCH 11u
 #define MT_COUNTER(index) (MT_COUNTERS + 4u * (index))
+
+/* ENC_GROUP: G data and E parity payloads a group, G + E at most 64 */
+#define MT_ENC_GROUP_G_SHIFT 0
+#define MT_ENC_GROUP_G_MASK 0x3Fu
+#define MT_ENC_GROUP_E_SHIFT 8
+#define MT_ENC_GROUP_E_MASK 0x3u
+#define MT_ENC_GROUP_ENABLE (1u << 16)
+#define MT_ENC_GROUP_RESET 0x00000000u
+
+/* OEC_OPEN */
+#define MT_OEC_OPEN_GROUP_SHIFT 0
+#define MT_OEC_OPEN_GROUP_MASK 0x7FFFu
+#define MT_OEC_OPEN_G_SHIFT 16
+#define MT_OEC_OPEN_G_MASK 0x3Fu
+#define MT_OEC_OPEN_E_SHIFT 24
+#define MT_OEC_OPEN_E_MASK 0x3u
+#define MT_OEC_OPEN_CTX_SHIFT 28
+#define MT_OEC_OPEN_CTX_MASK 0x3u
+
+/* OEC_REBUILD, with index b only where MT_OEC_REBUILD_B_NAMED is set */
+#define MT_OEC_REBUILD_TAG_SHIFT 0
+#define MT_OEC_REBUILD_TAG_MASK 0xFFu
+#define MT_OEC_REBUILD_CTX_SHIFT 8
+#define MT_OEC_REBUILD_CTX_MASK 0x3u
+#define MT_OEC_REBUILD_A_SHIFT 16
+#define MT_OEC_REBUILD_A_MASK 0x3Fu
+#define MT_OEC_REBUILD_B_SHIFT 24
+#define MT_OEC_REBUILD_B_MASK 0x3Fu
+#define MT_OEC_REBUILD_B_NAMED (1u << 31)
+
+/* OEC_STATUS */
+#define MT_OEC_STATUS_BUSY (1u << 0)
+#define MT_OEC_STATUS_CTX_SHIFT 4
+#define MT_OEC_STATUS_CTX_MASK 0x3u
+#define MT_OEC_STATUS_TAG_SHIFT 8
+#define MT_OEC_STATUS_TAG_MASK 0xFFu
+
+/* CTX_STATUS */
+#define MT_CTX_STATUS_GROUP_SHIFT 0
+#define MT_CTX_STATUS_GROUP_MASK 0x7FFFu
+#define MT_CTX_STATUS_OPEN (1u << 15)
+#define MT_CTX_STATUS_G_SHIFT 16
+#define MT_CTX_STATUS_G_MASK 0x3Fu
+#define MT_CTX_STATUS_E_SHIFT 22
+#define MT_CTX_STATUS_E_MASK 0x3u
+#define MT_CTX_STATUS_COUNT_SHIFT 24
+#define MT_CTX_STATUS_COUNT_MASK 0x7Fu
+
+/* CTX_FLAGS */
+#define MT_CTX_FLAGS_BROKEN (1u << 0)
+#define MT_CTX_FLAGS_NOT_COLLECTED (1u << 1)
+#define MT_CTX_FLAGS_FROZEN (1u << 2)
+#define MT_CTX_FLAGS_COLLECTING (1u << 3)
 
 #endif

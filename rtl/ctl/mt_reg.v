@@ -18,6 +18,8 @@ module mt_reg #(
     irq,
     cfg_pset_normal,
     cfg_engine_clocks_on,
+    cfg_enc_group,
+    cfg_enc_group_write,
     sch_lkp_valid,
     sch_lkp_stop,
     sch_lkp_data,
@@ -35,7 +37,19 @@ module mt_reg #(
     out_rec_data,
     sch_busy_map,
     sch_held_map,
-    enc_error
+    enc_error,
+    reg_member_map,
+    reg_open_valid,
+    reg_open_data,
+    reg_rbc_valid,
+    reg_rbc_data,
+    reg_rkill_valid,
+    reg_rkill_tag,
+    oec_ctx_state,
+    oec_rbd_busy,
+    oec_rbd_ctx,
+    oec_member_drop,
+    oec_group_broken
 );
 
   `include "mt_params.vh"
@@ -100,13 +114,15 @@ module mt_reg #(
   localparam [EW_SELECT_W-1:0] EW_SELECT_READER1 = 2'd2;
 
   // interrupt bits
-  localparam IRQ_W = 6;
+  localparam IRQ_W = 8;
   localparam IRQ_RECORD = 0;
   localparam IRQ_JOB_REJECT = 1;
   localparam IRQ_UNKNOWN_TAG = 2;
   localparam IRQ_ABORT_UNKNOWN = 3;
   localparam IRQ_RECORD_OVERFLOW = 4;
   localparam IRQ_ENC_ERROR = 5;
+  localparam IRQ_MEMBER_DROP = 6;
+  localparam IRQ_GROUP_BROKEN = 7;
 
   // write targets
   localparam WRITE_KINDS = 17;
@@ -128,7 +144,7 @@ module mt_reg #(
   localparam WR_EW_READERS = 15;
   localparam WR_CLOCK_CTRL = 16;
 
-  localparam NUM_COUNTERS = 10;
+  localparam NUM_COUNTERS = 12;
   localparam COUNTER_INDEX_W = 4;
   localparam QUEUE_COUNT_W = 5;
   localparam RECORD_FIELDS_W = REC_HELD_LSB + 1;
@@ -154,6 +170,8 @@ module mt_reg #(
 
   output wire [PSET_W-1:0] cfg_pset_normal;
   output wire cfg_engine_clocks_on;
+  output wire [EGR_W-1:0] cfg_enc_group;
+  output wire cfg_enc_group_write;
 
   input wire sch_lkp_valid;
   output wire sch_lkp_stop;
@@ -179,6 +197,19 @@ module mt_reg #(
   input wire [NUM_SLOTS_MAX-1:0] sch_held_map;
 
   input wire enc_error;
+
+  output wire [NUM_SLOTS*MB_W-1:0] reg_member_map;
+  output wire reg_open_valid;
+  output wire [OPN_W-1:0] reg_open_data;
+  output wire reg_rbc_valid;
+  output wire [RBC_W-1:0] reg_rbc_data;
+  output wire reg_rkill_valid;
+  output wire [TAG_W-1:0] reg_rkill_tag;
+  input wire [OEC_CONTEXTS*CST_W-1:0] oec_ctx_state;
+  input wire oec_rbd_busy;
+  input wire [OEC_CTX_W-1:0] oec_rbd_ctx;
+  input wire oec_member_drop;
+  input wire oec_group_broken;
 
   integer i;
 
@@ -259,6 +290,15 @@ module mt_reg #(
   wire [TAG_W-1:0] wr_tag = pwdata[TAG_W-1:0];
   wire [TAG_W-1:0] wr_new_tag = pwdata[2*TAG_W-1:TAG_W];
 
+  // group membership of a pushed job
+  reg [MB_W-1:0] wr_membership;
+  always @* begin
+    wr_membership = {MB_W{1'b0}};
+    wr_membership[MB_MEMBER_LSB] = pwdata[10];
+    wr_membership[MB_INDEX_LSB+:OEC_INDEX_W] = pwdata[11+:OEC_INDEX_W];
+    wr_membership[MB_GROUP_LSB+:OEC_GROUP_W] = pwdata[17+:OEC_GROUP_W];
+  end
+
   wire hit_stage_normal = aligned && (bank == BANK_STAGE_NORMAL || bank == BANK_STAGE_NORMAL_R1);
   wire hit_stage_recovery = aligned &&
       (bank == BANK_STAGE_RECOVERY || bank == BANK_STAGE_RECOVERY_R1);
@@ -266,6 +306,10 @@ module mt_reg #(
   wire hit_active_recovery = aligned &&
       (bank == BANK_ACTIVE_RECOVERY || bank == BANK_ACTIVE_RECOVERY_R1);
   wire hit_counter = aligned && paddr[11:6] == ADDR_COUNTERS[11:6] && counter_index < NUM_COUNTERS;
+
+  wire oec_readable;
+  wire oec_writable;
+  wire oec_write_reject;
 
   wire hit_id = paddr == ADDR_ID;
   wire hit_status = paddr == ADDR_STATUS;
@@ -291,7 +335,7 @@ module mt_reg #(
   wire hit_readable = hit_id || hit_status || hit_irq_status || hit_irq_enable || hit_caps ||
       hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
       hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_ew_readers || hit_rec0 || hit_rec1 ||
-      hit_counter || hit_clock_ctrl;
+      hit_counter || hit_clock_ctrl || oec_readable;
 
   reg [WRITE_KINDS-1:0] write_hit;
   always @* begin
@@ -314,7 +358,7 @@ module mt_reg #(
     write_hit[WR_EW_READERS] = hit_ew_readers;
     write_hit[WR_CLOCK_CTRL] = hit_clock_ctrl;
   end
-  wire hit_writable = |write_hit;
+  wire hit_writable = |write_hit || oec_writable;
 
   // registers
   reg [31:0] stage_normal_q[0:PARAM_REGS-1];
@@ -352,13 +396,19 @@ module mt_reg #(
   wire write_pop = write_go[WR_REC_POP];
   wire write_clear = write_go[WR_COUNT_CLEAR];
 
-  wire push_reject;
+  wire tags_push_reject;
   wire release_reject;
-  wire recover_reject;
+  wire tags_recover_reject;
+
+  // the tag of a rebuild in progress is in use as well
+  wire wr_tag_rebuild;
+  wire new_tag_rebuild;
+  wire push_reject = tags_push_reject || wr_tag_rebuild;
+  wire recover_reject = tags_recover_reject || new_tag_rebuild;
 
   wire access_error = !(pwrite ? hit_writable : hit_readable) ||
       pwrite && hit_job_push && push_reject || pwrite && hit_release && release_reject ||
-      pwrite && hit_recover && recover_reject;
+      pwrite && hit_recover && recover_reject || pwrite && oec_write_reject;
 
   // The rejects look up the written tag and refuse writes only, so the read
   // data is decided without them and no path runs from pwdata to prdata.
@@ -413,10 +463,17 @@ module mt_reg #(
   assign out_rec_stop = 1'b0;
 
   wire rec_keep_held;
-  wire abort_unknown;
+  wire tags_abort_unknown;
+  wire tag_in_use;
   wire lkp_job;
   wire lkp_unknown;
+  wire [MB_W-1:0] lkp_membership;
   wire [QUEUE_COUNT_W-1:0] job_count;
+
+  // an ABORT of the rebuild's tag goes to mt_oec and mt_out, not to the tag bookkeeping
+  wire abort_other;
+  wire rebuild_abort_unknown;
+  wire abort_unknown = tags_abort_unknown || rebuild_abort_unknown;
 
   mt_reg_tags #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -427,19 +484,22 @@ module mt_reg #(
       .wr_new_tag(wr_new_tag),
       .wr_in_order(pwdata[8]),
       .wr_hold(pwdata[9]),
+      .wr_membership(wr_membership),
       .write_push(write_push),
-      .write_abort(write_abort),
+      .write_abort(abort_other),
       .write_release(write_release),
       .write_recover(write_recover),
       .write_unreserve(write_unreserve),
       .recover_ewin(ewin),
       .recover_pset(pset_recovery),
-      .push_reject(push_reject),
+      .push_reject(tags_push_reject),
       .release_reject(release_reject),
-      .recover_reject(recover_reject),
-      .abort_unknown(abort_unknown),
+      .recover_reject(tags_recover_reject),
+      .abort_unknown(tags_abort_unknown),
+      .tag_in_use(tag_in_use),
       .lkp_job(lkp_job),
       .lkp_unknown(lkp_unknown),
+      .lkp_membership(lkp_membership),
       .job_count(job_count),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
@@ -458,6 +518,47 @@ module mt_reg #(
       .rec_slot(out_rec_data[REC_SLOT_LSB+:SLOT_W]),
       .rec_held(out_rec_data[REC_HELD_LSB]),
       .rec_keep_held(rec_keep_held)
+  );
+
+  // outer erasure code registers
+  wire [31:0] oec_read_data;
+
+  mt_reg_oec #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_oec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .setup_write(apb_setup && pwrite),
+      .setup_read(apb_setup && !pwrite),
+      .write_abort(write_abort),
+      .tag_in_use(tag_in_use),
+      .hit_readable(oec_readable),
+      .hit_writable(oec_writable),
+      .write_reject(oec_write_reject),
+      .read_data(oec_read_data),
+      .wr_tag_rebuild(wr_tag_rebuild),
+      .new_tag_rebuild(new_tag_rebuild),
+      .abort_other(abort_other),
+      .abort_unknown(rebuild_abort_unknown),
+      .lkp_job(lkp_job),
+      .lkp_slot(sch_lkp_data[LKP_SLOT_LSB+:SLOT_W]),
+      .lkp_membership(lkp_membership),
+      .rec_take(out_rec_valid),
+      .rec_tag(out_rec_data[REC_TAG_LSB+:TAG_W]),
+      .cfg_enc_group(cfg_enc_group),
+      .cfg_enc_group_write(cfg_enc_group_write),
+      .reg_member_map(reg_member_map),
+      .reg_open_valid(reg_open_valid),
+      .reg_open_data(reg_open_data),
+      .reg_rbc_valid(reg_rbc_valid),
+      .reg_rbc_data(reg_rbc_data),
+      .reg_rkill_valid(reg_rkill_valid),
+      .reg_rkill_tag(reg_rkill_tag),
+      .oec_ctx_state(oec_ctx_state),
+      .oec_rbd_busy(oec_rbd_busy),
+      .oec_rbd_ctx(oec_rbd_ctx)
   );
 
   // records and counters
@@ -562,6 +663,8 @@ module mt_reg #(
     irq_set[IRQ_ABORT_UNKNOWN] = abort_unknown;
     irq_set[IRQ_RECORD_OVERFLOW] = record_drop;
     irq_set[IRQ_ENC_ERROR] = enc_error;
+    irq_set[IRQ_MEMBER_DROP] = oec_member_drop;
+    irq_set[IRQ_GROUP_BROKEN] = oec_group_broken;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -637,6 +740,9 @@ module mt_reg #(
     end
     if (hit_counter) begin
       read_data = counter_value;
+    end
+    if (oec_readable) begin
+      read_data = oec_read_data;
     end
   end
 

@@ -23,7 +23,7 @@ module mt_reg_rec (
   localparam RECORD_INDEX_W = 4;
   localparam RECORD_COUNT_W = 5;
   localparam RECORD_FIELDS_W = REC_HELD_LSB + 1;
-  localparam NUM_COUNTERS = 10;
+  localparam NUM_COUNTERS = 12;
   localparam COUNTER_INDEX_W = 4;
 
   // counters
@@ -37,6 +37,8 @@ module mt_reg_rec (
   localparam CNT_RECORD_DROPS = 7;
   localparam CNT_ITERATIONS = 8;
   localparam CNT_PASSES = 9;
+  localparam CNT_RECOVERED = 10;
+  localparam CNT_RECOVERY_MISMATCH = 11;
 
   input wire clk;
   input wire rst_n;
@@ -122,6 +124,8 @@ module mt_reg_rec (
     counter_inc[CNT_FORMAT_ERROR] = rec_take && rec_status == ST_FORMAT_ERROR;
     counter_inc[CNT_UNKNOWN] = sector_unknown;
     counter_inc[CNT_RECORD_DROPS] = record_drop;
+    counter_inc[CNT_RECOVERED] = rec_take && rec_status == ST_RECOVERED;
+    counter_inc[CNT_RECOVERY_MISMATCH] = rec_take && rec_status == ST_RECOVERY_MISMATCH;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -134,7 +138,7 @@ module mt_reg_rec (
         counter_q[i] <= 32'd0;
       end
     end else begin
-      for (i = 0; i < CNT_ITERATIONS; i = i + 1) begin
+      for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
         if (counter_inc[i]) begin
           counter_q[i] <= counter_q[i] + 32'd1;
         end

@@ -9,6 +9,7 @@ module mt_reg_tags #(
     wr_new_tag,
     wr_in_order,
     wr_hold,
+    wr_membership,
     write_push,
     write_abort,
     write_release,
@@ -20,8 +21,10 @@ module mt_reg_tags #(
     release_reject,
     recover_reject,
     abort_unknown,
+    tag_in_use,
     lkp_job,
     lkp_unknown,
+    lkp_membership,
     job_count,
     sch_lkp_valid,
     sch_lkp_stop,
@@ -59,6 +62,7 @@ module mt_reg_tags #(
   input wire [TAG_W-1:0] wr_new_tag;
   input wire wr_in_order;
   input wire wr_hold;
+  input wire [MB_W-1:0] wr_membership;
   input wire write_push;
   input wire write_abort;
   input wire write_release;
@@ -71,8 +75,10 @@ module mt_reg_tags #(
   output wire release_reject;
   output wire recover_reject;
   output wire abort_unknown;
+  output wire tag_in_use;
   output wire lkp_job;
   output wire lkp_unknown;
+  output reg [MB_W-1:0] lkp_membership;
   output reg [QUEUE_COUNT_W-1:0] job_count;
 
   input wire sch_lkp_valid;
@@ -105,6 +111,7 @@ module mt_reg_tags #(
   reg [TAG_W-1:0] queue_tag_q[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_in_order_q;
   reg [QUEUE_DEPTH-1:0] queue_hold_q;
+  reg [MB_W-1:0] queue_membership_q[0:QUEUE_DEPTH-1];
 
   // tag bookkeeping per slot, and reserved tags
   reg [NUM_SLOTS-1:0] bound_q;
@@ -152,6 +159,7 @@ module mt_reg_tags #(
   wire wr_in_use = wr_queued || wr_bound || wr_held || reserved_q[wr_tag];
   wire new_in_use = |new_queue_hit || |new_bound_hit || |new_held_hit || reserved_q[wr_new_tag];
   wire queue_full = &queue_used_q;
+  assign tag_in_use = wr_in_use;
 
   // held slot of a RECOVER or RELEASE
   reg [SLOT_W-1:0] held_slot;
@@ -243,10 +251,12 @@ module mt_reg_tags #(
   always @* begin
     lkp_in_order = 1'b0;
     lkp_hold = 1'b0;
+    lkp_membership = {MB_W{1'b0}};
     for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
       if (lkp_queue_hit[i]) begin
         lkp_in_order = queue_in_order_q[i];
         lkp_hold = queue_hold_q[i];
+        lkp_membership = queue_membership_q[i];
       end
     end
   end
@@ -340,6 +350,7 @@ module mt_reg_tags #(
       job_count <= {QUEUE_COUNT_W{1'b0}};
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
         queue_tag_q[i] <= {TAG_W{1'b0}};
+        queue_membership_q[i] <= {MB_W{1'b0}};
       end
     end else begin
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
@@ -359,6 +370,7 @@ module mt_reg_tags #(
         queue_tag_q[push_index] <= wr_tag;
         queue_in_order_q[push_index] <= wr_in_order;
         queue_hold_q[push_index] <= wr_hold;
+        queue_membership_q[push_index] <= wr_membership;
       end
       job_count <= job_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_ok} -
           {{(QUEUE_COUNT_W - 1) {1'b0}}, lkp_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, abort_queued};

@@ -165,6 +165,17 @@ module tb_mt_ctl #(
   wire out_rec_stop;
   wire [REC_W-1:0] out_rec_data;
 
+  // the outer erasure code's unit is absent, so its contexts stay closed
+  wire [EGR_W-1:0] cfg_enc_group;
+  wire cfg_enc_group_write;
+  wire [NUM_SLOTS*MB_W-1:0] reg_member_map;
+  wire reg_open_valid;
+  wire [OPN_W-1:0] reg_open_data;
+  wire reg_rbc_valid;
+  wire [RBC_W-1:0] reg_rbc_data;
+  wire reg_rkill_valid;
+  wire [TAG_W-1:0] reg_rkill_tag;
+
   // records reach mt_reg unstopped, so the valid marks the edge they are taken
   assign rec_seen = out_rec_valid;
 
@@ -209,7 +220,21 @@ module tb_mt_ctl #(
       .out_rec_data(out_rec_data),
       .sch_busy_map(sch_busy_map),
       .sch_held_map(sch_held_map),
-      .enc_error(enc_error)
+      .enc_error(enc_error),
+      .cfg_enc_group(cfg_enc_group),
+      .cfg_enc_group_write(cfg_enc_group_write),
+      .reg_member_map(reg_member_map),
+      .reg_open_valid(reg_open_valid),
+      .reg_open_data(reg_open_data),
+      .reg_rbc_valid(reg_rbc_valid),
+      .reg_rbc_data(reg_rbc_data),
+      .reg_rkill_valid(reg_rkill_valid),
+      .reg_rkill_tag(reg_rkill_tag),
+      .oec_ctx_state({(OEC_CONTEXTS * CST_W) {1'b0}}),
+      .oec_rbd_busy(1'b0),
+      .oec_rbd_ctx({OEC_CTX_W{1'b0}}),
+      .oec_member_drop(1'b0),
+      .oec_group_broken(1'b0)
   );
 
   // the recovery unit without sample traffic: recovery jobs and detector goes

@@ -104,7 +104,7 @@ async def test_registers(dut):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of write-only {addr:#x}: data {rdata:#x} slverr {slverr}")
-    for addr in (0x018, 0x03C, 0x0C4, 0x0E0, 0x130, 0x168, 0x178, 0x180, 0xFFC, 0x001, 0x042, 0x102):
+    for addr in (0x018, 0x03C, 0x0C4, 0x0E0, 0x130, 0x170, 0x178, 0x180, 0x350, 0xFFC, 0x001, 0x042, 0x102):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -126,7 +126,7 @@ async def test_registers(dut):
 
     # interrupts: status bits, enables, W1C and the irq level
     await env.write(IRQ_ENABLE, 0xFFFFFFFF)
-    await expect_reg(env, IRQ_ENABLE, 0x3F)
+    await expect_reg(env, IRQ_ENABLE, 0xFF)
     await env.write(IRQ_ENABLE, 0)
     await env.write(ABORT, 0x77)
     await expect_reg(env, IRQ_STATUS, IRQ_ABORT_UNKNOWN)
@@ -1397,7 +1397,7 @@ async def test_reader_registers(dut):
         if not await env.write(addr, 0x12345678):
             env.error(f"write to read-only {addr:#x} without PSLVERR")
         await expect_reg(env, addr, before_value)
-    for addr in (0x018, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x300, 0x201, 0x222):
+    for addr in (0x018, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x350, 0x201, 0x222):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
