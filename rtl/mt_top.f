@@ -43,4 +43,5 @@ rtl/ctl/mt_sched_go.v
 rtl/ctl/mt_sched.v
 rtl/ctl/mt_out.v
 rtl/ctl/mt_rec.v
+-f rtl/mt_oec.f
 rtl/top/mt_top.v

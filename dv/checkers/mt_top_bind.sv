@@ -386,6 +386,67 @@ bind mt_reg_tags mt_reg_tags_chk u_tags_chk (
     .watch_tag(8'd0)
 );
 
+bind mt_reg_oec mt_reg_oec_chk #(
+    .NUM_SLOTS(NUM_SLOTS),
+    .MB_W(MB_W),
+    .OPN_W(OPN_W),
+    .RBC_W(RBC_W),
+    .EGR_W(EGR_W)
+) u_oec_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .setup_write(setup_write),
+    .write_abort(write_abort),
+    .tag_in_use(tag_in_use),
+    .abort_other(abort_other),
+    .abort_unknown(abort_unknown),
+    .lkp_job(lkp_job),
+    .rec_take(rec_take),
+    .rec_tag(rec_tag),
+    .oec_rbd_busy(oec_rbd_busy),
+    .reg_open_valid(reg_open_valid),
+    .reg_open_data(reg_open_data),
+    .reg_rbc_valid(reg_rbc_valid),
+    .reg_rbc_data(reg_rbc_data),
+    .reg_rkill_valid(reg_rkill_valid),
+    .reg_rkill_tag(reg_rkill_tag),
+    .cfg_enc_group(cfg_enc_group),
+    .cfg_enc_group_write(cfg_enc_group_write),
+    .reg_member_map(reg_member_map)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(COL_W)
+) u_chk_out_col (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(out_col_valid),
+    .stop (out_col_stop),
+    .data (out_col_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(RCP_W)
+) u_chk_oec_rcp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(oec_rcp_valid),
+    .stop (oec_rcp_stop),
+    .data (oec_rcp_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(RBT_W)
+) u_chk_oec_rbt (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(oec_rbt_valid),
+    .stop (oec_rbt_stop),
+    .data (oec_rbt_data)
+);
+
 bind mt_top mt_chan_chk #(
     .WIDTH(RC_W)
 ) u_chk_reg_rcmd (

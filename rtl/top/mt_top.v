@@ -37,7 +37,8 @@ module mt_top #(
     m_axis_enc_tready,
     m_axis_enc_tdata,
     m_axis_enc_tkeep,
-    m_axis_enc_tlast
+    m_axis_enc_tlast,
+    m_axis_enc_tuser
 );
 
   `include "mt_params.vh"
@@ -89,6 +90,7 @@ module mt_top #(
   output wire [ENC_DATA_W-1:0] m_axis_enc_tdata;
   output wire [ENC_KEEP_W-1:0] m_axis_enc_tkeep;
   output wire m_axis_enc_tlast;
+  output wire [ENC_TUSER_W-1:0] m_axis_enc_tuser;
 
   wire rst_n_sync;
 
@@ -189,10 +191,36 @@ module mt_top #(
   wire sbf_hrd_rsp_valid;
   wire sbf_hrd_rsp_stop;
   wire [HD_WORD_W-1:0] sbf_hrd_rsp_data;
+  wire out_col_valid;
+  wire out_col_stop;
+  wire [COL_W-1:0] out_col_data;
+  wire oec_rcp_valid;
+  wire oec_rcp_stop;
+  wire [RCP_W-1:0] oec_rcp_data;
+  wire oec_rbt_valid;
+  wire oec_rbt_stop;
+  wire [RBT_W-1:0] oec_rbt_data;
+
+  // outer erasure code commands, pulses and state
+  wire reg_open_valid;
+  wire [OPN_W-1:0] reg_open_data;
+  wire reg_rbc_valid;
+  wire [RBC_W-1:0] reg_rbc_data;
+  wire reg_rkill_valid;
+  wire [TAG_W-1:0] reg_rkill_tag;
+  wire out_rdone;
+  wire [OEC_CONTEXTS*CST_W-1:0] oec_ctx_state;
+  wire oec_rbd_busy;
+  wire [OEC_CTX_W-1:0] oec_rbd_ctx;
+  wire oec_member_drop;
+  wire oec_group_broken;
+  wire [NUM_SLOTS*MB_W-1:0] reg_member_map;
 
   // status and configuration buses
   wire [PSET_W-1:0] cfg_pset_normal;
   wire cfg_engine_clocks_on;
+  wire [EGR_W-1:0] cfg_enc_group;
+  wire cfg_enc_group_write;
   wire [NUM_SLOTS_MAX-1:0] sch_busy_map;
   wire [NUM_SLOTS_MAX-1:0] sch_held_map;
   wire sch_live_valid;
@@ -224,6 +252,8 @@ module mt_top #(
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),
       .cfg_engine_clocks_on(cfg_engine_clocks_on),
+      .cfg_enc_group(cfg_enc_group),
+      .cfg_enc_group_write(cfg_enc_group_write),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
       .sch_lkp_data(sch_lkp_data),
@@ -241,7 +271,19 @@ module mt_top #(
       .out_rec_data(out_rec_data),
       .sch_busy_map(sch_busy_map),
       .sch_held_map(sch_held_map),
-      .enc_error(enc_error)
+      .enc_error(enc_error),
+      .reg_member_map(reg_member_map),
+      .reg_open_valid(reg_open_valid),
+      .reg_open_data(reg_open_data),
+      .reg_rbc_valid(reg_rbc_valid),
+      .reg_rbc_data(reg_rbc_data),
+      .reg_rkill_valid(reg_rkill_valid),
+      .reg_rkill_tag(reg_rkill_tag),
+      .oec_ctx_state(oec_ctx_state),
+      .oec_rbd_busy(oec_rbd_busy),
+      .oec_rbd_ctx(oec_rbd_ctx),
+      .oec_member_drop(oec_member_drop),
+      .oec_group_broken(oec_group_broken)
   );
 
   mt_sched #(
@@ -469,12 +511,51 @@ module mt_top #(
       .sbf_hrd_rsp_valid(sbf_hrd_rsp_valid),
       .sbf_hrd_rsp_stop(sbf_hrd_rsp_stop),
       .sbf_hrd_rsp_data(sbf_hrd_rsp_data),
+      .reg_member_map(reg_member_map),
+      .out_col_valid(out_col_valid),
+      .out_col_stop(out_col_stop),
+      .out_col_data(out_col_data),
+      .oec_rcp_valid(oec_rcp_valid),
+      .oec_rcp_stop(oec_rcp_stop),
+      .oec_rcp_data(oec_rcp_data),
+      .oec_rbt_valid(oec_rbt_valid),
+      .oec_rbt_stop(oec_rbt_stop),
+      .oec_rbt_data(oec_rbt_data),
+      .out_rdone(out_rdone),
+      .reg_rkill_valid(reg_rkill_valid),
+      .reg_rkill_tag(reg_rkill_tag),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tkeep(m_axis_tkeep),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser)
+  );
+
+  mt_oec u_oec (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .out_col_valid(out_col_valid),
+      .out_col_stop(out_col_stop),
+      .out_col_data(out_col_data),
+      .oec_rcp_valid(oec_rcp_valid),
+      .oec_rcp_stop(oec_rcp_stop),
+      .oec_rcp_data(oec_rcp_data),
+      .oec_rbt_valid(oec_rbt_valid),
+      .oec_rbt_stop(oec_rbt_stop),
+      .oec_rbt_data(oec_rbt_data),
+      .out_rdone(out_rdone),
+      .reg_open_valid(reg_open_valid),
+      .reg_open_data(reg_open_data),
+      .reg_rbc_valid(reg_rbc_valid),
+      .reg_rbc_data(reg_rbc_data),
+      .reg_rkill_valid(reg_rkill_valid),
+      .reg_rkill_tag(reg_rkill_tag),
+      .oec_ctx_state(oec_ctx_state),
+      .oec_rbd_busy(oec_rbd_busy),
+      .oec_rbd_ctx(oec_rbd_ctx),
+      .oec_member_drop(oec_member_drop),
+      .oec_group_broken(oec_group_broken)
   );
 
   mt_enc u_enc (
@@ -490,6 +571,9 @@ module mt_top #(
       .m_axis_enc_tdata(m_axis_enc_tdata),
       .m_axis_enc_tkeep(m_axis_enc_tkeep),
       .m_axis_enc_tlast(m_axis_enc_tlast),
+      .m_axis_enc_tuser(m_axis_enc_tuser),
+      .cfg_enc_group(cfg_enc_group),
+      .cfg_enc_group_write(cfg_enc_group_write),
       .enc_error(enc_error)
   );
 
