@@ -84,6 +84,7 @@ module mt_reg_tags_formal #(
       .wr_membership({MB_W{1'b0}}),
       .write_push(write_push),
       .write_abort(write_abort),
+      .abort_access(write_abort),
       .write_release(write_release),
       .write_recover(write_recover),
       .write_unreserve(write_unreserve),

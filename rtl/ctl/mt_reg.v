@@ -487,6 +487,7 @@ module mt_reg #(
       .wr_membership(wr_membership),
       .write_push(write_push),
       .write_abort(abort_other),
+      .abort_access(write_abort),
       .write_release(write_release),
       .write_recover(write_recover),
       .write_unreserve(write_unreserve),

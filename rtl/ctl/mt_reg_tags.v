@@ -12,6 +12,7 @@ module mt_reg_tags #(
     wr_membership,
     write_push,
     write_abort,
+    abort_access,
     write_release,
     write_recover,
     write_unreserve,
@@ -65,6 +66,7 @@ module mt_reg_tags #(
   input wire [MB_W-1:0] wr_membership;
   input wire write_push;
   input wire write_abort;
+  input wire abort_access;
   input wire write_release;
   input wire write_recover;
   input wire write_unreserve;
@@ -237,14 +239,16 @@ module mt_reg_tags #(
   wire cmd_send_abort = abort_cmd_valid_q && !cmd_in_stop;
   wire cmd_send_release = !abort_cmd_valid_q && release_any && !cmd_in_stop;
   wire lkp_take = sch_lkp_valid && !abort_cmd_valid_q && !release_any && !cmd_in_stop &&
-      !write_abort;
+      !abort_access;
   wire lkp_reserved = reserved_q[lkp_tag];
   wire lkp_unreserve = lkp_take && lkp_reserved;
   assign lkp_job = lkp_take && !lkp_reserved && |lkp_queue_hit;
   assign lkp_unknown = lkp_take && !lkp_reserved && !(|lkp_queue_hit);
 
-  // stop from own state only, so no path runs from the lookup's valid to its stop
-  assign sch_lkp_stop = abort_cmd_valid_q || release_any || cmd_in_stop || write_abort;
+  // Stop from own state only, so no path runs from the lookup's valid to its
+  // stop. Every ABORT access stalls the lookup, also one that the tag
+  // bookkeeping never sees, because telling them apart takes pwdata.
+  assign sch_lkp_stop = abort_cmd_valid_q || release_any || cmd_in_stop || abort_access;
 
   reg lkp_in_order;
   reg lkp_hold;
