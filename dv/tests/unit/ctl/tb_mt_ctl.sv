@@ -21,6 +21,7 @@ module tb_mt_ctl #(
     enc_error,
     cfg_pset_normal,
     cfg_engine_clocks_on,
+    reg_member_map,
     sch_busy_map,
     sch_held_map,
     sbf_sev_valid,
@@ -84,6 +85,7 @@ module tb_mt_ctl #(
   input wire enc_error;
   output wire [PSET_W-1:0] cfg_pset_normal;
   output wire cfg_engine_clocks_on;
+  output wire [NUM_SLOTS*MB_W-1:0] reg_member_map;
   output wire [NUM_SLOTS_MAX-1:0] sch_busy_map;
   output wire [NUM_SLOTS_MAX-1:0] sch_held_map;
   input wire sbf_sev_valid;
@@ -168,7 +170,6 @@ module tb_mt_ctl #(
   // the outer erasure code's unit is absent, so its contexts stay closed
   wire [EGR_W-1:0] cfg_enc_group;
   wire cfg_enc_group_write;
-  wire [NUM_SLOTS*MB_W-1:0] reg_member_map;
   wire reg_open_valid;
   wire [OPN_W-1:0] reg_open_data;
   wire reg_rbc_valid;

@@ -1138,6 +1138,49 @@ async def test_recovery(dut):
 
 
 @cocotb.test()
+async def test_membership(dut):
+    """A job's group membership reaches the slot the scheduler binds it to, and its recovery job keeps it."""
+    env = await start_env(dut, timeout=150000)
+    await set_recovery(env)
+    jobs = {30: (1, 0x1234, 5), 31: (1, 0x7FFF, 63), 32: (1, 0x0001, 0), 33: (0, 0, 0)}
+    for tag, (member, group, index) in jobs.items():
+        if await env.write(JOB_PUSH, tag | 1 << 9 | member << 10 | index << 11 | group << 17):
+            env.error(f"push of member tag {tag} rejected")
+        env.hold_tags.add(tag)
+        env.add_sector(Sector(tag=tag, fill=10, script=[("fail", 300 + tag)] * 7))
+    await env.settle()
+
+    def entry(slot):
+        return bits(int(dut.reg_member_map.value), slot * P["MB_W"], P["MB_W"])
+
+    def expected(tag):
+        member, group, index = jobs[tag]
+        return member << P["MB_MEMBER_LSB"] | group << P["MB_GROUP_LSB"] | index << P["MB_INDEX_LSB"]
+
+    slots = {tag: env.sectors[tag].slot for tag in jobs}
+    if len(set(slots.values())) != len(jobs) or None in slots.values():
+        env.error(f"held slots {slots}, expected four distinct ones")
+    for tag, slot in slots.items():
+        if entry(slot) != expected(tag):
+            env.error(f"slot {slot} of tag {tag}: membership {entry(slot):#x}, expected {expected(tag):#x}")
+
+    # the recovery job keeps the held job's membership, and a RELEASE leaves it
+    await env.recover(30, 130, [("conv", 3, True)])
+    await env.recover(31, 131, [("fail", 0)] * 7)
+    if await env.write(RELEASE, 33):
+        env.error("RELEASE of held tag 33 with PSLVERR")
+    await env.settle()
+    for tag in (30, 31, 32, 33):
+        if entry(slots[tag]) != expected(tag):
+            env.error(f"slot {slots[tag]} after the recovery of tag {tag}: membership {entry(slots[tag]):#x}")
+    env.record_poll = False
+    await env.drain_records()
+    env.check_records()
+    env.check_all()
+    env.finish()
+
+
+@cocotb.test()
 async def test_recover_reject(dut):
     """RECOVER is rejected, with no effect, for a tag not held and a new tag in use."""
     env = await start_env(dut, timeout=150000)
