@@ -3,8 +3,8 @@ scheduler, the output unit and mt_oec played by the test. Expected values
 follow the interface specification, Registers and Outer erasure code."""
 
 import os
+import random
 import re
-from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -811,4 +811,185 @@ async def test_first_access_after_reset(dut):
     # the first access after that completes normally
     setup = await env.expect_write(OEC_REBUILD, oec_rebuild(0x42, 2, 3), True, "rebuild after reset")
     env.expect_pulse("rbc", setup, rbc_data(0x42, 2, 3), "rebuild after reset")
+    env.finish()
+
+
+class CommandModel:
+    """Acceptance rules of the interface specification for OEC_OPEN, OEC_REBUILD, ABORT and JOB_PUSH, with
+    the rebuild in progress and the tags in use, for a test that pushes no more jobs than the queue holds and
+    binds none of them."""
+
+    def __init__(self, contexts):
+        self.contexts = contexts
+        self.rebuild = None
+        self.last_tag = 0
+        self.oec_busy = 0
+        self.oec_ctx = 0
+        self.queued = set()
+        self.irq = 0
+        self.counts = {ST_RECOVERED: 0, ST_RECOVERY_MISMATCH: 0, ST_ABORTED: 0}
+
+    def busy(self):
+        return self.rebuild is not None or self.oec_busy
+
+    def open_rejected(self, value):
+        group, g, e, context = value & 0x7FFF, value >> 16 & 0x3F, value >> 24 & 3, value >> 28 & 3
+        rebuilding = (self.rebuild is not None and self.rebuild["ctx"] == context) or \
+            (self.oec_busy and self.oec_ctx == context)
+        taken = any(c.opened and c.group == group for i, c in enumerate(self.contexts) if i != context)
+        return rebuilding or taken or g == 0 or e not in (1, 2) or g + e > 64
+
+    def rebuild_rejected(self, value):
+        tag, context, a, b, two = value & 0xFF, value >> 8 & 3, value >> 16 & 0x3F, value >> 24 & 0x3F, value >> 31
+        c = self.contexts[context]
+        size = c.g + c.e
+        if self.busy() or not c.opened or c.broken or c.collecting:
+            return True
+        if a >= c.g or c.bitmap >> a & 1:
+            return True
+        if two:
+            if b == a or b >= size or c.bitmap >> b & 1 or c.e != 2 or c.count != size - 2:
+                return True
+        elif c.count != size - 1:
+            return True
+        return tag in self.queued
+
+    def push_rejected(self, tag):
+        return tag in self.queued or (self.rebuild is not None and self.rebuild["tag"] == tag)
+
+
+def random_context(rng):
+    g = rng.choice([1, 2, 3, 8, 16, 22, 61, 62, 63])
+    e = rng.choice([1, 2]) if g < 63 else 1
+    size = g + e
+    missing = rng.sample(range(size), rng.choice([1, 1, 2]) if e == 2 else 1)
+    bitmap = sum(1 << i for i in range(size) if i not in missing)
+    count = size - len(missing) + rng.choice([0, 0, 0, 0, 0, -1, 1])
+    return Context(opened=int(rng.random() < 0.85), group=rng.choice([3, 5, 0x7FFF, rng.getrandbits(15)]), g=g, e=e,
+                   count=max(count, 0), broken=int(rng.random() < 0.1), drop=int(rng.random() < 0.2),
+                   frozen=int(rng.random() < 0.1), collecting=int(rng.random() < 0.1), bitmap=bitmap)
+
+
+def random_rebuild(rng, contexts, tags):
+    context = rng.randrange(4)
+    c = contexts[context]
+    missing = [i for i in range(c.g + c.e) if not c.bitmap >> i & 1] or [0]
+    a = rng.choice(missing) if rng.random() < 0.8 else rng.randrange(64)
+    b = rng.choice(missing) if rng.random() < 0.8 else rng.randrange(64)
+    if rng.random() < 0.5 and len(missing) == 2:
+        a, b = missing if rng.random() < 0.5 else missing[::-1]
+    tag = rng.choice(tags)
+    return oec_rebuild(tag, context, a, b if rng.random() < 0.5 else None)
+
+
+@cocotb.test()
+async def test_random_commands(dut):
+    """Random opens, rebuilds, ABORTs, pushes, records and context states against the specification's rules."""
+    seed = int(os.environ.get("RANDOM_SEED", cocotb.RANDOM_SEED))
+    rng = random.Random(seed)
+    env = await start(dut)
+    for i in range(4):
+        env.contexts[i] = random_context(rng)
+    await env.set_contexts()
+    model = CommandModel(env.contexts)
+    tags = [0x10, 0x11, 0x42, 0x43, 0x80, 0xFF]
+    pushed_tags = [0x10, 0x42, 0x90]
+    statuses = [ST_RECOVERED, ST_RECOVERY_MISMATCH, ST_ABORTED]
+    seen = {name: 0 for name in ("rebuild", "rebuild rejected", "open", "open rejected", "kill", "abort unknown",
+                                 "push rejected")}
+
+    for step in range(1500):
+        what = rng.random()
+        if what < 0.12:
+            context = rng.randrange(4)
+            env.contexts[context] = random_context(rng)
+            await env.set_contexts()
+        elif what < 0.30:
+            value = oec_rebuild(0, 0, 0) | random_rebuild(rng, env.contexts, tags)
+            rejected = model.rebuild_rejected(value)
+            setup = await env.expect_write(OEC_REBUILD, value, not rejected, f"step {step} OEC_REBUILD {value:#x}")
+            seen["rebuild rejected" if rejected else "rebuild"] += 1
+            if rejected:
+                env.expect_no_pulse("rbc", f"step {step} rejected rebuild")
+            else:
+                tag, context, a, b, two = value & 0xFF, value >> 8 & 3, value >> 16 & 0x3F, value >> 24 & 0x3F, \
+                    value >> 31
+                env.expect_pulse("rbc", setup, rbc_data(tag, context, a, b if two else None), f"step {step}")
+                model.rebuild = {"tag": tag, "ctx": context, "killed": False}
+                model.last_tag = tag
+                # mt_oec is busy from the edge after the command
+                model.oec_busy, model.oec_ctx = 1, context
+                await env.set_busy(1, context)
+        elif what < 0.45:
+            group = rng.choice([3, 5, 0x7FFF, rng.getrandbits(15)])
+            value = oec_open(group, rng.choice([0, 1, 4, 22, 62, 63]), rng.randrange(4), rng.randrange(4))
+            rejected = model.open_rejected(value)
+            setup = await env.expect_write(OEC_OPEN, value, not rejected, f"step {step} OEC_OPEN {value:#x}")
+            seen["open rejected" if rejected else "open"] += 1
+            if rejected:
+                env.expect_no_pulse("open", f"step {step} rejected open")
+            else:
+                env.expect_pulse("open", setup, open_data(value & 0x7FFF, value >> 16 & 0x3F, value >> 24 & 3,
+                                                          value >> 28 & 3), f"step {step}")
+        elif what < 0.62:
+            tag = model.rebuild["tag"] if model.rebuild and rng.random() < 0.7 else \
+                rng.choice([t for t in tags + [0x20, 0x21] if t not in model.queued])
+            setup = await env.expect_write(ABORT, tag, True, f"step {step} ABORT {tag:#x}")
+            if model.rebuild and model.rebuild["tag"] == tag and not model.rebuild["killed"]:
+                env.expect_pulse("kill", setup + 1, tag, f"step {step} first ABORT")
+                model.rebuild["killed"] = True
+                seen["kill"] += 1
+            else:
+                env.expect_no_pulse("kill", f"step {step} ABORT")
+                model.irq |= IRQ_ABORT_UNKNOWN
+                seen["abort unknown"] += 1
+        elif what < 0.70:
+            tag = rng.choice(pushed_tags + [model.rebuild["tag"]] if model.rebuild else pushed_tags)
+            if len(model.queued) < 8 or tag in model.queued:
+                rejected = model.push_rejected(tag)
+                await env.expect_write(JOB_PUSH, job(tag), not rejected, f"step {step} push of {tag:#x}")
+                if rejected:
+                    model.irq |= IRQ_JOB_REJECT
+                    seen["push rejected"] += 1
+                else:
+                    model.queued.add(tag)
+        elif what < 0.85:
+            if model.rebuild and rng.random() < 0.8:
+                tag = model.rebuild["tag"]
+                status = ST_ABORTED if model.rebuild["killed"] else rng.choice(statuses[:2])
+                model.rebuild = None
+                if rng.random() < 0.5:
+                    model.oec_busy = 0
+                    await env.set_busy(0)
+            else:
+                tag, status = rng.choice([0x20, 0x21]), rng.choice(statuses)
+            await env.record(tag, status)
+            model.counts[status] += 1
+            model.irq |= IRQ_RECORD
+            await env.write(REC_POP, 0)
+        elif what < 0.93:
+            if model.rebuild is None and model.oec_busy:
+                model.oec_busy = 0
+                await env.set_busy(0)
+        else:
+            status = model.last_tag << 8 | model.oec_ctx << 4 | 1 if model.busy() else 0
+            if model.rebuild is not None:
+                status = model.rebuild["tag"] << 8 | model.rebuild["ctx"] << 4 | 1
+            await env.expect(OEC_STATUS, status, f"step {step} OEC_STATUS")
+        env.expect_no_pulse(None, f"step {step}")
+        rdata, _ = await env.read(IRQ_STATUS)
+        env.check(rdata == model.irq, f"step {step}: IRQ_STATUS {rdata:#x}, expected {model.irq:#x}")
+        if rdata:
+            await env.write(IRQ_STATUS, 0xFF)
+        model.irq = 0
+        if env.errors:
+            break
+
+    await env.expect(COUNTERS + 4 * RECOVERED, model.counts[ST_RECOVERED], "RECOVERED")
+    await env.expect(COUNTERS + 4 * RECOVERY_MISMATCH, model.counts[ST_RECOVERY_MISMATCH], "RECOVERY_MISMATCH")
+    await env.expect(COUNTERS + 4 * ABORTED, model.counts[ST_ABORTED], "ABORTED")
+    dut._log.info(f"seed {seed}: {seen}")
+    # a draw that never reaches a case tests nothing of it
+    for name, count in seen.items():
+        env.check(count >= 3, f"only {count} cases of '{name}' in 1500 steps")
     env.finish()
