@@ -164,8 +164,9 @@ module mt_reg_oec #(
   wire [OEC_CTX_W-1:0] busy_ctx = rebuild_q ? rebuild_ctx_q : oec_rbd_ctx;
   wire rebuild_record = rec_take && rebuild_q && rec_tag == rebuild_tag_q;
 
-  // The tag stays in use until its record is taken. An ABORT on the edge that
-  // takes the record finds the tag free, so the kill never trails the record.
+  // The tag stays in use until its record is taken. An ABORT whose access
+  // ends on the edge that takes the record already finds the tag free, which
+  // keeps a kill from reaching the units after that record.
   wire [TAG_W-1:0] wr_tag = pwdata[TAG_W-1:0];
   wire [TAG_W-1:0] wr_new_tag = pwdata[2*TAG_W-1:TAG_W];
   assign wr_tag_rebuild = rebuild_q && wr_tag == rebuild_tag_q;
