@@ -36,10 +36,12 @@ rtl/enc/mt_enc_out.v
 rtl/enc/mt_enc.v
 rtl/ctl/mt_reg_tags.v
 rtl/ctl/mt_reg_rec.v
+rtl/ctl/mt_reg_oec.v
 rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
 rtl/ctl/mt_sched_go.v
 rtl/ctl/mt_sched.v
 rtl/ctl/mt_out.v
 rtl/ctl/mt_rec.v
+-f rtl/mt_oec.f
 rtl/top/mt_top.v

@@ -9,8 +9,10 @@ module mt_reg_tags #(
     wr_new_tag,
     wr_in_order,
     wr_hold,
+    wr_membership,
     write_push,
     write_abort,
+    abort_access,
     write_release,
     write_recover,
     write_unreserve,
@@ -20,8 +22,10 @@ module mt_reg_tags #(
     release_reject,
     recover_reject,
     abort_unknown,
+    tag_in_use,
     lkp_job,
     lkp_unknown,
+    lkp_membership,
     job_count,
     sch_lkp_valid,
     sch_lkp_stop,
@@ -59,8 +63,10 @@ module mt_reg_tags #(
   input wire [TAG_W-1:0] wr_new_tag;
   input wire wr_in_order;
   input wire wr_hold;
+  input wire [MB_W-1:0] wr_membership;
   input wire write_push;
   input wire write_abort;
+  input wire abort_access;
   input wire write_release;
   input wire write_recover;
   input wire write_unreserve;
@@ -71,8 +77,10 @@ module mt_reg_tags #(
   output wire release_reject;
   output wire recover_reject;
   output wire abort_unknown;
+  output wire tag_in_use;
   output wire lkp_job;
   output wire lkp_unknown;
+  output reg [MB_W-1:0] lkp_membership;
   output reg [QUEUE_COUNT_W-1:0] job_count;
 
   input wire sch_lkp_valid;
@@ -105,6 +113,7 @@ module mt_reg_tags #(
   reg [TAG_W-1:0] queue_tag_q[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_in_order_q;
   reg [QUEUE_DEPTH-1:0] queue_hold_q;
+  reg [MB_W-1:0] queue_membership_q[0:QUEUE_DEPTH-1];
 
   // tag bookkeeping per slot, and reserved tags
   reg [NUM_SLOTS-1:0] bound_q;
@@ -152,6 +161,7 @@ module mt_reg_tags #(
   wire wr_in_use = wr_queued || wr_bound || wr_held || reserved_q[wr_tag];
   wire new_in_use = |new_queue_hit || |new_bound_hit || |new_held_hit || reserved_q[wr_new_tag];
   wire queue_full = &queue_used_q;
+  assign tag_in_use = wr_in_use;
 
   // held slot of a RECOVER or RELEASE
   reg [SLOT_W-1:0] held_slot;
@@ -229,24 +239,28 @@ module mt_reg_tags #(
   wire cmd_send_abort = abort_cmd_valid_q && !cmd_in_stop;
   wire cmd_send_release = !abort_cmd_valid_q && release_any && !cmd_in_stop;
   wire lkp_take = sch_lkp_valid && !abort_cmd_valid_q && !release_any && !cmd_in_stop &&
-      !write_abort;
+      !abort_access;
   wire lkp_reserved = reserved_q[lkp_tag];
   wire lkp_unreserve = lkp_take && lkp_reserved;
   assign lkp_job = lkp_take && !lkp_reserved && |lkp_queue_hit;
   assign lkp_unknown = lkp_take && !lkp_reserved && !(|lkp_queue_hit);
 
-  // stop from own state only, so no path runs from the lookup's valid to its stop
-  assign sch_lkp_stop = abort_cmd_valid_q || release_any || cmd_in_stop || write_abort;
+  // Stop from own state only, so no path runs from the lookup's valid to its
+  // stop. Every ABORT access stalls the lookup, also one that the tag
+  // bookkeeping never sees, because telling them apart takes pwdata.
+  assign sch_lkp_stop = abort_cmd_valid_q || release_any || cmd_in_stop || abort_access;
 
   reg lkp_in_order;
   reg lkp_hold;
   always @* begin
     lkp_in_order = 1'b0;
     lkp_hold = 1'b0;
+    lkp_membership = {MB_W{1'b0}};
     for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
       if (lkp_queue_hit[i]) begin
         lkp_in_order = queue_in_order_q[i];
         lkp_hold = queue_hold_q[i];
+        lkp_membership = queue_membership_q[i];
       end
     end
   end
@@ -340,6 +354,7 @@ module mt_reg_tags #(
       job_count <= {QUEUE_COUNT_W{1'b0}};
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
         queue_tag_q[i] <= {TAG_W{1'b0}};
+        queue_membership_q[i] <= {MB_W{1'b0}};
       end
     end else begin
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
@@ -359,6 +374,7 @@ module mt_reg_tags #(
         queue_tag_q[push_index] <= wr_tag;
         queue_in_order_q[push_index] <= wr_in_order;
         queue_hold_q[push_index] <= wr_hold;
+        queue_membership_q[push_index] <= wr_membership;
       end
       job_count <= job_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_ok} -
           {{(QUEUE_COUNT_W - 1) {1'b0}}, lkp_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, abort_queued};
