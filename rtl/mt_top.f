@@ -40,6 +40,8 @@ rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
 rtl/ctl/mt_sched_go.v
 rtl/ctl/mt_sched.v
+rtl/ctl/mt_out_table.v
+rtl/ctl/mt_out_oec.v
 rtl/ctl/mt_out.v
 rtl/ctl/mt_rec.v
 rtl/top/mt_top.v

@@ -33,14 +33,24 @@ module mt_out #(
     m_axis_tdata,
     m_axis_tkeep,
     m_axis_tlast,
-    m_axis_tuser
+    m_axis_tuser,
+    reg_member_map,
+    out_col_valid,
+    out_col_stop,
+    out_col_data,
+    oec_rcp_valid,
+    oec_rcp_stop,
+    oec_rcp_data,
+    oec_rbt_valid,
+    oec_rbt_stop,
+    oec_rbt_data,
+    out_rdone,
+    reg_rkill_valid,
+    reg_rkill_tag
 );
 
   `include "mt_params.vh"
 
-  localparam QAB_DEPTH = 4;
-  localparam QAB_INDEX_W = 2;
-  localparam QAB_COUNT_W = 3;
   localparam HD_DEPTH = 4;
   localparam HD_INDEX_W = 2;
   localparam HD_COUNT_W = 3;
@@ -49,9 +59,8 @@ module mt_out #(
   localparam KEEP_W = BEAT_DATA_W / 8;
   localparam [BLOCK_W-1:0] LAST_BLOCK = INFO_BLOCKS - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = OUT_BEATS - 1;
-  localparam SLOT_INDEX_W = NUM_SLOTS > 2 ? $clog2(NUM_SLOTS) : 1;
 
-  // a record from the slotless abort queue carries this slot number
+  // a slotless record carries this slot number
   localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b1}};
 
   // packet engine
@@ -101,18 +110,24 @@ module mt_out #(
   output wire m_axis_tlast;
   output wire [OUT_TUSER_W-1:0] m_axis_tuser;
 
-  integer i;
-  integer j;
+  input wire [NUM_SLOTS*MB_W-1:0] reg_member_map;
 
-  function older;
-    input [SEQ_W-1:0] a;
-    input [SEQ_W-1:0] b;
-    reg [SEQ_W-1:0] diff;
-    begin
-      diff  = a - b;
-      older = diff[SEQ_W-1];
-    end
-  endfunction
+  output wire out_col_valid;
+  input wire out_col_stop;
+  output wire [COL_W-1:0] out_col_data;
+
+  input wire oec_rcp_valid;
+  output wire oec_rcp_stop;
+  input wire [RCP_W-1:0] oec_rcp_data;
+
+  input wire oec_rbt_valid;
+  output wire oec_rbt_stop;
+  input wire [RBT_W-1:0] oec_rbt_data;
+
+  output wire out_rdone;
+
+  input wire reg_rkill_valid;
+  input wire [TAG_W-1:0] reg_rkill_tag;
 
   function [OUT_TUSER_W-1:0] sideband;
     input [TAG_W-1:0] tag;
@@ -132,28 +147,6 @@ module mt_out #(
     end
   endfunction
 
-  // completion table, one entry per slot
-  reg [NUM_SLOTS-1:0] ent_valid_q;
-  reg [NUM_SLOTS-1:0] ent_active_q;
-  reg [NUM_SLOTS-1:0] ent_killed_q;
-  reg [NUM_SLOTS-1:0] ent_in_order_q;
-  reg [NUM_SLOTS-1:0] ent_held_q;
-  reg [NUM_SLOTS-1:0] ent_data_q;
-  reg [TAG_W-1:0] ent_tag_q[0:NUM_SLOTS-1];
-  reg [SEQ_W-1:0] ent_seq_q[0:NUM_SLOTS-1];
-  reg [STATUS_W-1:0] ent_status_q[0:NUM_SLOTS-1];
-  reg [PASS_W-1:0] ent_passes_q[0:NUM_SLOTS-1];
-  reg [ITER_W-1:0] ent_iters_q[0:NUM_SLOTS-1];
-  reg [UNSAT_W-1:0] ent_unsat_q[0:NUM_SLOTS-1];
-  // slotless aborts that were queued before the entry arrived
-  reg [QAB_COUNT_W-1:0] ent_qab_ahead_q[0:NUM_SLOTS-1];
-
-  // slotless aborts
-  reg [TAG_W-1:0] qab_tag_q[0:QAB_DEPTH-1];
-  reg [QAB_INDEX_W-1:0] qab_head_q;
-  reg [QAB_INDEX_W-1:0] qab_tail_q;
-  reg [QAB_COUNT_W-1:0] qab_count_q;
-
   // packet engine
   reg [ENG_W-1:0] eng_q;
   reg [SLOT_W-1:0] cur_slot_q;
@@ -171,6 +164,10 @@ module mt_out #(
   reg [HD_COUNT_W-1:0] pending_q;
   reg [STATUS_W-1:0] last_status_q;
   reg [UNSAT_W-1:0] last_unsat_q;
+  reg cur_rebuilt_q;
+  reg cur_collect_q;
+  reg [OEC_GROUP_W-1:0] cur_group_q;
+  reg [OEC_INDEX_W-1:0] cur_member_index_q;
 
   // hard-decision words read ahead
   reg [HD_WORD_W-1:0] hd_q[0:HD_DEPTH-1];
@@ -183,8 +180,17 @@ module mt_out #(
   reg [BEAT_DATA_W-1:0] m_data_q;
   reg m_last_q;
   reg [OUT_TUSER_W-1:0] m_user_q;
+  reg m_collect_q;
+  reg m_first_q;
+  reg m_cut_q;
 
-  assign m_axis_tvalid = m_valid_q;
+  // A collected beat waits while the collection buffer is full. mt_oec never
+  // stops the channel, so this costs no cycle of the stream.
+  wire col_full;
+  wire m_hold = m_collect_q && col_full;
+  wire m_transfer = m_valid_q && !m_hold && m_axis_tready;
+
+  assign m_axis_tvalid = m_valid_q && !m_hold;
   assign m_axis_tdata = m_data_q;
   assign m_axis_tkeep = {KEEP_W{1'b1}};
   assign m_axis_tlast = m_last_q;
@@ -194,117 +200,87 @@ module mt_out #(
   assign sch_cpl_stop = 1'b0;
   assign sch_kill_out_stop = 1'b0;
   assign sbf_hrd_rsp_stop = 1'b0;
-  assign reg_qab_stop = qab_count_q == QAB_DEPTH;
 
-  wire qab_push = reg_qab_valid && !reg_qab_stop;
-  wire qab_empty = qab_count_q == {QAB_COUNT_W{1'b0}};
-  wire [SLOT_W-1:0] cpl_slot = sch_cpl_data[CPL_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] kill_slot = sch_kill_out_data;
-  wire [SLOT_INDEX_W-1:0] cpl_index = cpl_slot[SLOT_INDEX_W-1:0];
 
-  // next packet: the oldest eligible entry by sequence number, unless the
-  // slotless abort at the head of its queue came first
-  reg [NUM_SLOTS-1:0] eligible;
-  reg [NUM_SLOTS-1:0] oldest;
-  reg [NUM_SLOTS-1:0] before_qab;
-  reg ahead;
-  reg [SLOT_W-1:0] oldest_slot;
-  always @* begin
-    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      eligible[i] = ent_valid_q[i] && !ent_active_q[i] &&
-          (!ent_in_order_q[i] || sch_live_valid && ent_seq_q[i] == sch_live_seq);
-      before_qab[i] = ent_qab_ahead_q[i] == {QAB_COUNT_W{1'b0}};
-    end
-    // no entry is oldest when the numbers lie more than half the space apart
-    oldest_slot = {SLOT_W{1'b0}};
-    for (i = NUM_SLOTS - 1; i >= 0; i = i - 1) begin
-      if (eligible[i]) begin
-        oldest_slot = i[SLOT_W-1:0];
-      end
-    end
-    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      oldest[i] = eligible[i];
-      for (j = 0; j < NUM_SLOTS; j = j + 1) begin
-        ahead = older(ent_seq_q[j], ent_seq_q[i]) || ent_seq_q[j] == ent_seq_q[i] && j < i;
-        if (j != i && eligible[j] && ahead) begin
-          oldest[i] = 1'b0;
-        end
-      end
-      if (oldest[i]) begin
-        oldest_slot = i[SLOT_W-1:0];
-      end
-    end
-  end
+  // completion table and the next packet
+  wire rcp_valid;
+  wire rcp_take;
+  wire [RCP_W-1:0] rcp_data;
+  wire rbd_busy;
+  wire finish;
+  wire start_slot;
+  wire start_qab;
+  wire [SLOT_W-1:0] pick_slot;
+  wire start_killed;
+  wire [TAG_W-1:0] pick_tag;
+  wire [STATUS_W-1:0] pick_status;
+  wire [PASS_W-1:0] pick_passes;
+  wire [ITER_W-1:0] pick_iters;
+  wire [UNSAT_W-1:0] pick_unsat;
+  wire pick_held;
+  wire pick_data;
+  wire [MB_W-1:0] pick_member;
+  wire head_rebuilt;
+  wire [TAG_W-1:0] head_tag;
+  wire [STATUS_W-1:0] head_status;
+  wire head_status_only;
 
-  wire pick_qab_now = !qab_empty && !(|(eligible & before_qab));
-  wire pick_any_now = !qab_empty || |eligible;
+  mt_out_table #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_cpl_valid(sch_cpl_valid),
+      .sch_cpl_data(sch_cpl_data),
+      .reg_qab_valid(reg_qab_valid),
+      .reg_qab_stop(reg_qab_stop),
+      .reg_qab_data(reg_qab_data),
+      .rcp_valid(rcp_valid),
+      .rcp_take(rcp_take),
+      .rcp_data(rcp_data),
+      .sch_kill_out_valid(sch_kill_out_valid),
+      .sch_kill_out_data(sch_kill_out_data),
+      .sch_live_valid(sch_live_valid),
+      .sch_live_seq(sch_live_seq),
+      .reg_member_map(reg_member_map),
+      .engine_idle(eng_q == ENG_IDLE),
+      .rebuilt_busy(rbd_busy),
+      .done_valid(finish && !cur_slotless_q),
+      .done_slot(cur_slot_q),
+      .start_slot(start_slot),
+      .start_qab(start_qab),
+      .pick_slot(pick_slot),
+      .pick_killed(start_killed),
+      .pick_tag(pick_tag),
+      .pick_status(pick_status),
+      .pick_passes(pick_passes),
+      .pick_iters(pick_iters),
+      .pick_unsat(pick_unsat),
+      .pick_held(pick_held),
+      .pick_data(pick_data),
+      .pick_member(pick_member),
+      .head_rebuilt(head_rebuilt),
+      .head_tag(head_tag),
+      .head_status(head_status),
+      .head_status_only(head_status_only)
+  );
 
-  reg pick_valid_q;
-  reg pick_qab_q;
-  reg [SLOT_W-1:0] pick_slot_q;
+  // outer code side
+  wire kill_valid;
+  wire [TAG_W-1:0] kill_tag;
+  wire beat_valid;
+  wire [OEC_BEAT_W-1:0] beat_data;
+  wire start = start_slot || start_qab;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_qab_q   <= 1'b0;
-      pick_slot_q  <= {SLOT_W{1'b0}};
-    end else begin
-      pick_valid_q <= pick_any_now;
-      pick_qab_q   <= pick_qab_now;
-      pick_slot_q  <= oldest_slot;
-    end
-  end
-
-  wire [SLOT_INDEX_W-1:0] pick_index = pick_slot_q[SLOT_INDEX_W-1:0];
-  wire [SLOT_INDEX_W-1:0] cur_index = cur_slot_q[SLOT_INDEX_W-1:0];
-
-  // entry of the pick, reads by slot index stop at the last slot
-  reg pick_ready;
-  reg pick_killed;
-  reg [TAG_W-1:0] pick_tag;
-  reg [STATUS_W-1:0] pick_status;
-  reg [PASS_W-1:0] pick_passes;
-  reg [ITER_W-1:0] pick_iters;
-  reg [UNSAT_W-1:0] pick_unsat;
-  reg pick_held;
-  reg pick_data;
-  always @* begin
-    pick_ready = 1'b0;
-    pick_killed = 1'b0;
-    pick_tag = {TAG_W{1'b0}};
-    pick_status = {STATUS_W{1'b0}};
-    pick_passes = {PASS_W{1'b0}};
-    pick_iters = {ITER_W{1'b0}};
-    pick_unsat = {UNSAT_W{1'b0}};
-    pick_held = 1'b0;
-    pick_data = 1'b0;
-    if (pick_index < NUM_SLOTS) begin
-      pick_ready = ent_valid_q[pick_index] && !ent_active_q[pick_index];
-      pick_killed = ent_killed_q[pick_index];
-      pick_tag = ent_tag_q[pick_index];
-      pick_status = ent_status_q[pick_index];
-      pick_passes = ent_passes_q[pick_index];
-      pick_iters = ent_iters_q[pick_index];
-      pick_unsat = ent_unsat_q[pick_index];
-      pick_held = ent_held_q[pick_index];
-      pick_data = ent_data_q[pick_index];
-    end
-  end
-
-  // The pick is a cycle old, so it is confirmed before the start.
-  wire pick_ok = pick_valid_q && (pick_qab_q ? !qab_empty : pick_ready);
-  wire start = eng_q == ENG_IDLE && pick_ok;
-  wire start_qab = start && pick_qab_q;
-  wire start_slot = start && !pick_qab_q;
-  wire kill_hit_pick = sch_kill_out_valid && kill_slot == pick_slot_q;
-  wire start_killed = pick_killed || kill_hit_pick;
-
-  // kill: cut the packet in progress, or mark an entry that has not started
-  wire kill_cur = sch_kill_out_valid && eng_q == ENG_SEND && !cur_slotless_q &&
-      kill_slot == cur_slot_q;
+  // kill: cut the packet in progress. A rebuilt packet loads no further data
+  // beat on the kill's own edge, so the beat after the one on offer is the cut.
+  wire kill_rebuilt = cur_rebuilt_q && kill_valid && kill_tag == cur_tag_q;
+  wire kill_cur = eng_q == ENG_SEND && (sch_kill_out_valid && !cur_slotless_q &&
+      kill_slot == cur_slot_q || kill_rebuilt);
 
   // beats
-  wire out_free = !m_valid_q || m_axis_tready;
+  wire out_free = !m_valid_q || m_transfer;
   wire hd_empty = hd_count_q == {HD_COUNT_W{1'b0}};
   wire [HD_WORD_W-1:0] hd_head = hd_q[hd_head_q];
   wire [BEAT_DATA_W-1:0] beat_half = beat_q[0] ? hd_head[HD_WORD_W-1:BEAT_DATA_W] :
@@ -312,9 +288,12 @@ module mt_out #(
   wire started_data = beat_q != {BEAT_W{1'b0}};
   wire send_status = eng_q == ENG_SEND && out_free && (!cur_data_q || cur_cut_q && !started_data);
   wire send_cut = eng_q == ENG_SEND && out_free && cur_data_q && cur_cut_q && started_data;
-  wire send_data = eng_q == ENG_SEND && out_free && cur_data_q && !cur_cut_q && !hd_empty;
+  wire word_ready = cur_rebuilt_q ? beat_valid : !hd_empty;
+  wire send_data = eng_q == ENG_SEND && out_free && cur_data_q && !cur_cut_q && word_ready &&
+      !kill_rebuilt;
   wire send_last = send_data && beat_q == LAST_BEAT;
-  wire hd_pop = send_data && beat_q[0];
+  wire hd_pop = send_data && beat_q[0] && !cur_rebuilt_q;
+  wire beat_take = send_data && cur_rebuilt_q;
 
   wire [STATUS_W-1:0] status_beat_status = cur_cut_q ? ST_ABORTED : cur_status_q;
   wire [UNSAT_W-1:0] status_beat_unsat = cur_cut_q ? {UNSAT_W{1'b0}} : cur_unsat_q;
@@ -337,8 +316,8 @@ module mt_out #(
   // reads ahead, only while the words fit in the buffer
   wire req_in_stop;
   wire [HD_COUNT_W:0] hd_claimed = hd_count_q + pending_q;
-  wire req_want = eng_q == ENG_SEND && cur_data_q && !cur_cut_q && req_block_q <= LAST_BLOCK &&
-      hd_claimed < HD_DEPTH;
+  wire req_want = eng_q == ENG_SEND && cur_data_q && !cur_cut_q && !cur_rebuilt_q &&
+      req_block_q <= LAST_BLOCK && hd_claimed < HD_DEPTH;
   wire req_push = req_want && !req_in_stop;
 
   mt_eb #(
@@ -360,7 +339,7 @@ module mt_out #(
   // finish: the last beat has left and every read has returned
   wire rec_in_stop;
   wire rel_in_stop;
-  wire finish = eng_q == ENG_LAST && !m_valid_q && pending_q == {HD_COUNT_W{1'b0}} &&
+  assign finish = eng_q == ENG_LAST && !m_valid_q && pending_q == {HD_COUNT_W{1'b0}} &&
       !rec_in_stop && !(rel_in_stop && !cur_slotless_q);
 
   reg [REC_W-1:0] rec_data;
@@ -401,82 +380,6 @@ module mt_out #(
       .out_data(out_rel_data)
   );
 
-  // table
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_valid_q <= {NUM_SLOTS{1'b0}};
-      ent_active_q <= {NUM_SLOTS{1'b0}};
-      ent_killed_q <= {NUM_SLOTS{1'b0}};
-      ent_in_order_q <= {NUM_SLOTS{1'b0}};
-      ent_held_q <= {NUM_SLOTS{1'b0}};
-      ent_data_q <= {NUM_SLOTS{1'b0}};
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        ent_tag_q[i] <= {TAG_W{1'b0}};
-        ent_seq_q[i] <= {SEQ_W{1'b0}};
-        ent_status_q[i] <= {STATUS_W{1'b0}};
-        ent_passes_q[i] <= {PASS_W{1'b0}};
-        ent_iters_q[i] <= {ITER_W{1'b0}};
-        ent_unsat_q[i] <= {UNSAT_W{1'b0}};
-        ent_qab_ahead_q[i] <= {QAB_COUNT_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        if (start_qab && ent_qab_ahead_q[i] != {QAB_COUNT_W{1'b0}}) begin
-          ent_qab_ahead_q[i] <= ent_qab_ahead_q[i] - 1'b1;
-        end
-        if (sch_kill_out_valid && kill_slot == i[SLOT_W-1:0] && ent_valid_q[i] &&
-            !ent_active_q[i]) begin
-          ent_killed_q[i] <= 1'b1;
-        end
-      end
-      if (start_slot) begin
-        ent_active_q[pick_index] <= 1'b1;
-      end
-      if (finish && !cur_slotless_q) begin
-        ent_valid_q[cur_index]  <= 1'b0;
-        ent_active_q[cur_index] <= 1'b0;
-        ent_killed_q[cur_index] <= 1'b0;
-      end
-      if (sch_cpl_valid) begin
-        ent_valid_q[cpl_index] <= 1'b1;
-        ent_active_q[cpl_index] <= 1'b0;
-        ent_killed_q[cpl_index] <= sch_kill_out_valid && kill_slot == cpl_slot;
-        ent_tag_q[cpl_index] <= sch_cpl_data[CPL_TAG_LSB+:TAG_W];
-        ent_seq_q[cpl_index] <= sch_cpl_data[CPL_SEQ_LSB+:SEQ_W];
-        ent_status_q[cpl_index] <= sch_cpl_data[CPL_STATUS_LSB+:STATUS_W];
-        ent_passes_q[cpl_index] <= sch_cpl_data[CPL_PASSES_LSB+:PASS_W];
-        ent_iters_q[cpl_index] <= sch_cpl_data[CPL_ITERS_LSB+:ITER_W];
-        ent_unsat_q[cpl_index] <= sch_cpl_data[CPL_UNSAT_LSB+:UNSAT_W];
-        ent_in_order_q[cpl_index] <= sch_cpl_data[CPL_IN_ORDER_LSB];
-        ent_held_q[cpl_index] <= sch_cpl_data[CPL_HELD_LSB];
-        ent_data_q[cpl_index] <= sch_cpl_data[CPL_DATA_LSB];
-        ent_qab_ahead_q[cpl_index] <= qab_count_q - {{(QAB_COUNT_W - 1) {1'b0}}, start_qab};
-      end
-    end
-  end
-
-  // slotless abort queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qab_head_q  <= {QAB_INDEX_W{1'b0}};
-      qab_tail_q  <= {QAB_INDEX_W{1'b0}};
-      qab_count_q <= {QAB_COUNT_W{1'b0}};
-      for (i = 0; i < QAB_DEPTH; i = i + 1) begin
-        qab_tag_q[i] <= {TAG_W{1'b0}};
-      end
-    end else begin
-      if (qab_push) begin
-        qab_tag_q[qab_tail_q] <= reg_qab_data;
-        qab_tail_q <= qab_tail_q + 1'b1;
-      end
-      if (start_qab) begin
-        qab_head_q <= qab_head_q + 1'b1;
-      end
-      qab_count_q <= qab_count_q + {{(QAB_COUNT_W - 1) {1'b0}}, qab_push} -
-          {{(QAB_COUNT_W - 1) {1'b0}}, start_qab};
-    end
-  end
-
   // engine
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -496,6 +399,10 @@ module mt_out #(
       pending_q <= {HD_COUNT_W{1'b0}};
       last_status_q <= {STATUS_W{1'b0}};
       last_unsat_q <= {UNSAT_W{1'b0}};
+      cur_rebuilt_q <= 1'b0;
+      cur_collect_q <= 1'b0;
+      cur_group_q <= {OEC_GROUP_W{1'b0}};
+      cur_member_index_q <= {OEC_INDEX_W{1'b0}};
     end else begin
       pending_q <= pending_q + {{(HD_COUNT_W - 1) {1'b0}}, req_push} -
           {{(HD_COUNT_W - 1) {1'b0}}, sbf_hrd_rsp_valid};
@@ -504,18 +411,20 @@ module mt_out #(
         eng_q <= ENG_SEND;
         cur_slot_q <= {SLOT_W{1'b0}};
         cur_slotless_q <= 1'b1;
-        cur_tag_q <= qab_tag_q[qab_head_q];
-        cur_status_q <= ST_ABORTED;
+        cur_tag_q <= head_tag;
+        cur_status_q <= head_status;
         cur_passes_q <= {PASS_W{1'b0}};
         cur_iters_q <= {ITER_W{1'b0}};
         cur_unsat_q <= {UNSAT_W{1'b0}};
         cur_held_q <= 1'b0;
-        cur_data_q <= 1'b0;
+        cur_data_q <= !head_status_only;
         cur_cut_q <= 1'b0;
+        cur_rebuilt_q <= head_rebuilt;
+        cur_collect_q <= 1'b0;
       end
       if (start_slot) begin
         eng_q <= ENG_SEND;
-        cur_slot_q <= pick_slot_q;
+        cur_slot_q <= pick_slot;
         cur_slotless_q <= 1'b0;
         cur_tag_q <= pick_tag;
         cur_status_q <= start_killed ? ST_ABORTED : pick_status;
@@ -525,6 +434,11 @@ module mt_out #(
         cur_held_q <= pick_held;
         cur_data_q <= pick_data && !start_killed;
         cur_cut_q <= 1'b0;
+        cur_rebuilt_q <= 1'b0;
+        cur_collect_q <= pick_member[MB_MEMBER_LSB] && pick_status == ST_GOOD && pick_data &&
+            !start_killed;
+        cur_group_q <= pick_member[MB_GROUP_LSB+:OEC_GROUP_W];
+        cur_member_index_q <= pick_member[MB_INDEX_LSB+:OEC_INDEX_W];
       end
       if (start) begin
         beat_q <= {BEAT_W{1'b0}};
@@ -583,22 +497,76 @@ module mt_out #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_valid_q <= 1'b0;
-      m_last_q  <= 1'b0;
-      m_user_q  <= {OUT_TUSER_W{1'b0}};
+      m_last_q <= 1'b0;
+      m_user_q <= {OUT_TUSER_W{1'b0}};
+      m_collect_q <= 1'b0;
+      m_first_q <= 1'b0;
+      m_cut_q <= 1'b0;
     end else if (load_beat) begin
       m_valid_q <= 1'b1;
-      m_last_q  <= load_last;
-      m_user_q  <= beat_user;
-    end else if (m_axis_tready) begin
+      m_last_q <= load_last;
+      m_user_q <= beat_user;
+      m_collect_q <= cur_collect_q && !send_status;
+      m_first_q <= send_data && !started_data;
+      m_cut_q <= send_cut;
+    end else if (m_transfer) begin
       m_valid_q <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (load_beat) begin
-      m_data_q <= send_data ? beat_half : {BEAT_DATA_W{1'b0}};
+      m_data_q <= !send_data ? {BEAT_DATA_W{1'b0}} : cur_rebuilt_q ? beat_data : beat_half;
     end
   end
+
+  // collection, rebuilt beats, kill and done
+  reg [COL_W-1:0] col_beat;
+  always @* begin
+    col_beat = {COL_W{1'b0}};
+    col_beat[COL_DATA_LSB+:OEC_BEAT_W] = m_data_q;
+    col_beat[COL_FIRST_LSB] = m_first_q;
+    col_beat[COL_LAST_LSB] = m_last_q;
+    col_beat[COL_CUT_LSB] = m_cut_q;
+    col_beat[COL_GROUP_LSB+:OEC_GROUP_W] = cur_group_q;
+    col_beat[COL_INDEX_LSB+:OEC_INDEX_W] = cur_member_index_q;
+  end
+
+  mt_out_oec u_oec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .col_push(m_transfer && m_collect_q),
+      .col_full(col_full),
+      .col_beat(col_beat),
+      .out_col_valid(out_col_valid),
+      .out_col_stop(out_col_stop),
+      .out_col_data(out_col_data),
+      .oec_rcp_valid(oec_rcp_valid),
+      .oec_rcp_stop(oec_rcp_stop),
+      .oec_rcp_data(oec_rcp_data),
+      .rcp_valid(rcp_valid),
+      .rcp_take(rcp_take),
+      .rcp_data(rcp_data),
+      .oec_rbt_valid(oec_rbt_valid),
+      .oec_rbt_stop(oec_rbt_stop),
+      .oec_rbt_data(oec_rbt_data),
+      .beat_valid(beat_valid),
+      .beat_take(beat_take),
+      .beat_data(beat_data),
+      .reg_rkill_valid(reg_rkill_valid),
+      .reg_rkill_tag(reg_rkill_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .rbd_start(start_qab && head_rebuilt),
+      .rbd_start_tag(head_tag),
+      .rbd_start_beats(!head_status_only),
+      .rbd_sending(eng_q == ENG_SEND && cur_rebuilt_q && cur_data_q && !cur_cut_q),
+      .rbd_left(finish && cur_rebuilt_q),
+      .rbd_busy(rbd_busy),
+      .rec_take(out_rec_valid && !out_rec_stop),
+      .rec_tag(out_rec_data[REC_TAG_LSB+:TAG_W]),
+      .out_rdone(out_rdone)
+  );
 
 endmodule
 
