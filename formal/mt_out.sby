@@ -16,12 +16,14 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang -G NUM_SLOTS=3 mt_eb.v mt_out.v mt_out_chk.sv mt_out_formal.sv --top mt_out_formal
+read_slang -G NUM_SLOTS=3 mt_eb.v mt_out_table.v mt_out_oec.v mt_out.v mt_out_chk.sv mt_out_formal.sv --top mt_out_formal
 prep -top mt_out_formal
 
 [files]
 ../rtl/include/mt_params.vh
 ../rtl/common/mt_eb.v
+../rtl/ctl/mt_out_table.v
+../rtl/ctl/mt_out_oec.v
 ../rtl/ctl/mt_out.v
 ../dv/checkers/mt_out_chk.sv
 mt_out_formal.sv

@@ -44,6 +44,11 @@ module mt_out_formal #(
   wire [HD_WORD_W/16-1:0] m_axis_tkeep;
   wire m_axis_tlast;
   wire [OUT_TUSER_W-1:0] m_axis_tuser;
+  wire out_col_valid;
+  wire [COL_W-1:0] out_col_data;
+  wire oec_rcp_stop;
+  wire oec_rbt_stop;
+  wire out_rdone;
 
   mt_out #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -78,7 +83,20 @@ module mt_out_formal #(
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tkeep(m_axis_tkeep),
       .m_axis_tlast(m_axis_tlast),
-      .m_axis_tuser(m_axis_tuser)
+      .m_axis_tuser(m_axis_tuser),
+      .reg_member_map({(NUM_SLOTS * MB_W) {1'b0}}),
+      .out_col_valid(out_col_valid),
+      .out_col_stop(1'b0),
+      .out_col_data(out_col_data),
+      .oec_rcp_valid(1'b0),
+      .oec_rcp_stop(oec_rcp_stop),
+      .oec_rcp_data({RCP_W{1'b0}}),
+      .oec_rbt_valid(1'b0),
+      .oec_rbt_stop(oec_rbt_stop),
+      .oec_rbt_data({RBT_W{1'b0}}),
+      .out_rdone(out_rdone),
+      .reg_rkill_valid(1'b0),
+      .reg_rkill_tag({TAG_W{1'b0}})
   );
 
   wire [SLOT_W-1:0] cpl_slot = sch_cpl_data[CPL_SLOT_LSB+:SLOT_W];
@@ -237,7 +255,7 @@ module mt_out_formal #(
 
   // An in-order packet starts only when every older live sector has left.
   // This needs the scheduler model, so it is proved here only.
-  wire [SLOT_W-1:0] start_index = u_out.pick_slot_q;
+  wire [SLOT_W-1:0] start_index = u_out.u_table.pick_slot_q;
   logic older_live;
   always @(*) begin
     older_live = 1'b0;
@@ -272,7 +290,7 @@ module mt_out_formal #(
   always @(*) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       pick_older[s] = u_out.u_chk.eligible_q[s] &&
-          older(u_out.u_chk.seq_q[s], u_out.u_chk.seq_q[u_out.pick_slot_q]);
+          older(u_out.u_chk.seq_q[s], u_out.u_chk.seq_q[u_out.u_table.pick_slot_q]);
     end
   end
 
@@ -301,9 +319,9 @@ module mt_out_formal #(
           end
         end
       end
-      if (u_out.pick_valid_q && !u_out.pick_qab_q) begin
-        l_pick : assert (u_out.pick_slot_q < NUM_SLOTS &&
-                         u_out.u_chk.eligible_q[u_out.pick_slot_q] && pick_older == '0);
+      if (u_out.u_table.pick_valid_q && !u_out.u_table.pick_qab_q) begin
+        l_pick : assert (u_out.u_table.pick_slot_q < NUM_SLOTS &&
+                         u_out.u_chk.eligible_q[u_out.u_table.pick_slot_q] && pick_older == '0);
       end
     end
   end
@@ -322,7 +340,7 @@ module mt_out_formal #(
       l_rel_main_slot : assert (!rel_main || rel_main_slot < NUM_SLOTS);
       l_rel_skid_slot : assert (!rel_skid || rel_skid_slot < NUM_SLOTS &&
                                 rel_skid_slot != rel_main_slot);
-      l_pick_slot : assert (u_out.pick_slot_q < NUM_SLOTS);
+      l_pick_slot : assert (u_out.u_table.pick_slot_q < NUM_SLOTS);
       l_engine : assert (u_out.eng_q != 2'd3);
       l_idle_quiet : assert (engine_busy || !u_out.m_valid_q);
       l_send_beat : assert (!(engine_send && u_out.m_valid_q && u_out.m_last_q));
@@ -330,12 +348,12 @@ module mt_out_formal #(
       l_packets : assert (u_out.u_chk.packets_q == 3'(rec_main) + 3'(rec_skid) +
                           3'(engine_last && !u_out.m_valid_q));
       l_sent_tail : assert (u_out.u_chk.sent_tail_q == 2'(head + u_out.u_chk.sent_count_q));
-      l_qab_count : assert (u_out.u_chk.qab_waiting_q == 4'(u_out.qab_count_q) &&
-                            u_out.qab_count_q <= 3'd4);
+      l_qab_count : assert (u_out.u_chk.qab_waiting_q == 4'(u_out.u_table.qab_count_q) &&
+                            u_out.u_table.qab_count_q <= 3'd4);
       if (engine_busy && !u_out.cur_slotless_q) begin
         l_cur_entry : assert (u_out.cur_slot_q < NUM_SLOTS &&
-                              u_out.ent_valid_q[u_out.cur_slot_q] &&
-                              u_out.ent_active_q[u_out.cur_slot_q]);
+                              u_out.u_table.ent_valid_q[u_out.cur_slot_q] &&
+                              u_out.u_table.ent_active_q[u_out.cur_slot_q]);
       end
     end
   end
@@ -343,11 +361,11 @@ module mt_out_formal #(
   // tags of the records, the packet in progress and the slotless aborts
   wire [TAG_W-1:0] rec_main_tag = u_out.u_rec_eb.main_data_q[REC_TAG_LSB+:TAG_W];
   wire [TAG_W-1:0] rec_skid_tag = u_out.u_rec_eb.skid_data_q[REC_TAG_LSB+:TAG_W];
-  wire [2:0] qab_count = u_out.qab_count_q;
+  wire [2:0] qab_count = u_out.u_table.qab_count_q;
 
   always @(*) begin
     if (rst_n) begin
-      l_qab_pointers : assert (u_out.qab_tail_q == 2'(u_out.qab_head_q + qab_count) &&
+      l_qab_pointers : assert (u_out.u_table.qab_tail_q == 2'(u_out.u_table.qab_head_q + qab_count) &&
                                u_out.u_chk.qab_tail_q == 3'(u_out.u_chk.qab_head_q + qab_count));
       if (rec_main) begin
         l_rec_main_tag : assert (u_out.u_chk.sent_tag_q[head] == rec_main_tag);
@@ -365,7 +383,7 @@ module mt_out_formal #(
     always @(*) begin
       if (rst_n && i < qab_count) begin
         l_qab_tag : assert (u_out.u_chk.qab_tag_q[3'(u_out.u_chk.qab_head_q + i)] ==
-                            u_out.qab_tag_q[2'(u_out.qab_head_q + i)]);
+                            u_out.u_table.qab_tag_q[2'(u_out.u_table.qab_head_q + i)]);
       end
     end
   end
@@ -375,30 +393,51 @@ module mt_out_formal #(
     wire releasing = rel_main && rel_main_slot == s || rel_skid && rel_skid_slot == s;
     always @(*) begin
       if (rst_n) begin
-        l_active : assert (u_out.ent_active_q[s] == (engine_busy && !u_out.cur_slotless_q &&
+        l_active : assert (u_out.u_table.ent_active_q[s] == (engine_busy && !u_out.cur_slotless_q &&
                                                    u_out.cur_slot_q == s));
         l_unreleased : assert (u_out.u_chk.unreleased_q[s] ==
-                               (u_out.ent_valid_q[s] || releasing) &&
-                               !(u_out.ent_valid_q[s] && releasing));
+                               (u_out.u_table.ent_valid_q[s] || releasing) &&
+                               !(u_out.u_table.ent_valid_q[s] && releasing));
         l_done : assert (done_q[s] == u_out.u_chk.unreleased_q[s] &&
                          !(live_q[s] && recovery_q[s]) &&
                          (!done_q[s] || live_q[s] || recovery_q[s]));
-        l_waiting : assert (waiting == (u_out.ent_valid_q[s] && !u_out.ent_active_q[s]));
+        l_waiting : assert (waiting == (u_out.u_table.ent_valid_q[s] && !u_out.u_table.ent_active_q[s]));
         l_window : assert (!(live_q[s] || done_q[s]) ||
                            8'(seq_next_q - seq_q[s]) < SEQ_WINDOW);
         if (model_live_valid_q && live_q[s]) begin
           l_live_oldest : assert (!older(seq_q[s], model_live_seq_q));
         end
         if (waiting) begin
-          l_entry : assert (u_out.ent_seq_q[s] == u_out.u_chk.seq_q[s] &&
-                            u_out.ent_tag_q[s] == u_out.u_chk.tag_q[s] &&
-                            u_out.ent_in_order_q[s] == u_out.u_chk.in_order_q[s] &&
-                            u_out.ent_killed_q[s] == u_out.u_chk.killed_q[s]);
+          l_entry : assert (u_out.u_table.ent_seq_q[s] == u_out.u_chk.seq_q[s] &&
+                            u_out.u_table.ent_tag_q[s] == u_out.u_chk.tag_q[s] &&
+                            u_out.u_table.ent_in_order_q[s] == u_out.u_chk.in_order_q[s] &&
+                            u_out.u_table.ent_killed_q[s] == u_out.u_chk.killed_q[s]);
           l_model : assert (u_out.u_chk.seq_q[s] == seq_q[s] && done_q[s] &&
                             u_out.u_chk.in_order_q[s] == in_order_q[s]);
           l_in_order_live : assert (!in_order_q[s] || live_q[s]);
         end
       end
+    end
+  end
+
+  // The outer code has no traffic here: no member, no rebuilt completion, no
+  // kill, so its state stays at reset.
+  always @(*) begin
+    if (rst_n) begin
+      l_oec_quiet : assert (!u_out.cur_rebuilt_q && !u_out.cur_collect_q && !u_out.m_collect_q &&
+                            u_out.u_table.qab_rebuilt_q == '0 && u_out.u_chk.qab_rebuilt_q == '0 &&
+                            !u_out.u_oec.wait_q && !u_out.u_oec.owed_q && !u_out.u_oec.kept_q &&
+                            !u_out.u_oec.rdone_q && !u_out.u_oec.late_q && !u_out.u_oec.left_q &&
+                            !u_out.u_oec.record_q && !u_out.u_oec.u_rcp_eb.main_valid_q &&
+                            !u_out.u_oec.u_rcp_eb.skid_valid_q && !u_out.u_oec.u_col_eb.main_valid_q &&
+                            !u_out.u_oec.u_col_eb.skid_valid_q && !u_out.u_oec.u_rbt_eb.main_valid_q &&
+                            !u_out.u_oec.u_rbt_eb.skid_valid_q);
+      l_chk_oec_quiet : assert (!u_out.u_chk.packet_rebuilt_q && !u_out.u_chk.packet_collect_q &&
+                                !u_out.u_chk.rbd_pending_q && !u_out.u_chk.kill_q &&
+                                !u_out.u_chk.left_q && !u_out.u_chk.left_record_q &&
+                                u_out.u_chk.col_count_q == '0 && !u_out.u_chk.col_open_q &&
+                                !u_out.u_chk.packet_cut_due_q && !u_out.u_chk.rbd_left_q &&
+                                !u_out.u_chk.hold_ok_q);
     end
   end
 
@@ -441,10 +480,26 @@ bind mt_out mt_out_chk #(
     .m_ready(m_axis_tready),
     .m_last(m_axis_tlast),
     .m_user(m_axis_tuser),
+    .m_data(m_axis_tdata),
+    .member_map(reg_member_map),
+    .col_valid(out_col_valid),
+    .col_stop(out_col_stop),
+    .col_data(out_col_data),
+    .rcp_take(rcp_take),
+    .rcp_data(rcp_data),
+    .rbt_valid(oec_rbt_valid),
+    .rbt_stop(oec_rbt_stop),
+    .rbt_last(oec_rbt_data[RBT_LAST_LSB]),
+    .rkill_valid(reg_rkill_valid),
+    .rkill_tag(reg_rkill_tag),
+    .rdone(out_rdone),
     .start_slot(start_slot),
     .start_qab(start_qab),
-    .start_index(pick_slot_q),
-    .engine_idle(eng_q == ENG_IDLE)
+    .start_rebuilt(start_qab && head_rebuilt),
+    .start_index(pick_slot),
+    .engine_idle(eng_q == ENG_IDLE),
+    .engine_send(eng_q == ENG_SEND),
+    .m_hold(m_hold)
 );
 
 `default_nettype wire

@@ -27,11 +27,30 @@ module mt_out_chk #(
     input wire m_last,
     input wire [35:0] m_user,
 
+    input wire [127:0] m_data,
+
+    // outer code channels
+    input wire [NUM_SLOTS*22-1:0] member_map,
+    input wire col_valid,
+    input wire col_stop,
+    input wire [151:0] col_data,
+    input wire rcp_take,
+    input wire [11:0] rcp_data,
+    input wire rbt_valid,
+    input wire rbt_stop,
+    input wire rbt_last,
+    input wire rkill_valid,
+    input wire [7:0] rkill_tag,
+    input wire rdone,
+
     // engine decisions
     input wire start_slot,
     input wire start_qab,
+    input wire start_rebuilt,
     input wire [2:0] start_index,
-    input wire engine_idle
+    input wire engine_idle,
+    input wire engine_send,
+    input wire m_hold
 );
 
   `include "mt_params.vh"
@@ -58,6 +77,10 @@ module mt_out_chk #(
   wire rec_xfer = rec_valid && !rec_stop;
   wire rec_slotless = rec_slot == SLOT_NONE;
   wire last_xfer = m_valid && m_ready && m_last;
+  wire beat_xfer = m_valid && m_ready;
+  wire col_xfer = col_valid && !col_stop;
+  wire rbt_xfer = rbt_valid && !rbt_stop;
+  wire beat_status_only = m_user[OU_STATUS_ONLY_LSB];
 
   function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] diff;
@@ -82,9 +105,12 @@ module mt_out_chk #(
   logic [1:0] sent_tail_q;
   logic [2:0] sent_count_q;
 
-  // slotless aborts queued and not started
+  // slotless completions queued and not started
   logic [3:0] qab_waiting_q;
   logic [TAG_W-1:0] qab_tag_q[TAG_DEPTH];
+  logic [TAG_DEPTH-1:0] qab_rebuilt_q;
+  logic [TAG_DEPTH-1:0] qab_only_q;
+  logic [STATUS_W-1:0] qab_status_q[TAG_DEPTH];
   logic [2:0] qab_head_q;
   logic [2:0] qab_tail_q;
 
@@ -93,6 +119,34 @@ module mt_out_chk #(
   logic packet_killed_q;
 
   logic [2:0] wait_q;
+
+
+  // the packet on the stream: rebuilt, its beats, the kill it must answer
+  logic packet_rebuilt_q;
+  logic packet_only_q;
+  logic [STATUS_W-1:0] packet_status_q;
+  logic [TAG_W-1:0] packet_tag_q;
+  logic [8:0] packet_beats_q;
+  logic packet_collect_q;
+  logic [15:0] packet_group_q;
+  logic [5:0] packet_index_q;
+  logic packet_cut_due_q;
+
+  // a rebuild between its start and its done pulse
+  logic rbd_pending_q;
+  logic rbd_left_q;
+  logic [TAG_W-1:0] rbd_tag_q;
+  logic rbd_owed_q;
+  logic rbt_last_seen_q;
+
+  // collection beats owed to the channel
+  localparam int COL_DEPTH = 4;
+  logic [151:0] col_expect_q[COL_DEPTH];
+  logic [1:0] col_head_q;
+  logic [1:0] col_tail_q;
+  logic [2:0] col_count_q;
+  logic col_open_q;
+  logic hold_ok_q;
 
   // eligible as the order rules state it
   logic [NUM_SLOTS-1:0] eligible;
@@ -105,10 +159,28 @@ module mt_out_chk #(
   end
 
   wire start = start_slot || start_qab;
-  wire waiting = engine_idle && (|eligible || qab_waiting_q != '0) && !start;
   wire start_valid = start_index < NUM_SLOTS;
-  wire start_killed = start_slot && start_valid && (killed_q[start_index] || kill_early[start_index]);
   wire [TAG_W-1:0] start_tag = start_qab ? qab_tag_q[qab_head_q] : start_valid ? tag_q[start_index] : '0;
+  wire slq_push = qab_xfer || rcp_take;
+  wire [TAG_W-1:0] rcp_tag = rcp_data[RCP_TAG_LSB+:TAG_W];
+
+  // A kill of a rebuilt tag binds the output from its pulse until the done
+  // pulse of that rebuild. A kill of a tag whose packet has already left, up
+  // to 8 cycles after its done pulse and its record, may be dropped.
+  logic kill_q;
+  logic [TAG_W-1:0] kill_tag_q;
+  logic left_q;
+  logic [TAG_W-1:0] left_tag_q;
+  logic left_record_q;
+  logic [3:0] left_count_q;
+  wire left_window = left_q && (left_record_q || left_count_q != '0);
+  wire kill_live = rkill_valid && !(left_window && rkill_tag == left_tag_q);
+  wire kill_on_start = kill_live && rkill_tag == start_tag || kill_q && kill_tag_q == start_tag;
+  wire start_killed = start_slot && start_valid && (killed_q[start_index] || kill_early[start_index]) ||
+      start_rebuilt && kill_on_start;
+  // a rebuild already held back by the one before is not a late start
+  wire waiting = engine_idle && (|eligible || qab_waiting_q != '0) && !start &&
+      !(qab_rebuilt_q[qab_head_q] && rbd_pending_q && !rdone && qab_waiting_q != '0 && !(|eligible));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +203,10 @@ module mt_out_chk #(
       sent_count_q <= '0;
       for (int e = 0; e < TAG_DEPTH; e++) begin
         qab_tag_q[e] <= '0;
+        qab_status_q[e] <= '0;
       end
+      qab_rebuilt_q <= '0;
+      qab_only_q <= '0;
       qab_waiting_q <= '0;
       qab_head_q <= '0;
       qab_tail_q <= '0;
@@ -173,13 +248,19 @@ module mt_out_chk #(
       if (qab_xfer && CHECK_TAGS) begin
         qab_tag_q[qab_tail_q] <= qab_tag;
       end
-      if (qab_xfer) begin
+      if (rcp_take && CHECK_TAGS) begin
+        qab_tag_q[qab_tail_q] <= rcp_tag;
+      end
+      if (slq_push) begin
+        qab_rebuilt_q[qab_tail_q] <= rcp_take;
+        qab_only_q[qab_tail_q] <= qab_xfer || rcp_data[RCP_STATUS_ONLY_LSB];
+        qab_status_q[qab_tail_q] <= qab_xfer ? ST_ABORTED : rcp_data[RCP_STATUS_LSB+:STATUS_W];
         qab_tail_q <= qab_tail_q + 1'b1;
       end
       if (start_qab) begin
         qab_head_q <= qab_head_q + 1'b1;
       end
-      qab_waiting_q <= qab_waiting_q + qab_xfer - start_qab;
+      qab_waiting_q <= qab_waiting_q + slq_push - start_qab;
 
       packets_q <= packets_q + last_xfer - rec_xfer;
       if (start) begin
@@ -188,6 +269,203 @@ module mt_out_chk #(
       wait_q <= waiting ? wait_q + 1'b1 : '0;
     end
   end
+
+  // outer code: the member entry of a slot, the packet on the stream, the
+  // collection beats it owes and the rebuild between start and done
+  logic [STATUS_W-1:0] status_q[NUM_SLOTS];
+  wire [21:0] start_member = start_valid ? member_map[start_index*22+:22] : '0;
+  wire start_collect = start_slot && start_valid && start_member[MB_MEMBER_LSB] &&
+      status_q[start_index] == ST_GOOD && !start_killed;
+  wire packet_cut_beat = beat_status == ST_ABORTED && !beat_status_only;
+  wire col_push = beat_xfer && packet_collect_q;
+  logic [151:0] col_push_beat;
+  always_comb begin
+    col_push_beat = '0;
+    col_push_beat[COL_DATA_LSB+:128] = m_data;
+    col_push_beat[COL_FIRST_LSB] = packet_beats_q == '0;
+    col_push_beat[COL_LAST_LSB] = m_last;
+    col_push_beat[COL_CUT_LSB] = m_last && packet_cut_beat;
+    col_push_beat[COL_GROUP_LSB+:OEC_GROUP_W] = packet_group_q[OEC_GROUP_W-1:0];
+    col_push_beat[COL_INDEX_LSB+:OEC_INDEX_W] = packet_index_q;
+  end
+  wire kill_hits_packet = kill_live && rkill_tag == packet_tag_q && packet_rebuilt_q && engine_send;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        status_q[s] <= '0;
+      end
+      kill_q <= 1'b0;
+      kill_tag_q <= '0;
+      left_q <= 1'b0;
+      left_tag_q <= '0;
+      left_record_q <= 1'b0;
+      left_count_q <= '0;
+      packet_rebuilt_q <= 1'b0;
+      packet_only_q <= 1'b0;
+      packet_status_q <= '0;
+      packet_tag_q <= '0;
+      packet_beats_q <= '0;
+      packet_collect_q <= 1'b0;
+      packet_group_q <= '0;
+      packet_index_q <= '0;
+      packet_cut_due_q <= 1'b0;
+      rbd_pending_q <= 1'b0;
+      rbd_left_q <= 1'b0;
+      rbd_tag_q <= '0;
+      rbd_owed_q <= 1'b0;
+      rbt_last_seen_q <= 1'b0;
+      for (int e = 0; e < COL_DEPTH; e++) begin
+        col_expect_q[e] <= '0;
+      end
+      col_head_q <= '0;
+      col_tail_q <= '0;
+      col_count_q <= '0;
+      col_open_q <= 1'b0;
+      hold_ok_q <= 1'b0;
+    end else begin
+      if (cpl_valid && cpl_slot < NUM_SLOTS) begin
+        status_q[cpl_slot] <= cpl_data[CPL_STATUS_LSB+:STATUS_W];
+      end
+
+      // kills
+      if (kill_live) begin
+        kill_q <= 1'b1;
+        kill_tag_q <= rkill_tag;
+      end else if (rdone && kill_tag_q == rbd_tag_q) begin
+        kill_q <= 1'b0;
+      end
+      if (last_xfer && packet_rebuilt_q) begin
+        left_q <= 1'b1;
+        left_tag_q <= packet_tag_q;
+        left_record_q <= 1'b1;
+      end else if (rec_xfer && rec_tag == left_tag_q) begin
+        left_record_q <= 1'b0;
+      end
+      if (left_record_q || rbd_pending_q) begin
+        left_count_q <= 4'd8;
+      end else if (left_count_q != '0) begin
+        left_count_q <= left_count_q - 1'b1;
+      end
+      if (rcp_take) begin
+        left_q <= 1'b0;
+      end
+
+      // packet
+      if (beat_xfer) begin
+        packet_beats_q <= packet_beats_q + 1'b1;
+      end
+      if (kill_hits_packet) begin
+        packet_cut_due_q <= 1'b1;
+      end
+      if (last_xfer) begin
+        packet_collect_q <= 1'b0;
+      end
+      if (last_xfer && packet_rebuilt_q) begin
+        rbd_left_q <= 1'b1;
+      end
+      if (start) begin
+        packet_rebuilt_q <= start_rebuilt;
+        packet_only_q <= start_qab && qab_only_q[qab_head_q];
+        packet_status_q <= start_qab ? qab_status_q[qab_head_q] : status_q[start_index];
+        packet_tag_q <= start_tag;
+        packet_beats_q <= '0;
+        packet_collect_q <= start_collect;
+        packet_group_q <= {1'b0, start_member[MB_GROUP_LSB+:OEC_GROUP_W]};
+        packet_index_q <= start_member[MB_INDEX_LSB+:OEC_INDEX_W];
+        packet_cut_due_q <= 1'b0;
+      end
+
+      // rebuild
+      if (rbt_xfer && rbt_last) begin
+        rbt_last_seen_q <= 1'b1;
+      end
+      if (rdone) begin
+        rbd_pending_q <= 1'b0;
+        rbd_left_q <= 1'b0;
+        rbt_last_seen_q <= rbt_xfer && rbt_last;
+      end
+      if (start_rebuilt) begin
+        rbd_pending_q <= 1'b1;
+        rbd_tag_q <= start_tag;
+        rbd_owed_q <= !qab_only_q[qab_head_q];
+      end
+
+      // collection
+      if (col_push) begin
+        col_expect_q[col_tail_q] <= col_push_beat;
+        col_tail_q <= col_tail_q + 1'b1;
+      end
+      if (col_xfer) begin
+        col_head_q <= col_head_q + 1'b1;
+        col_open_q <= !col_data[COL_LAST_LSB];
+      end
+      col_count_q <= col_count_q + col_push - col_xfer;
+      hold_ok_q <= col_stop;
+    end
+  end
+
+  // every collected beat reaches the channel in order, and every beat there
+  // was collected
+  a_col_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !col_xfer || col_count_q != '0 && col_data == col_expect_q[col_head_q]);
+  a_col_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) col_count_q <= 3'd2);
+  a_col_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !col_xfer || col_data[COL_FIRST_LSB] == !col_open_q);
+  a_col_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(col_xfer && col_data[COL_CUT_LSB]) || col_data[COL_LAST_LSB] && !col_data[COL_FIRST_LSB]);
+  a_col_collected_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(beat_xfer && packet_collect_q) || !beat_status_only &&
+      (beat_status == ST_GOOD || m_last && beat_status == ST_ABORTED));
+  a_col_full_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(col_push && m_last && !packet_cut_beat) || packet_beats_q == 9'(OUT_BEATS - 1));
+
+  // collection holds the stream only after the channel has stopped
+  a_hold_only_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_hold || hold_ok_q);
+
+  // a rebuilt packet: 264 beats of its status, a status-only beat, or cut
+  a_rebuilt_sideband :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(m_valid && packet_rebuilt_q) || m_user[OU_TAG_LSB+:TAG_W] == packet_tag_q &&
+      m_user[OU_PASSES_LSB+:PASS_W] == '0 && m_user[OU_ITERS_LSB+:ITER_W] == '0 &&
+      m_user[OU_UNSAT_LSB+:UNSAT_W] == '0);
+  a_rebuilt_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(m_valid && packet_rebuilt_q) || beat_status == ST_ABORTED ||
+      beat_status == packet_status_q && !beat_status_only &&
+      (packet_status_q == ST_RECOVERED || packet_status_q == ST_RECOVERY_MISMATCH));
+  a_rebuilt_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(last_xfer && packet_rebuilt_q) ||
+      beat_status_only && packet_beats_q == '0 && beat_status == ST_ABORTED ||
+      !beat_status_only && packet_beats_q == 9'(OUT_BEATS - 1) && beat_status != ST_ABORTED ||
+      !beat_status_only && packet_beats_q != '0 && beat_status == ST_ABORTED);
+  a_rebuilt_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(m_valid && packet_rebuilt_q && packet_only_q) || beat_status_only && m_last);
+  a_rebuilt_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_rebuilt || !rbd_pending_q || rdone);
+
+  // one done pulse per rebuilt completion, after its packet and its beats
+  a_rdone_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rdone || rbd_pending_q && rbd_left_q);
+  a_rdone_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdone && rbd_owed_q) || rbt_last_seen_q);
+
+  // A kill binds until the rebuild's done pulse, so a later start leaves as
+  // aborted (a_killed_beat), and a packet whose last beat has not been
+  // loaded ends aborted.
+  a_kill_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(last_xfer && packet_rebuilt_q && packet_cut_due_q) || beat_status == ST_ABORTED);
 
   function automatic logic [NUM_SLOTS-1:0] older_than(input logic [SEQ_W-1:0] seq);
     for (int s = 0; s < NUM_SLOTS; s++) begin

@@ -354,10 +354,26 @@ bind mt_out mt_out_chk #(
     .m_ready(m_axis_tready),
     .m_last(m_axis_tlast),
     .m_user(m_axis_tuser),
+    .m_data(m_axis_tdata),
+    .member_map(reg_member_map),
+    .col_valid(out_col_valid),
+    .col_stop(out_col_stop),
+    .col_data(out_col_data),
+    .rcp_take(rcp_take),
+    .rcp_data(rcp_data),
+    .rbt_valid(oec_rbt_valid),
+    .rbt_stop(oec_rbt_stop),
+    .rbt_last(oec_rbt_data[RBT_LAST_LSB]),
+    .rkill_valid(reg_rkill_valid),
+    .rkill_tag(reg_rkill_tag),
+    .rdone(out_rdone),
     .start_slot(start_slot),
     .start_qab(start_qab),
-    .start_index(pick_slot_q),
-    .engine_idle(eng_q == ENG_IDLE)
+    .start_rebuilt(start_qab && head_rebuilt),
+    .start_index(pick_slot),
+    .engine_idle(eng_q == ENG_IDLE),
+    .engine_send(eng_q == ENG_SEND),
+    .m_hold(m_hold)
 );
 
 bind mt_reg_tags mt_reg_tags_chk u_tags_chk (

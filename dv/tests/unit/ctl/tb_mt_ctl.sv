@@ -164,6 +164,12 @@ module tb_mt_ctl #(
   wire out_rec_valid;
   wire out_rec_stop;
   wire [REC_W-1:0] out_rec_data;
+  // the outer code has no traffic in this cluster
+  wire out_col_valid;
+  wire [COL_W-1:0] out_col_data;
+  wire oec_rcp_stop;
+  wire oec_rbt_stop;
+  wire out_rdone;
 
   // records reach mt_reg unstopped, so the valid marks the edge they are taken
   assign rec_seen = out_rec_valid;
@@ -331,7 +337,20 @@ module tb_mt_ctl #(
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tkeep(m_axis_tkeep),
       .m_axis_tlast(m_axis_tlast),
-      .m_axis_tuser(m_axis_tuser)
+      .m_axis_tuser(m_axis_tuser),
+      .reg_member_map({(NUM_SLOTS * MB_W) {1'b0}}),
+      .out_col_valid(out_col_valid),
+      .out_col_stop(1'b0),
+      .out_col_data(out_col_data),
+      .oec_rcp_valid(1'b0),
+      .oec_rcp_stop(oec_rcp_stop),
+      .oec_rcp_data({RCP_W{1'b0}}),
+      .oec_rbt_valid(1'b0),
+      .oec_rbt_stop(oec_rbt_stop),
+      .oec_rbt_data({RBT_W{1'b0}}),
+      .out_rdone(out_rdone),
+      .reg_rkill_valid(1'b0),
+      .reg_rkill_tag({TAG_W{1'b0}})
   );
 
   mt_chan_chk #(
