@@ -39,7 +39,7 @@ NEAR = 60
 # unit, kind and files of every unit, with the test suite that holds its tests
 UNITS = {
     "sbuf": ("control", ["rtl/sbuf/*.v"], "sbuf"),
-    "ctl": ("control", ["rtl/ctl/mt_reg*.v", "rtl/ctl/mt_sched*.v", "rtl/ctl/mt_out.v"], "ctl"),
+    "ctl": ("control", ["rtl/ctl/mt_reg*.v", "rtl/ctl/mt_sched*.v", "rtl/ctl/mt_out*.v"], "ctl"),
     "rec": ("control", ["rtl/ctl/mt_rec.v"], "rec"),
     "lseq": ("control", ["rtl/dec/mt_lseq*.v"], "dec"),
     "det": ("datapath", ["rtl/det/*.v"], "det"),

@@ -1,6 +1,7 @@
-"""Builds the control-cluster harness in Verilator and runs its cocotb tests.
+"""Builds the control-cluster harness, or with --bench out the output unit's
+own harness, in Verilator and runs its cocotb tests.
 
-Usage: run_ctl.py [--flops] BUILD_DIR RESULT_FILE [SEED ...]
+Usage: run_ctl.py [--flops] [--bench ctl|out] BUILD_DIR RESULT_FILE [SEED ...]
 The result file gets one line with the passed and failed counts over all seeds.
 """
 
@@ -48,6 +49,7 @@ def main():
     parser.add_argument("result_file", type=Path)
     parser.add_argument("seeds", nargs="*")
     parser.add_argument("--flops", action="store_true", help="build the memories from flops")
+    parser.add_argument("--bench", default="ctl", choices=["ctl", "out"], help="harness to run")
     args = parser.parse_args()
     build_dir = args.build_dir.resolve()
     result_file = args.result_file.resolve()
@@ -57,12 +59,13 @@ def main():
     # today, so both builds simulate the same logic
     if not args.flops:
         expand(MACRO_MODELS, sources, includes, defines)
-    expand("dv/tests/unit/ctl/tb_mt_ctl.f", sources, includes, defines)
+    toplevel = f"tb_mt_{args.bench}"
+    expand(f"dv/tests/unit/ctl/{toplevel}.f", sources, includes, defines)
     # the runner hands its own search path to the simulator
     sys.path[:0] = [str(HERE), str(REPO / "dv/model")]
     os.environ["MT_REPO"] = str(REPO)
     runner = get_runner("verilator")
-    runner.build(sources=sources, includes=includes, defines=defines, hdl_toplevel="tb_mt_ctl",
+    runner.build(sources=sources, includes=includes, defines=defines, hdl_toplevel=toplevel,
                  build_dir=build_dir,
                  build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
                              "-Wno-MODDUP", "-Wno-SYNCASYNCNET"],
@@ -73,7 +76,7 @@ def main():
         if xml.exists():
             xml.unlink()
         try:
-            runner.test(test_module="test_mt_ctl", hdl_toplevel="tb_mt_ctl", build_dir=build_dir,
+            runner.test(test_module=f"test_mt_{args.bench}", hdl_toplevel=toplevel, build_dir=build_dir,
                         test_dir=build_dir, results_xml=str(xml), seed=int(seed),
                         testcase=os.environ.get("CTL_TESTCASE") or None,
                         extra_env={"MT_SEED": seed},
@@ -87,7 +90,7 @@ def main():
             seed_passed, seed_failed = 0, 1
         if seed_passed + seed_failed == 0:
             seed_failed = 1
-        print(f"ctl seed {seed}: {seed_passed} passed, {seed_failed} failed")
+        print(f"{args.bench} seed {seed}: {seed_passed} passed, {seed_failed} failed")
         passed += seed_passed
         failed += seed_failed
     result_file.parent.mkdir(parents=True, exist_ok=True)

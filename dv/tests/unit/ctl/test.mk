@@ -9,3 +9,14 @@ $(CTL_TEST_RESULT): FORCE
 	@$(call cov_run,ctl) $(PYTHON) dv/tests/unit/ctl/run_ctl.py $(BUILD)/ctl/sim $@ $(UNIT_SEEDS) > $(@D)/run.log 2>&1 \
 		|| { echo "0 1" > $@; }
 	@grep -E '^ctl seed' $(@D)/run.log || true
+
+# The output unit alone, with the outer code's channels driven by the test.
+OUT_TEST_RESULT := $(BUILD)/ctl/out/test.result
+EXTRA_TEST_RESULTS += $(OUT_TEST_RESULT)
+COV_TESTS += ctl-out:$(OUT_TEST_RESULT)
+
+$(OUT_TEST_RESULT): FORCE
+	@mkdir -p $(@D)
+	@$(call cov_run,ctl-out) $(PYTHON) dv/tests/unit/ctl/run_ctl.py --bench out $(BUILD)/ctl/out/sim $@ $(UNIT_SEEDS) \
+		> $(@D)/run.log 2>&1 || { echo "0 1" > $@; }
+	@grep -E '^out seed' $(@D)/run.log || true

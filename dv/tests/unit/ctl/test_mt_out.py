@@ -1,0 +1,762 @@
+"""Output unit tests: collection beats for the outer code, rebuilt packets,
+kills of a rebuilt tag, the done pulse and reset, against a reference built
+here from the interface specification."""
+
+import collections
+import os
+import random
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from ctl_env import P, Sink, Source, bits, hd_word
+
+GOOD, FAILED, MISCORRECTED, ABORTED, FORMAT_ERROR, RECOVERED, MISMATCH = range(7)
+OUT_BEATS = 264
+SLOTS = 6
+SLOT_NONE = 7
+MASK128 = (1 << 128) - 1
+# a kill of a rebuilt tag whose rebuild has ended is dropped for these cycles
+LATE_CYCLES = 4
+
+
+def sector_beat(tag, index):
+    word = hd_word(tag, index // 2)
+    return (word >> (128 * (index % 2))) & MASK128
+
+
+def rebuilt_beat(tag, index):
+    return random.Random(tag * 7717 + index * 13 + 5).getrandbits(128)
+
+
+@dataclass
+class Packet:
+    tag: int
+    status: int
+    status_only: int
+    passes: int
+    iters: int
+    unsat: int
+    beats: list
+    users: list
+    first_cycle: int
+    cycle: int
+
+
+@dataclass
+class Rebuild:
+    tag: int
+    status: int
+    status_only: int = 0
+    # beats still to move to the channel, and whether the real last has gone
+    beats: collections.deque = field(default_factory=collections.deque)
+    last_sent: bool = False
+    killed: bool = False
+
+
+class OutEnv:
+    def __init__(self, dut, seed=None, timeout=60000):
+        self.dut = dut
+        seed = int(os.environ.get("MT_SEED", "1")) if seed is None else seed
+        self.rng = random.Random(seed * 104729 + 17)
+        self.cycle = 0
+        self.timeout = timeout
+        self.errors = []
+        self.tready_chance = 0.8
+        self.rbt_chance = 0.7
+        self.hrd_latency = (1, 4)
+
+        self.cpl = Source(self, "sch_cpl")
+        self.qab = Source(self, "reg_qab")
+        self.kill_out = Source(self, "sch_kill_out")
+        self.hrd_rsp = Source(self, "sbf_hrd_rsp")
+        self.rcp = Source(self, "oec_rcp")
+        self.rbt = Source(self, "oec_rbt")
+        self.sources = [self.cpl, self.qab, self.kill_out, self.hrd_rsp, self.rcp, self.rbt]
+        self.rel = Sink(self, "out_rel", 0.0)
+        self.rec = Sink(self, "out_rec", 0.0)
+        self.hrd_req = Sink(self, "out_hrd_req", 0.1)
+        self.col = Sink(self, "out_col", 0.0)
+        self.sinks = [self.rel, self.rec, self.hrd_req, self.col]
+
+        self.members = [0] * SLOTS
+        self.slot_tag = {}
+        self.kill_pulse = None
+        self.rebuilds = collections.deque()
+        self.clear_log()
+
+    def clear_log(self):
+        self.packets = []
+        self.beats = []
+        self.users = []
+        self.first_cycle = None
+        self.cols = []
+        self.records = []
+        self.releases = []
+        self.rdones = []
+        self.rbt_taken = []
+        self.hrd_pipe = collections.deque()
+        self.offered = 0
+        self.kill_offered = {}
+        self.tvalid_cycles = []
+
+    # clock, reset and the cycle loop
+
+    async def start(self):
+        dut = self.dut
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
+        for name in ["m_axis_tready", "sch_live_valid", "sch_live_seq", "reg_member_map",
+                     "reg_rkill_valid", "reg_rkill_tag"]:
+            getattr(dut, name).value = 0
+        for port in self.sources + self.sinks:
+            port.reset()
+        await Timer(5, unit="ns")
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
+        cocotb.start_soon(self._loop())
+        await self.cycles(3)
+        dut.rst_n.value = 1
+        await self.cycles(2)
+
+    async def reset_pulse(self):
+        self.dut.rst_n.value = 0
+        await self.cycles(3)
+        for port in self.sources + self.sinks:
+            port.reset()
+        self.rebuilds.clear()
+        self.hrd_pipe.clear()
+        self.beats = []
+        self.users = []
+        self.dut.rst_n.value = 1
+        await self.cycles(2)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def until(self, predicate, limit=20000, what="condition"):
+        for _ in range(limit):
+            if predicate():
+                return
+            await RisingEdge(self.dut.clk)
+        self.error(f"timed out waiting for {what}")
+        raise AssertionError(f"timed out waiting for {what}")
+
+    def error(self, text):
+        self.errors.append(f"cycle {self.cycle}: {text}")
+        self.dut._log.error(text)
+
+    async def _loop(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if self.cycle > self.timeout:
+                self.error("watchdog")
+                raise AssertionError("watchdog")
+            in_reset = int(dut.rst_n.value) == 0
+            if not in_reset:
+                self._apply_transfers()
+                self._stand_ins()
+                for port in self.sources + self.sinks:
+                    port.drive()
+                dut.m_axis_tready.value = int(self.rng.random() < self.tready_chance)
+            dut.reg_member_map.value = sum(m << (22 * s) for s, m in enumerate(self.members))
+            if self.kill_pulse is not None:
+                dut.reg_rkill_valid.value = 1
+                dut.reg_rkill_tag.value = self.kill_pulse
+            else:
+                dut.reg_rkill_valid.value = 0
+            await ReadOnly()
+            if in_reset:
+                if int(dut.m_axis_tvalid.value) or int(dut.out_rdone.value) or int(dut.out_col_valid.value):
+                    self.error("output active in reset")
+                continue
+            for port in self.sources + self.sinks:
+                port.sample()
+            if self.kill_pulse is not None:
+                self.kill_offered[self.kill_pulse] = self.offered + int(dut.m_axis_tvalid.value)
+                self.kill_pulse = None
+            self._sample_output()
+            if int(dut.out_rdone.value):
+                self.rdones.append(self.cycle)
+
+    def _apply_transfers(self):
+        if self.hrd_req.taken is not None:
+            slot = bits(self.hrd_req.taken, 0, 3)
+            block = bits(self.hrd_req.taken, 3, 8)
+            delay = self.rng.randint(*self.hrd_latency)
+            self.hrd_pipe.append([delay, hd_word(self.slot_tag[slot], block)])
+        if self.col.taken is not None:
+            self.cols.append(self.col.taken)
+        if self.rec.taken is not None:
+            value = self.rec.taken
+            self.records.append(dict(tag=bits(value, 0, 8), status=bits(value, 8, 3), passes=bits(value, 11, 3),
+                                     iters=bits(value, 14, 6), unsat=bits(value, 20, 12),
+                                     held=bits(value, 32, 1), slot=bits(value, 33, 3)))
+        if self.rel.taken is not None:
+            self.releases.append(self.rel.taken)
+        if self.rbt.xfer:
+            self.rbt_taken.append(self.rbt.queue[0])
+
+    def _stand_ins(self):
+        # sample buffer: words in request order after a latency
+        for entry in self.hrd_pipe:
+            entry[0] -= 1
+        if self.hrd_pipe and self.hrd_pipe[0][0] <= 0 and len(self.hrd_rsp.queue) == int(self.hrd_rsp.xfer):
+            self.hrd_rsp.queue.append(self.hrd_pipe.popleft()[1])
+        # mt_oec: beats of the rebuild in progress, two at most on its channel
+        if self.rebuilds:
+            rebuild = self.rebuilds[0]
+            if rebuild.beats and len(self.rbt.queue) - int(self.rbt.xfer) < 2 and \
+                    self.rng.random() < self.rbt_chance:
+                data, last = rebuild.beats.popleft()
+                self.rbt.queue.append(data | last << 128)
+                rebuild.last_sent = rebuild.last_sent or bool(last)
+
+    def _sample_output(self):
+        dut = self.dut
+        if not int(dut.m_axis_tvalid.value):
+            return
+        self.tvalid_cycles.append(self.cycle)
+        if not int(dut.m_axis_tready.value):
+            return
+        if int(dut.m_axis_tkeep.value) != 0xFFFF:
+            self.error("TKEEP not all ones")
+        if not self.beats:
+            self.first_cycle = self.cycle
+        self.offered += 1
+        self.beats.append(int(dut.m_axis_tdata.value))
+        self.users.append(int(dut.m_axis_tuser.value))
+        if int(dut.m_axis_tlast.value):
+            user = self.users[-1]
+            self.packets.append(Packet(tag=bits(user, 0, 8), status=bits(user, 8, 3), status_only=bits(user, 11, 1),
+                                       passes=bits(user, 12, 3), iters=bits(user, 16, 6),
+                                       unsat=bits(user, 24, 12), beats=self.beats, users=self.users,
+                                       first_cycle=self.first_cycle, cycle=self.cycle))
+            self.beats = []
+            self.users = []
+            self.offered = 0
+
+    # stimulus
+
+    def complete(self, slot, tag, seq, status, passes=2, iters=9, unsat=0, in_order=False, held=False):
+        self.slot_tag[slot] = tag
+        data = status in (GOOD, FAILED, MISCORRECTED)
+        value = (slot | tag << P["CPL_TAG_LSB"] | seq << P["CPL_SEQ_LSB"] | status << P["CPL_STATUS_LSB"]
+                 | passes << P["CPL_PASSES_LSB"] | iters << P["CPL_ITERS_LSB"] | unsat << P["CPL_UNSAT_LSB"]
+                 | int(in_order) << P["CPL_IN_ORDER_LSB"] | int(held) << P["CPL_HELD_LSB"]
+                 | int(data) << P["CPL_DATA_LSB"])
+        self.cpl.queue.append(value)
+
+    def release(self, slot):
+        """The slot is free again once its release has been seen."""
+        return slot in self.releases
+
+    def member(self, slot, group, index, member=1):
+        self.members[slot] = member | group << 1 | index << 16
+
+    def rebuild(self, tag, status=RECOVERED, status_only=0, beats=None):
+        """mt_oec hands a rebuilt completion and then streams its beats."""
+        self.rcp.queue.append(tag | status << 8 | status_only << 11)
+        rebuild = Rebuild(tag=tag, status=status, status_only=status_only)
+        if not status_only:
+            count = OUT_BEATS if beats is None else beats
+            for index in range(count):
+                rebuild.beats.append((rebuilt_beat(tag, index), int(index == OUT_BEATS - 1)))
+        self.rebuilds.append(rebuild)
+        return rebuild
+
+    def kill(self, tag):
+        """A kill by tag to mt_out and to the model of mt_oec, which stops
+        reading and ends its stream with a marker unless the last beat has gone."""
+        self.kill_pulse = tag
+        for rebuild in self.rebuilds:
+            if rebuild.tag == tag and not rebuild.status_only:
+                rebuild.killed = True
+                if not rebuild.last_sent:
+                    rebuild.beats.clear()
+                    rebuild.beats.append((0xDEAD, 1))
+
+    def rebuild_done(self):
+        """The model of mt_oec ends its rebuild at the done pulse."""
+        if self.rebuilds:
+            self.rebuilds.popleft()
+
+    # checks
+
+    def check_sector(self, packet, tag, status, passes=2, iters=9, unsat=0, cut=None):
+        if packet.tag != tag:
+            self.error(f"packet tag {packet.tag}, expected {tag}")
+            return
+        if status in (ABORTED, FORMAT_ERROR) or cut == 0:
+            expect = (1, status, 0 if cut == 0 else unsat)
+            if (packet.status_only, packet.status, packet.unsat) != expect or len(packet.beats) != 1 or \
+                    packet.beats[0] != 0:
+                self.error(f"tag {tag}: expected one status-only beat {expect}")
+            return
+        if packet.status_only or packet.passes != passes or packet.iters != iters:
+            self.error(f"tag {tag}: sideband {packet}")
+        count = OUT_BEATS if cut is None else cut + 1
+        if len(packet.beats) != count:
+            self.error(f"tag {tag}: {len(packet.beats)} beats, expected {count}")
+        for index, data in enumerate(packet.beats[:count - 1 if cut else count]):
+            if data != sector_beat(tag, index):
+                self.error(f"tag {tag}: beat {index} data differs")
+                break
+        if cut:
+            if packet.status != ABORTED:
+                self.error(f"tag {tag}: cut beat status {packet.status}")
+        elif packet.status != status or packet.unsat != unsat:
+            self.error(f"tag {tag}: status {packet.status} unsat {packet.unsat}")
+
+    def check_rebuilt(self, packet, tag, status, cut=None):
+        """A rebuilt packet: 264 beats of the rebuilt payload, or one
+        status-only ABORTED beat (cut=0), or cut after `cut` data beats."""
+        if packet.tag != tag:
+            self.error(f"packet tag {packet.tag}, expected rebuilt {tag}")
+            return
+        for user in packet.users:
+            if bits(user, 12, 3) or bits(user, 16, 6) or bits(user, 24, 12):
+                self.error(f"rebuilt {tag}: passes, iterations or unsatisfied not zero")
+                break
+        if cut == 0:
+            if not packet.status_only or packet.status != ABORTED or len(packet.beats) != 1:
+                self.error(f"rebuilt {tag}: expected one status-only ABORTED beat, got {len(packet.beats)} "
+                           f"beats status {packet.status} status-only {packet.status_only}")
+            return
+        count = OUT_BEATS if cut is None else cut + 1
+        if packet.status_only or len(packet.beats) != count:
+            self.error(f"rebuilt {tag}: {len(packet.beats)} beats, expected {count}")
+            return
+        for index in range(count - (1 if cut else 0)):
+            if packet.beats[index] != rebuilt_beat(tag, index):
+                self.error(f"rebuilt {tag}: beat {index} data differs")
+                break
+            if bits(packet.users[index], 8, 3) != status:
+                self.error(f"rebuilt {tag}: beat {index} status {bits(packet.users[index], 8, 3)}")
+                break
+        if cut and (packet.status != ABORTED or packet.status_only):
+            self.error(f"rebuilt {tag}: cut beat status {packet.status}")
+
+    def check_record(self, record, tag, status, passes=0, iters=0, unsat=0, slot=SLOT_NONE, held=0):
+        expect = dict(tag=tag, status=status, passes=passes, iters=iters, unsat=unsat, held=held, slot=slot)
+        if record != expect:
+            self.error(f"record {record}, expected {expect}")
+
+    def expected_cols(self, packet, group, index):
+        """The collection beats of a member packet, from its beats on m_axis."""
+        cut = packet.status == ABORTED
+        cols = []
+        for number, data in enumerate(packet.beats):
+            last = number == len(packet.beats) - 1
+            cols.append(data | int(number == 0) << 128 | int(last) << 129 | int(last and cut) << 130
+                        | group << 131 | index << 146)
+        return cols
+
+    def check_cols(self, expected):
+        if len(self.cols) != len(expected):
+            self.error(f"{len(self.cols)} collection beats, expected {len(expected)}")
+        for number, (got, want) in enumerate(zip(self.cols, expected)):
+            if got != want:
+                self.error(f"collection beat {number}: {got:#x}, expected {want:#x}")
+                break
+
+    def check_drained(self):
+        if self.rbt.queue:
+            self.error(f"{len(self.rbt.queue)} rebuilt beats left on the channel")
+        for rebuild in self.rebuilds:
+            if rebuild.beats:
+                self.error(f"rebuild {rebuild.tag} has beats left")
+
+    def finish(self):
+        if self.beats:
+            self.error(f"{len(self.beats)} beats of an unfinished packet")
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+async def start_env(dut, **kwargs):
+    env = OutEnv(dut, **kwargs)
+    await env.start()
+    return env
+
+
+async def settle(env, limit=3000):
+    """Until the output has been idle for a while."""
+    quiet = 0
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        busy = int(env.dut.m_axis_tvalid.value) or env.cpl.queue or env.rcp.queue or env.qab.queue
+        quiet = 0 if busy else quiet + 1
+        if quiet > 40:
+            await RisingEdge(env.dut.clk)
+            return
+    env.error("output never went idle")
+
+
+async def run_rebuild(env, tag, status=RECOVERED):
+    """One rebuild to its done pulse, with the model's end of rebuild."""
+    done = len(env.rdones)
+    env.rebuild(tag, status)
+    await env.until(lambda: len(env.rdones) > done, what=f"done pulse of rebuild {tag}")
+    env.rebuild_done()
+
+
+@cocotb.test()
+async def test_collection(dut):
+    """Every beat of a GOOD member packet, and only those, goes to mt_oec."""
+    env = await start_env(dut)
+    plan = [
+        (0, 10, GOOD, dict(group=0x1234, index=3)),
+        (1, 11, GOOD, None),
+        (2, 12, FAILED, dict(group=0x0042, index=7)),
+        (3, 13, MISCORRECTED, dict(group=0x0042, index=8)),
+        (4, 14, FORMAT_ERROR, dict(group=0x0042, index=9)),
+        (5, 15, GOOD, dict(group=0x7FFF, index=63)),
+        (0, 16, GOOD, dict(group=0x0001, index=0)),
+    ]
+    expected = []
+    for seq, (slot, tag, status, member) in enumerate(plan):
+        if slot in env.slot_tag:
+            await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+            env.releases.remove(slot)
+        env.members[slot] = 0
+        if member:
+            env.member(slot, **member)
+        env.complete(slot, tag, seq, status, unsat=5 if status == FAILED else 0)
+        await env.until(lambda: len(env.packets) > seq, what=f"packet {tag}")
+        packet = env.packets[-1]
+        env.check_sector(packet, tag, status, unsat=5 if status == FAILED else 0)
+        if member and status == GOOD:
+            expected += env.expected_cols(packet, member["group"], member["index"])
+    await settle(env)
+    env.check_cols(expected)
+    if len(env.records) != len(plan):
+        env.error(f"{len(env.records)} records")
+    env.finish()
+
+
+@cocotb.test()
+async def test_collection_cut(dut):
+    """A member packet cut by an abort hands its cut beat with cut and last
+    set. One aborted before its first beat hands nothing."""
+    env = await start_env(dut)
+    env.tready_chance = 0.6
+    env.member(2, group=0x0555, index=12)
+    env.complete(2, 20, 0, GOOD)
+    await env.until(lambda: len(env.beats) >= 40, what="40 beats")
+    env.kill_out.queue.append(2)
+    await env.until(lambda: len(env.packets) == 1, what="cut packet")
+    packet = env.packets[0]
+    cut = len(packet.beats) - 1
+    if not 40 <= cut <= 44:
+        env.error(f"cut after {cut} beats")
+    env.check_sector(packet, 20, GOOD, cut=cut)
+    expected = env.expected_cols(packet, 0x0555, 12)
+    await env.until(lambda: env.release(2), what="release")
+    await env.cycles(5)
+    env.check_cols(expected)
+    if expected[-1] >> 128 & 7 != 0b110:
+        env.error("the last collection beat is not cut and last")
+
+    # aborted before its first beat: a status-only beat, no collection
+    env.cols.clear()
+    env.tready_chance = 0.0
+    await env.cycles(2)
+    env.member(3, group=0x0555, index=13)
+    env.complete(3, 21, 1, GOOD)
+    env.complete(4, 22, 2, GOOD)
+    env.member(4, group=0x0555, index=14)
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="offer of packet 21")
+    env.kill_out.queue.append(4)
+    await env.cycles(4)
+    env.tready_chance = 0.8
+    await settle(env)
+    env.check_sector(env.packets[1], 21, GOOD)
+    env.check_sector(env.packets[2], 22, ABORTED, cut=0)
+    env.check_cols(env.expected_cols(env.packets[1], 0x0555, 13))
+    env.finish()
+
+
+async def stream(env, members, packets=4):
+    """Back-to-back GOOD packets with tready high; the cycle of every beat."""
+    env.clear_log()
+    env.tready_chance = 1.0
+    env.hrd_latency = (1, 1)
+    env.hrd_req.stop_chance = 0.0
+    base = 40
+    for number in range(packets):
+        slot = number % SLOTS
+        env.members[slot] = 0
+        if members:
+            env.member(slot, group=0x100 + number, index=number)
+        env.complete(slot, base + number, number, GOOD)
+    await env.until(lambda: len(env.packets) == packets, what="stream")
+    return [(p.first_cycle, p.cycle) for p in env.packets], list(env.tvalid_cycles)
+
+
+@cocotb.test()
+async def test_collection_stream(dut):
+    """Collection costs no cycle of m_axis: the same stream with and without
+    membership has every beat on the same cycle, relative to its start."""
+    env = await start_env(dut)
+    plain, plain_valid = await stream(env, members=False)
+    await settle(env)
+    await env.reset_pulse()
+    env.slot_tag.clear()
+    collected, collected_valid = await stream(env, members=True)
+    plain_spans = [last - first for first, last in plain]
+    collected_spans = [last - first for first, last in collected]
+    if plain_spans != collected_spans:
+        env.error(f"packet spans {collected_spans} with collection, {plain_spans} without")
+    gaps = [b[0] - a[0] for a, b in zip(plain, plain[1:])]
+    if [b[0] - a[0] for a, b in zip(collected, collected[1:])] != gaps:
+        env.error("packet starts moved with collection")
+    lost = sum(1 for first, last in collected for c in range(first, last + 1) if c not in set(collected_valid))
+    dut._log.info(f"spans {collected_spans}, {lost} cycles without a beat inside the packets")
+    await settle(env)
+    expected = []
+    for number, packet in enumerate(env.packets):
+        expected += env.expected_cols(packet, 0x100 + number, number)
+    env.check_cols(expected)
+    env.finish()
+
+
+@cocotb.test()
+async def test_collection_stopped(dut):
+    """A stopped collection channel may hold m_axis but loses no beat."""
+    env = await start_env(dut)
+    env.col.stop_chance = 0.4
+    for number in range(3):
+        env.member(number, group=0x2A, index=number)
+        env.complete(number, 60 + number, number, GOOD)
+    await env.until(lambda: len(env.packets) == 3, what="packets")
+    await settle(env)
+    expected = []
+    for number, packet in enumerate(env.packets):
+        env.check_sector(packet, 60 + number, GOOD)
+        expected += env.expected_cols(packet, 0x2A, number)
+    env.check_cols(expected)
+    env.finish()
+
+
+@cocotb.test()
+async def test_rebuilt_packets(dut):
+    """Rebuilt packets of both statuses, with gaps on the beat channel and
+    on m_axis: 264 beats, their records, one done pulse each, no collection."""
+    env = await start_env(dut)
+    env.members = [0x3FFFFF] * SLOTS
+    for tag, status, chance in ((70, RECOVERED, 0.5), (71, MISMATCH, 1.0), (72, RECOVERED, 0.2)):
+        env.rbt_chance = chance
+        done = len(env.rdones)
+        await run_rebuild(env, tag, status)
+        packet = env.packets[-1]
+        env.check_rebuilt(packet, tag, status)
+        if env.rdones[done] <= packet.cycle:
+            env.error(f"done pulse of {tag} before its last beat left")
+        if len(env.rdones) != done + 1:
+            env.error(f"{len(env.rdones) - done} done pulses for {tag}")
+    await settle(env)
+    env.check_drained()
+    for record, (tag, status) in zip(env.records, ((70, RECOVERED), (71, MISMATCH), (72, RECOVERED))):
+        env.check_record(record, tag, status)
+    if len(env.records) != 3 or env.cols or len(env.rdones) != 3:
+        env.error(f"{len(env.records)} records, {len(env.cols)} collection beats, {len(env.rdones)} done pulses")
+    env.finish()
+
+
+@cocotb.test()
+async def test_rebuilt_order(dut):
+    """Rebuilt completions leave in completion order among sector
+    completions and queued aborts, never held back by an in-order sector."""
+    env = await start_env(dut)
+    env.tready_chance = 0.0
+    env.complete(0, 80, 10, GOOD)
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="first offer")
+    # an in-order sector that is not the oldest live one waits
+    dut.sch_live_valid.value = 1
+    dut.sch_live_seq.value = 5
+    env.complete(1, 81, 7, GOOD, in_order=True)
+    await env.cycles(3)
+    env.complete(2, 82, 11, FAILED, unsat=9)
+    await env.cycles(3)
+    env.rebuild(90, RECOVERED)
+    await env.cycles(6)
+    env.qab.queue.append(91)
+    await env.cycles(3)
+    env.complete(3, 83, 12, GOOD)
+    await env.cycles(3)
+    # mt_oec never hands a second completion before the done pulse of the
+    # first, but the output keeps them apart if it did
+    env.rebuild(92, MISMATCH)
+    await env.cycles(3)
+    env.tready_chance = 0.9
+    # the second rebuild is handed once the first has ended, as mt_oec would
+    await env.until(lambda: len(env.rdones) == 1, what="first done pulse")
+    env.rebuild_done()
+    await env.until(lambda: len(env.rdones) == 2, what="second done pulse")
+    env.rebuild_done()
+    await settle(env)
+    order = [p.tag for p in env.packets]
+    if order != [80, 82, 90, 91, 83, 92]:
+        env.error(f"order {order}")
+    dut.sch_live_seq.value = 7
+    await env.until(lambda: len(env.packets) == 7, what="in-order packet")
+    await settle(env)
+    order = [p.tag for p in env.packets]
+    if order != [80, 82, 90, 91, 83, 92, 81]:
+        env.error(f"order {order}")
+    by_tag = {p.tag: p for p in env.packets}
+    env.check_rebuilt(by_tag[90], 90, RECOVERED)
+    env.check_rebuilt(by_tag[92], 92, MISMATCH)
+    env.check_sector(by_tag[91], 91, ABORTED, passes=0, iters=0)
+    env.check_sector(by_tag[82], 82, FAILED, unsat=9)
+    if [r["tag"] for r in env.records] != order:
+        env.error(f"records {[r['tag'] for r in env.records]}")
+    for record in env.records:
+        if record["tag"] in (90, 91, 92) and record["slot"] != SLOT_NONE:
+            env.error(f"slotless record {record}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_kill_states(dut):
+    """A kill of a rebuilt tag in every state, each followed at once by the
+    next rebuild: status-only from mt_oec, kept until a data completion
+    arrives, queued, in progress, after the last beat."""
+    env = await start_env(dut)
+    env.members = [0x3FFFFF] * SLOTS
+
+    # killed before the hand-over: mt_oec hands a status-only ABORTED
+    env.kill(100)
+    await env.cycles(5)
+    await run_rebuild_only(env, 100)
+    env.check_rebuilt(env.packets[-1], 100, ABORTED, cut=0)
+
+    # the kill meets the hand-over: a data completion, then a marker
+    env.kill(101)
+    await env.cycles(1)
+    rebuild = env.rebuild(101, RECOVERED, beats=3)
+    rebuild.beats.append((0xDEAD, 1))
+    await env.until(lambda: len(env.rdones) == 2, what="done of 101")
+    env.rebuild_done()
+    env.check_rebuilt(env.packets[-1], 101, ABORTED, cut=0)
+    if len(env.rbt_taken) != 4 or not env.rbt_taken[-1] >> 128:
+        env.error(f"{len(env.rbt_taken)} beats drained, expected 3 and the marker")
+
+    # queued behind a held packet, then killed
+    env.tready_chance = 0.0
+    env.complete(0, 110, 0, GOOD)
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="offer of 110")
+    env.rebuild(102, RECOVERED)
+    await env.cycles(20)
+    env.kill(102)
+    await env.cycles(3)
+    env.tready_chance = 0.8
+    await env.until(lambda: len(env.rdones) == 3, what="done of 102")
+    env.rebuild_done()
+    env.check_rebuilt(env.packets[-1], 102, ABORTED, cut=0)
+
+    # in progress: the beat on offer leaves and the next one is the cut,
+    # unless the beat on offer is the last
+    expect = [(100, ABORTED, 7), (101, ABORTED, 7), (102, ABORTED, 7)]
+    for tag, after in ((103, 1), (104, 100), (105, 262)):
+        env.rebuild(tag, MISMATCH)
+        await env.until(lambda: len(env.beats) >= after, what=f"{after} beats of {tag}")
+        env.kill(tag)
+        await env.until(lambda: len(env.rdones) == 4 + tag - 103, what=f"done of {tag}")
+        env.rebuild_done()
+        packet = env.packets[-1]
+        offered = env.kill_offered[tag]
+        whole = offered == OUT_BEATS
+        env.check_rebuilt(packet, tag, MISMATCH, cut=None if whole else offered)
+        expect.append((tag, MISMATCH if whole else ABORTED, 7))
+        if packet.cycle >= env.rdones[-1]:
+            env.error(f"done pulse of {tag} before its cut beat left")
+
+    # the last beat offered: the packet is whole and the kill is dropped
+    env.rebuild(106, RECOVERED)
+    await env.until(lambda: env.offered == OUT_BEATS - 1 and int(dut.m_axis_tvalid.value), what="last beat")
+    env.kill(106)
+    await env.until(lambda: len(env.rdones) == 7, what="done of 106")
+    env.rebuild_done()
+    env.check_rebuilt(env.packets[-1], 106, RECOVERED)
+    await env.cycles(20)
+    await run_rebuild(env, 106, RECOVERED)
+    env.check_rebuilt(env.packets[-1], 106, RECOVERED)
+
+    await settle(env)
+    env.check_drained()
+    statuses = [(r["tag"], r["status"], r["slot"]) for r in env.records if r["tag"] != 110]
+    expect += [(106, RECOVERED, 7), (106, RECOVERED, 7)]
+    if statuses != expect:
+        env.error(f"records {statuses}")
+    if len(env.rdones) != 8:
+        env.error(f"{len(env.rdones)} done pulses for 8 rebuilds")
+    env.finish()
+
+
+async def run_rebuild_only(env, tag):
+    done = len(env.rdones)
+    env.rebuild(tag, ABORTED, status_only=1)
+    await env.until(lambda: len(env.rdones) > done, what=f"done pulse of {tag}")
+    env.rebuild_done()
+    if env.rdones[-1] <= env.packets[-1].cycle:
+        env.error(f"done pulse of {tag} before its beat left")
+
+
+@cocotb.test()
+async def test_late_kill(dut):
+    """A kill of a tag whose rebuild has just ended is dropped; a later one
+    is kept for the next rebuild of that tag."""
+    env = await start_env(dut)
+    env.tready_chance = 1.0
+    await run_rebuild(env, 120)
+    await env.until(lambda: len(env.records) == 1, what="record of 120")
+    await env.cycles(1)
+    env.kill(120)
+    await env.cycles(10)
+    await run_rebuild(env, 120)
+    env.check_rebuilt(env.packets[-1], 120, RECOVERED)
+
+    await env.until(lambda: len(env.records) == 2, what="record")
+    await env.cycles(LATE_CYCLES + 2)
+    env.kill(120)
+    await env.cycles(10)
+    env.rebuild(120, RECOVERED)
+    await env.until(lambda: len(env.rdones) == 3, what="done of the killed rebuild")
+    env.rebuild_done()
+    env.check_rebuilt(env.packets[-1], 120, ABORTED, cut=0)
+    await settle(env)
+    env.check_drained()
+    env.finish()
+
+
+@cocotb.test()
+async def test_reset_rebuilt(dut):
+    """Reset during a rebuilt packet cuts it off without a record or a done
+    pulse, and the next rebuild is clean."""
+    env = await start_env(dut)
+    env.member(0, group=3, index=1)
+    env.complete(0, 130, 0, GOOD)
+    env.rebuild(131, RECOVERED)
+    await env.until(lambda: len(env.packets) == 1 and len(env.beats) > 50, what="rebuilt packet in progress")
+    env.kill_pulse = None
+    await env.reset_pulse()
+    env.clear_log()
+    env.slot_tag.clear()
+    env.members = [0] * SLOTS
+    await env.cycles(10)
+    if env.records or env.rdones or env.packets:
+        env.error("a record, done pulse or packet after reset")
+    await run_rebuild(env, 132, MISMATCH)
+    env.check_rebuilt(env.packets[-1], 132, MISMATCH)
+    await settle(env)
+    env.check_record(env.records[-1], 132, MISMATCH)
+    env.check_drained()
+    env.finish()
