@@ -5,6 +5,7 @@ rtl/common/mt_clk_gate.v
 rtl/common/mt_eb.v
 rtl/common/mt_ram_sp.v
 rtl/common/mt_ram_1r1w.v
+rtl/common/mt_gf_mul.v
 rtl/sbuf/mt_sbuf_queue.v
 rtl/sbuf/mt_sbuf_in.v
 rtl/sbuf/mt_sbuf_smp.v
@@ -33,6 +34,8 @@ rtl/dec/mt_dec.v
 rtl/enc/mt_enc_in.v
 rtl/enc/mt_enc_acc.v
 rtl/enc/mt_enc_out.v
+rtl/enc/mt_enc_grp.v
+rtl/enc/mt_enc_sum.v
 rtl/enc/mt_enc.v
 rtl/ctl/mt_reg_tags.v
 rtl/ctl/mt_reg_rec.v

@@ -4,43 +4,93 @@ module mt_enc #(
     parameter DATA_W = 64,
     parameter KEEP_W = 8
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              s_axis_enc_tvalid,
-    output wire              s_axis_enc_tready,
-    input  wire [DATA_W-1:0] s_axis_enc_tdata,
-    input  wire [KEEP_W-1:0] s_axis_enc_tkeep,
-    input  wire              s_axis_enc_tlast,
-    output wire              m_axis_enc_tvalid,
-    input  wire              m_axis_enc_tready,
-    output wire [DATA_W-1:0] m_axis_enc_tdata,
-    output wire [KEEP_W-1:0] m_axis_enc_tkeep,
-    output wire              m_axis_enc_tlast,
-    output wire              enc_error
+    clk,
+    rst_n,
+    cfg_enc_group,
+    cfg_enc_group_write,
+    s_axis_enc_tvalid,
+    s_axis_enc_tready,
+    s_axis_enc_tdata,
+    s_axis_enc_tkeep,
+    s_axis_enc_tlast,
+    m_axis_enc_tvalid,
+    m_axis_enc_tready,
+    m_axis_enc_tdata,
+    m_axis_enc_tkeep,
+    m_axis_enc_tlast,
+    m_axis_enc_tuser,
+    enc_error
 );
+
+  `include "mt_params.vh"
 
   localparam INDEX_W = 10;
   localparam BUFFERS = 2;
   localparam BUFFER_DEPTH = 576;
+  localparam CODEWORD_TAG_W = ENC_TUSER_W + 2 + OEC_INDEX_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [EGR_W-1:0] cfg_enc_group;
+  input wire cfg_enc_group_write;
+
+  input wire s_axis_enc_tvalid;
+  output wire s_axis_enc_tready;
+  input wire [DATA_W-1:0] s_axis_enc_tdata;
+  input wire [KEEP_W-1:0] s_axis_enc_tkeep;
+  input wire s_axis_enc_tlast;
+
+  output wire m_axis_enc_tvalid;
+  input wire m_axis_enc_tready;
+  output wire [DATA_W-1:0] m_axis_enc_tdata;
+  output wire [KEEP_W-1:0] m_axis_enc_tkeep;
+  output wire m_axis_enc_tlast;
+  output wire [ENC_TUSER_W-1:0] m_axis_enc_tuser;
+
+  output wire enc_error;
 
   // buffer ownership
-  reg  [BUFFERS-1:0] full_q;
-  reg                write_buffer_q;
-  reg                read_buffer_q;
-  reg                data_buffer_q;
+  reg  [       BUFFERS-1:0] full_q;
+  reg                       write_buffer_q;
+  reg                       read_buffer_q;
+  reg                       data_buffer_q;
+  reg  [CODEWORD_TAG_W-1:0] buffer_tag_q     [0:BUFFERS-1];
 
-  wire               beat_valid;
-  wire [INDEX_W-1:0] beat_index;
-  wire [ DATA_W-1:0] beat_word;
-  wire               write_valid;
-  wire [INDEX_W-1:0] write_addr;
-  wire [ DATA_W-1:0] write_data;
-  wire               frame_done;
-  wire               read_enable;
-  wire [INDEX_W-1:0] read_addr;
-  wire               read_last;
-  wire [ DATA_W-1:0] read_data;
-  wire [ DATA_W-1:0] ram_rdata      [0:BUFFERS-1];
+  wire                      beat_valid;
+  wire [       INDEX_W-1:0] beat_index;
+  wire [        DATA_W-1:0] beat_word;
+  wire                      write_valid;
+  wire [       INDEX_W-1:0] write_addr;
+  wire [        DATA_W-1:0] write_data;
+  wire                      frame_done;
+  wire                      read_enable;
+  wire [       INDEX_W-1:0] read_addr;
+  wire                      read_last;
+  wire [        DATA_W-1:0] read_data;
+  wire [        DATA_W-1:0] ram_rdata        [0:BUFFERS-1];
+
+  // write groups
+  wire                      input_block_next;
+  wire                      payload_end;
+  wire                      payload_good;
+  wire                      payload_open;
+  wire                      parity_valid;
+  wire                      parity_ready;
+  wire [        DATA_W-1:0] parity_data;
+  wire                      parity_last;
+  wire [CODEWORD_TAG_W-1:0] commit_tag;
+  wire [CODEWORD_TAG_W-1:0] port_tag;
+  wire                      out_transfer;
+  wire                      out_member;
+  wire [   OEC_INDEX_W-1:0] out_index;
+  wire                      readout_start;
+  wire [       OEC_G_W-1:0] parity_size;
+  wire                      parity_two;
+
+  assign out_transfer = m_axis_enc_tvalid && m_axis_enc_tready;
+  // The port data register has no reset, so the sideband is gated like tlast.
+  assign m_axis_enc_tuser = m_axis_enc_tvalid ? port_tag[ENC_TUSER_W-1:0] : {ENC_TUSER_W{1'b0}};
 
   mt_enc_in #(
       .DATA_W (DATA_W),
@@ -56,6 +106,14 @@ module mt_enc #(
       .s_axis_enc_tlast(s_axis_enc_tlast),
       .buffer_free(!full_q[write_buffer_q]),
       .frame_done(frame_done),
+      .input_block_next(input_block_next),
+      .parity_valid(parity_valid),
+      .parity_ready(parity_ready),
+      .parity_data(parity_data),
+      .parity_last(parity_last),
+      .payload_end(payload_end),
+      .payload_good(payload_good),
+      .payload_open(payload_open),
       .beat_valid(beat_valid),
       .beat_index(beat_index),
       .beat_word(beat_word),
@@ -80,7 +138,8 @@ module mt_enc #(
   mt_enc_out #(
       .DATA_W (DATA_W),
       .KEEP_W (KEEP_W),
-      .INDEX_W(INDEX_W)
+      .INDEX_W(INDEX_W),
+      .TAG_W  (CODEWORD_TAG_W)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -89,11 +148,54 @@ module mt_enc #(
       .read_addr(read_addr),
       .read_last(read_last),
       .read_data(read_data),
+      .read_tag(buffer_tag_q[read_buffer_q]),
       .m_axis_enc_tvalid(m_axis_enc_tvalid),
       .m_axis_enc_tready(m_axis_enc_tready),
       .m_axis_enc_tdata(m_axis_enc_tdata),
       .m_axis_enc_tkeep(m_axis_enc_tkeep),
-      .m_axis_enc_tlast(m_axis_enc_tlast)
+      .m_axis_enc_tlast(m_axis_enc_tlast),
+      .port_tag(port_tag)
+  );
+
+  mt_enc_grp u_grp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_enc_group(cfg_enc_group),
+      .cfg_enc_group_write(cfg_enc_group_write),
+      .payload_end(payload_end),
+      .payload_good(payload_good),
+      .payload_open(payload_open),
+      .input_block_next(input_block_next),
+      .frame_done(frame_done),
+      .commit_tag(commit_tag),
+      .out_transfer(out_transfer),
+      .out_last(m_axis_enc_tlast),
+      .port_tag(port_tag),
+      .out_member(out_member),
+      .out_index(out_index),
+      .readout_start(readout_start),
+      .parity_size(parity_size),
+      .parity_two(parity_two)
+  );
+
+  mt_enc_sum #(
+      .DATA_W (DATA_W),
+      .INDEX_W(INDEX_W)
+  ) u_sum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_transfer(out_transfer),
+      .out_last(m_axis_enc_tlast),
+      .out_member(out_member),
+      .out_index(out_index),
+      .out_word(m_axis_enc_tdata),
+      .readout_start(readout_start),
+      .parity_size(parity_size),
+      .parity_two(parity_two),
+      .parity_valid(parity_valid),
+      .parity_ready(parity_ready),
+      .parity_data(parity_data),
+      .parity_last(parity_last)
   );
 
   // A buffer fills while it is not full and drains once it is. The writer
@@ -118,6 +220,9 @@ module mt_enc #(
   always @(posedge clk) begin
     if (read_enable) begin
       data_buffer_q <= read_buffer_q;
+    end
+    if (frame_done) begin
+      buffer_tag_q[write_buffer_q] <= commit_tag;
     end
   end
 

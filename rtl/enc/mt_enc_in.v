@@ -14,6 +14,14 @@ module mt_enc_in #(
     input  wire               s_axis_enc_tlast,
     input  wire               buffer_free,
     input  wire               frame_done,
+    input  wire               input_block_next,
+    input  wire               parity_valid,
+    output wire               parity_ready,
+    input  wire [ DATA_W-1:0] parity_data,
+    input  wire               parity_last,
+    output wire               payload_end,
+    output wire               payload_good,
+    output wire               payload_open,
     output wire               beat_valid,
     output wire [INDEX_W-1:0] beat_index,
     output wire [ DATA_W-1:0] beat_word,
@@ -54,6 +62,11 @@ module mt_enc_in #(
   reg                skid_half_q;
   reg                skid_last_q;
   reg                ready_q;
+  reg                input_ready_q;
+
+  // length check as beats are accepted
+  reg  [INDEX_W-1:0] accept_index_q;
+  reg                accept_bad_q;
 
   // framing
   reg  [INDEX_W-1:0] index_q;
@@ -68,6 +81,11 @@ module mt_enc_in #(
   reg  [ DATA_W-1:0] out_word_q;
 
   wire               accept;
+  wire               parity_accept;
+  wire [ DATA_W-1:0] in_data;
+  wire [ KEEP_W-1:0] in_keep;
+  wire               in_last;
+  wire               accept_good;
   wire               take;
   wire               main_free;
   wire               skid_valid_next;
@@ -78,13 +96,29 @@ module mt_enc_in #(
   wire [  CRC_W-1:0] crc_full;
   wire [  CRC_W-1:0] crc_final;
 
-  assign s_axis_enc_tready = ready_q;
+  assign s_axis_enc_tready = input_ready_q;
+  assign parity_ready = ready_q;
   assign beat_valid = out_valid_q;
   assign beat_index = out_index_q;
   assign beat_word = out_word_q;
   assign enc_error = error_q;
 
-  assign accept = s_axis_enc_tvalid && ready_q;
+  // The parity source is served only while the input is blocked, so the two
+  // sources never meet.
+  assign parity_accept = parity_valid && ready_q;
+  assign accept = (s_axis_enc_tvalid && input_ready_q) || parity_accept;
+  assign in_data = parity_accept ? parity_data : s_axis_enc_tdata;
+  assign in_keep = parity_accept ? (parity_last ? KEEP_LAST : KEEP_FULL) : s_axis_enc_tkeep;
+  assign in_last = parity_accept ? parity_last : s_axis_enc_tlast;
+
+  // The same rule as the framing below, one stage early, so that the group
+  // count is known on the edge that accepts a payload's last beat.
+  assign accept_good = !accept_bad_q &&
+      ((accept_index_q == LAST_INDEX) ? (in_last && (in_keep == KEEP_LAST)) :
+                                        (!in_last && (in_keep == KEEP_FULL)));
+  assign payload_end = accept && in_last;
+  assign payload_good = payload_end && accept_good;
+  assign payload_open = (accept_index_q != {INDEX_W{1'b0}}) || accept_bad_q;
 
   // A payload starts only when the accumulators are free and a buffer is
   // empty. Discarded beats and later beats of a payload never wait.
@@ -103,12 +137,14 @@ module mt_enc_in #(
   // ready and valid bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
-      main_valid_q <= 1'b0;
-      skid_valid_q <= 1'b0;
+      ready_q       <= 1'b0;
+      input_ready_q <= 1'b0;
+      main_valid_q  <= 1'b0;
+      skid_valid_q  <= 1'b0;
     end else begin
-      ready_q      <= !skid_valid_next;
-      skid_valid_q <= skid_valid_next;
+      ready_q       <= !skid_valid_next;
+      input_ready_q <= !skid_valid_next && !input_block_next;
+      skid_valid_q  <= skid_valid_next;
       if (main_free) begin
         main_valid_q <= skid_valid_q || accept;
       end
@@ -124,16 +160,33 @@ module mt_enc_in #(
         main_half_q <= skid_half_q;
         main_last_q <= skid_last_q;
       end else if (accept) begin
-        main_data_q <= s_axis_enc_tdata;
-        main_full_q <= (s_axis_enc_tkeep == KEEP_FULL);
-        main_half_q <= (s_axis_enc_tkeep == KEEP_LAST);
-        main_last_q <= s_axis_enc_tlast;
+        main_data_q <= in_data;
+        main_full_q <= (in_keep == KEEP_FULL);
+        main_half_q <= (in_keep == KEEP_LAST);
+        main_last_q <= in_last;
       end
     end else if (accept) begin
-      skid_data_q <= s_axis_enc_tdata;
-      skid_full_q <= (s_axis_enc_tkeep == KEEP_FULL);
-      skid_half_q <= (s_axis_enc_tkeep == KEEP_LAST);
-      skid_last_q <= s_axis_enc_tlast;
+      skid_data_q <= in_data;
+      skid_full_q <= (in_keep == KEEP_FULL);
+      skid_half_q <= (in_keep == KEEP_LAST);
+      skid_last_q <= in_last;
+    end
+  end
+
+  // accepted beats of the payload
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_index_q <= {INDEX_W{1'b0}};
+      accept_bad_q   <= 1'b0;
+    end else if (accept) begin
+      if (in_last) begin
+        accept_index_q <= {INDEX_W{1'b0}};
+        accept_bad_q   <= 1'b0;
+      end else if (accept_good) begin
+        accept_index_q <= accept_index_q + 1'b1;
+      end else begin
+        accept_bad_q <= 1'b1;
+      end
     end
   end
 

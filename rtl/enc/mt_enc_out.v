@@ -3,7 +3,8 @@
 module mt_enc_out #(
     parameter DATA_W  = 64,
     parameter KEEP_W  = 8,
-    parameter INDEX_W = 10
+    parameter INDEX_W = 10,
+    parameter TAG_W   = 1
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -12,14 +13,16 @@ module mt_enc_out #(
     output wire [INDEX_W-1:0] read_addr,
     output wire               read_last,
     input  wire [ DATA_W-1:0] read_data,
+    input  wire [  TAG_W-1:0] read_tag,
     output wire               m_axis_enc_tvalid,
     input  wire               m_axis_enc_tready,
     output wire [ DATA_W-1:0] m_axis_enc_tdata,
     output wire [ KEEP_W-1:0] m_axis_enc_tkeep,
-    output wire               m_axis_enc_tlast
+    output wire               m_axis_enc_tlast,
+    output wire [  TAG_W-1:0] port_tag
 );
 
-  localparam BEAT_W = DATA_W + 1;
+  localparam BEAT_W = TAG_W + DATA_W + 1;
   localparam [INDEX_W-1:0] LAST_INDEX = 10'd575;
 
   // Beats in flight are bounded by credits, so the fifo never overflows.
@@ -36,6 +39,8 @@ module mt_enc_out #(
   reg                   return_valid_q;
   reg                   return_last_q;
   reg  [    DATA_W-1:0] return_data_q;
+  reg  [     TAG_W-1:0] data_tag_q;
+  reg  [     TAG_W-1:0] return_tag_q;
 
   // fifo
   reg  [    BEAT_W-1:0] fifo_q         [0:FIFO_DEPTH-1];
@@ -66,6 +71,7 @@ module mt_enc_out #(
   // The port data register has no reset, so tlast is gated to stay known
   // while tvalid is low.
   assign m_axis_enc_tlast = m_axis_enc_tvalid && port_beat[DATA_W];
+  assign port_tag = port_beat[DATA_W+1+:TAG_W];
 
   // read sequencing and credits
   always @(posedge clk or negedge rst_n) begin
@@ -94,10 +100,14 @@ module mt_enc_out #(
     end
   end
 
-  // ram output register
+  // ram output register, with the codeword tag alongside
   always @(posedge clk) begin
+    if (issue) begin
+      data_tag_q <= read_tag;
+    end
     if (data_valid_q) begin
       return_data_q <= read_data;
+      return_tag_q  <= data_tag_q;
     end
   end
 
@@ -126,7 +136,7 @@ module mt_enc_out #(
 
   always @(posedge clk) begin
     if (fifo_push) begin
-      fifo_q[write_ptr_q] <= {return_last_q, return_data_q};
+      fifo_q[write_ptr_q] <= {return_tag_q, return_last_q, return_data_q};
     end
   end
 
