@@ -14,6 +14,7 @@ CHECKERS = [
     ROOT / "dv" / "checkers" / "mt_eb_chk.sv",
     ROOT / "dv" / "checkers" / "mt_eb_bind.sv",
     ROOT / "dv" / "checkers" / "mt_enc_chk.sv",
+    ROOT / "dv" / "checkers" / "mt_enc_grp_chk.sv",
 ]
 LONG_PAYLOADS = 200
 ERROR_MARKERS = ("%Error", "%Fatal", "Assertion failed")
@@ -52,7 +53,7 @@ def run_seed(runner, build_dir: Path, seed: int, payloads: int, testcase):
     sys.path[:0] = [model_path, str(HERE)]
     try:
         runner.test(
-            test_module="test_mt_enc",
+            test_module=["test_mt_enc", "test_mt_enc_group"],
             hdl_toplevel="mt_enc",
             testcase=testcase,
             seed=seed,

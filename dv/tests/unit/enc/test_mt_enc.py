@@ -89,6 +89,11 @@ class EncBench:
         self.accepted = 0
         self.received = []
         self.partial = []
+        self.users = []
+        self.partial_users = []
+        self.last_accepts = []
+        self.first_accepts = []
+        self.at_start = True
         self.cut = 0
         self.errors = 0
         self.out_cycles = []
@@ -106,6 +111,8 @@ class EncBench:
         self.dut.s_axis_enc_tkeep.value = 0
         self.dut.s_axis_enc_tlast.value = 0
         self.dut.m_axis_enc_tready.value = 0
+        self.dut.cfg_enc_group.value = 0
+        self.dut.cfg_enc_group_write.value = 0
         cocotb.start_soon(self._run())
 
     async def reset(self, cycles=3):
@@ -122,16 +129,26 @@ class EncBench:
 
     def drop_input(self):
         self.beats.clear()
+        self.at_start = True
         self.valid = 0
         self.in_transfer = False
         self.dut.s_axis_enc_tvalid.value = 0
 
     def _drive_input(self):
         if self.in_transfer:
-            self.beats.pop(0)
+            if self.at_start:
+                self.first_accepts.append(self.cycle)
+            self.at_start = bool(self.beats.pop(0)[2])
+            if self.at_start:
+                self.last_accepts.append(self.cycle)
             self.accepted += 1
             self.valid = 0
-        if not self.valid and self.beats and self.rng.random() >= self.gap:
+        # a bare number in the beat list idles the input for that many cycles
+        if not self.valid and self.beats and isinstance(self.beats[0], int):
+            self.beats[0] -= 1
+            if self.beats[0] <= 0:
+                self.beats.pop(0)
+        elif not self.valid and self.beats and self.rng.random() >= self.gap:
             data, keep, last = self.beats[0]
             self.dut.s_axis_enc_tdata.value = data
             self.dut.s_axis_enc_tkeep.value = keep
@@ -153,6 +170,7 @@ class EncBench:
                 if self.partial:
                     self.cut += 1
                     self.partial = []
+                    self.partial_users = []
                 continue
             self.in_transfer = bool(self.valid and dut.s_axis_enc_tready.value == 1)
             if dut.enc_error.value == 1:
@@ -160,9 +178,12 @@ class EncBench:
             if self.ready and dut.m_axis_enc_tvalid.value == 1:
                 self.out_cycles.append(self.cycle)
                 self.partial.append(dut.m_axis_enc_tdata.value.to_unsigned().to_bytes(BEAT_BYTES, "little"))
+                self.partial_users.append(dut.m_axis_enc_tuser.value.to_unsigned())
                 if dut.m_axis_enc_tlast.value == 1:
                     self.received.append(b"".join(self.partial))
+                    self.users.append(self.partial_users)
                     self.partial = []
+                    self.partial_users = []
 
     async def wait_codewords(self, count):
         while len(self.received) < count:
