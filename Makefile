@@ -23,6 +23,7 @@ TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync mt_clk_gate
 # memories of the design (WIDTHxDEPTH), checked in their macro tiling
 RAM_SP_SHAPES := 448x864 192x864 256x792 4352x12 64x576
 RAM_1R1W_SHAPES := 2048x144 256x421 2304x72 256x64
+RAM_1R1W_SHAPES += 256x264
 
 # A build is named list__top__shape__config, with shape "default" for the
 # parameters as written and config "flops" or "macros".
@@ -36,6 +37,10 @@ BUILDS := $(foreach l,$(RTL_LISTS),$(foreach t,$(call list_tops,$(l)),\
 # the clock gate on its own, in both views, also while the top holds it
 CLOCK_GATE_BUILDS := mt_common__mt_clk_gate__default__flops mt_common__mt_clk_gate__default__macros
 BUILDS += $(filter-out $(BUILDS),$(CLOCK_GATE_BUILDS))
+
+# the outer erasure code's unit on its own, also once the top holds it
+OEC_BUILDS := mt_oec__mt_oec__default__flops mt_oec__mt_oec__default__macros
+BUILDS += $(filter-out $(BUILDS),$(OEC_BUILDS))
 
 build_word = $(word $(2),$(subst __, ,$(1)))
 build_list = rtl/$(call build_word,$(1),1).f
