@@ -118,6 +118,8 @@ module mt_oec_rbd_formal #(
       .busy(u_rbd.busy_q),
       .freeze(u_rbd.freeze_q),
       .read(rbd_read),
+      .hand_valid(u_rbd.rcp_in_valid),
+      .hand_stop(u_rbd.rcp_in_stop),
       .rcp_valid(oec_rcp_valid),
       .rcp_stop(oec_rcp_stop),
       .rcp_data(oec_rcp_data),

@@ -43,6 +43,8 @@ bind mt_oec_rbd mt_oec_rbd_chk #(
     .busy(busy_q),
     .freeze(freeze_q),
     .read(rbd_read),
+    .hand_valid(rcp_in_valid),
+    .hand_stop(rcp_in_stop),
     .rcp_valid(oec_rcp_valid),
     .rcp_stop(oec_rcp_stop),
     .rcp_data(oec_rcp_data),

@@ -15,6 +15,8 @@ module mt_oec_rbd_chk #(
     input wire busy,
     input wire freeze,
     input wire read,
+    input wire hand_valid,
+    input wire hand_stop,
     input wire rcp_valid,
     input wire rcp_stop,
     input wire [11:0] rcp_data,
@@ -119,6 +121,10 @@ module mt_oec_rbd_chk #(
   // commands from mt_reg: a rebuild only while none is in progress
   a_cmd_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !cmd_valid || !busy);
+
+  // a completion goes into an empty buffer, so it is never held back
+  a_hand_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !hand_valid || !hand_stop);
 
   // exactly one completion a rebuild, for its tag
   a_cpl_once :
@@ -277,6 +283,11 @@ module mt_oec_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) !col_write[c] || !frozen[c])
     else $error("%m: sums of frozen context %0d written", c);
 
+    // nor any read for a collection
+    a_no_read_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n) !col_read[c] || !frozen[c])
+    else $error("%m: frozen context %0d read for a collection", c);
+
     // read and write of one word never meet, since the memories do not define it
     a_no_read_write_collision :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -320,7 +331,7 @@ module mt_oec_chk #(
 
   a_col_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !col_xfer || (col_last && !col_cut) == (col_word_q == WORDS - 1) && (!col_cut || col_last))
+      !col_xfer || col_last == (col_cut || col_word_q == WORDS - 1))
   else $error("%m: beat %0d with last %0d cut %0d", col_word_q, col_last, col_cut);
 
   c_open_meets_write :

@@ -194,7 +194,9 @@ module mt_oec_rbd #(
   wire fifo_pop;
   wire rbt_in_stop;
   wire rcp_in_valid;
+  // verilator lint_off UNUSEDSIGNAL
   wire rcp_in_stop;
+  // verilator lint_on UNUSEDSIGNAL
   reg [RCP_W-1:0] rcp_in_data;
   wire pipe_empty;
   wire [OEC_BEAT_W-1:0] sum_a;
@@ -221,7 +223,8 @@ module mt_oec_rbd #(
   assign rbd_read = check_issue || stream_issue;
   assign rbd_read_word = word_q;
 
-  // completion
+  // The completion buffer is empty at the hand-over, because the output took
+  // the last rebuild's completion before its out_rdone, so its stop is not read.
   assign rcp_in_valid = (state_q == ST_HAND) || (state_q == ST_ABORT);
 
   always @(*) begin
@@ -323,17 +326,13 @@ module mt_oec_rbd #(
           end
         end
         ST_HAND: begin
+          state_q <= kill_now ? ST_WAIT : ST_STREAM;
           if (kill_now) begin
             freeze_q <= 1'b0;
           end
-          if (!rcp_in_stop) begin
-            state_q <= kill_now ? ST_WAIT : ST_STREAM;
-          end
         end
         ST_ABORT: begin
-          if (!rcp_in_stop) begin
-            state_q <= ST_WAIT;
-          end
+          state_q <= ST_WAIT;
         end
         ST_STREAM: begin
           if (kill_now) begin

@@ -118,6 +118,7 @@ class OecBench:
         self.rbt_stop_rate = 0.3
         self.rcp_hold = False
         self.rbt_hold = False
+        self.kill_at_hand = None
 
         self.contexts = [Context() for _ in range(CONTEXTS)]
         self._clear_state()
@@ -302,6 +303,15 @@ class OecBench:
         self.busy = int(dut.oec_rbd_busy.value)
         self.member_drops += int(dut.oec_member_drop.value)
         self.group_breaks += int(dut.oec_group_broken.value)
+
+        # A kill timed for the cycle in which the engine hands its completion,
+        # read from the engine's state one cycle ahead.
+        if self.kill_at_hand is not None:
+            engine = dut.u_rbd
+            state = int(engine.state_q.value)
+            if state == 3 and not int(engine.p0_valid_q.value) and not int(engine.r_valid_q.value):
+                self.pulse("kill", self.kill_at_hand)
+                self.kill_at_hand = None
 
         rebuild = self.current
         rcp_valid = int(dut.oec_rcp_valid.value)
@@ -577,8 +587,8 @@ async def test_kill_phases(dut):
         collect(tb, 0, 9, {i: p for i, p in enumerate(payloads) if i != 1})
         await tb.col_idle()
         tag = 100
-        for phase in ("setup", "check", "check_end", "handed", "stream", "stream_full", "after_last", "check",
-                      "stream"):
+        for phase in ("setup", "check", "check_end", "at_hand", "handed", "stream", "stream_full", "after_last",
+                      "check", "stream"):
             rebuild = expected_rebuild(tb, 0, 1, None, tag, payloads[1])
             tag += 1
             tb.rcp_hold = phase == "handed"
@@ -590,6 +600,9 @@ async def test_kill_phases(dut):
                 await tb.step(rng.randrange(5, 260))
             elif phase == "check_end":
                 await tb.step(265 + rng.randrange(4))
+            elif phase == "at_hand":
+                tb.kill_at_hand = rebuild.tag
+                await tb.until(lambda: tb.kill_at_hand is None, 1000, "hand-over")
             elif phase == "handed":
                 await tb.until(lambda: int(dut.oec_rcp_valid.value) == 1, 1000, "completion offered")
                 await tb.step(rng.randrange(1, 20))
@@ -601,7 +614,8 @@ async def test_kill_phases(dut):
                 await tb.until(lambda: len(rebuild.beats) >= 250, 5000, "beats")
             elif phase == "after_last":
                 await tb.until(lambda: len(rebuild.beats) == BEATS, 5000, "last beat")
-            tb.kill(rebuild.tag)
+            if phase != "at_hand":
+                tb.kill(rebuild.tag)
             await tb.step(rng.randrange(2, 10))
             tb.rcp_hold = False
             # the next rebuild goes in as soon as the stand-in for mt_reg allows it
@@ -614,7 +628,7 @@ async def test_kill_phases(dut):
                     follow.rejected = False
                     tb.request(follow)
             tb.check_rebuild(rebuild)
-            if phase in ("setup", "check") and not rebuild.completion[2]:
+            if phase in ("setup", "check", "at_hand") and not rebuild.completion[2]:
                 tb.error(f"kill in phase {phase} left a data completion")
             if phase in ("handed", "stream", "stream_full", "after_last") and rebuild.completion[2]:
                 tb.error(f"kill in phase {phase} after the completion was handed made it status-only")
@@ -746,27 +760,33 @@ async def test_not_collected(dut):
         tb.check_rebuild(rebuild)
         tb.check_contexts()
 
-        # a cut packet breaks its context
-        cut = Packet(55, 0, other[0], cut_at=rng.randrange(1, BEATS - 1))
-        breaks = tb.group_breaks
-        tb.send(cut)
-        await tb.col_idle()
-        if tb.group_breaks != breaks + 1:
-            tb.error(f"{tb.group_breaks - breaks} broken pulses for a cut packet")
-        tb.contexts[3].broken = True
-        tb.check_contexts()
-
-        # The stand-in for mt_reg refuses a broken context, so the sums are read
-        # by a command driven past it: the beats before the cut are in them, the
-        # cut beat and the rest are not.
-        partial = other[0].copy()
-        partial[ref.BEAT_BYTES * cut.cut_at:] = 0
-        probe = Rebuild(3, 0, None, 61, ref.solve({0: partial, 1: other[1]}, 0), RECOVERED)
-        probe.force = True
-        await start_rebuild(tb, probe)
-        await tb.rebuild_done(probe)
-        tb.check_rebuild(probe)
-        tb.check_contexts()
+        # A cut packet breaks its context, also when the cut falls on the last
+        # beat. The stand-in for mt_reg refuses a broken context, so its sums
+        # are read by a command driven past it: the beats before the cut are in
+        # them, the cut beat and the rest are not.
+        tag = 61
+        for cut_at in (rng.randrange(1, BEATS - 1), BEATS - 1):
+            tb.open(3, 55, 2, 1)
+            await tb.step(2)
+            collect(tb, 3, 55, {1: other[1]})
+            await tb.col_idle()
+            cut = Packet(55, 0, other[0], cut_at=cut_at)
+            breaks = tb.group_breaks
+            tb.send(cut)
+            await tb.col_idle()
+            if tb.group_breaks != breaks + 1:
+                tb.error(f"{tb.group_breaks - breaks} broken pulses for a packet cut at beat {cut_at}")
+            tb.contexts[3].broken = True
+            tb.check_contexts()
+            partial = other[0].copy()
+            partial[ref.BEAT_BYTES * cut_at:] = 0
+            probe = Rebuild(3, 0, None, tag, ref.solve({0: partial, 1: other[1]}, 0), RECOVERED)
+            probe.force = True
+            tag += 1
+            await start_rebuild(tb, probe)
+            await tb.rebuild_done(probe)
+            tb.check_rebuild(probe)
+            tb.check_contexts()
 
     await run(tb, body)
 
