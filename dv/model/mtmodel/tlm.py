@@ -4,8 +4,11 @@ from typing import Optional
 import numpy as np
 
 from .code import PAYLOAD_BYTES, bytes_from_bits
+from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP,
+                  OuterModel, WriteGroups, decode_rebuild)
 from .params import RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
-from .sector import ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, STATUS_NAMES, run_sector
+from .sector import (ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, RECOVERED, RECOVERY_MISMATCH, STATUS_NAMES,
+                     SectorResult, run_sector)
 
 QUEUE_DEPTH = 16
 RECORD_DEPTH = 16
@@ -69,9 +72,17 @@ READER1_STAGING_RECOVERY = 0x220
 READER1_ACTIVE_NORMAL = 0x240
 READER1_ACTIVE_RECOVERY = 0x260
 READER1_END = 0x280
+ENC_GROUP = 0x300
+OEC_OPEN = 0x304
+OEC_REBUILD = 0x308
+OEC_STATUS = 0x30C
+CTX_BASE = 0x310
+CTX_END = 0x350
 
 COUNTER_NAMES = ("SECTORS", "GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR",
-                 "UNKNOWN", "RECORD_DROPS", "ITERATIONS", "PASSES")
+                 "UNKNOWN", "RECORD_DROPS", "ITERATIONS", "PASSES", "RECOVERED", "RECOVERY_MISMATCH")
+STATUS_COUNTERS = {GOOD: "GOOD", FAILED: "FAILED", MISCORRECTED: "MISCORRECTED", ABORTED: "ABORTED",
+                   FORMAT_ERROR: "FORMAT_ERROR", RECOVERED: "RECOVERED", RECOVERY_MISMATCH: "RECOVERY_MISMATCH"}
 
 # IRQ_STATUS bits
 IRQ_RECORD = 1 << 0
@@ -80,7 +91,8 @@ IRQ_UNKNOWN_TAG = 1 << 2
 IRQ_ABORT_UNKNOWN = 1 << 3
 IRQ_RECORD_OVERFLOW = 1 << 4
 IRQ_ENC_ERROR = 1 << 5
-IRQ_MASK = 0x3F
+IRQ_OUTER = IRQ_MEMBER_DROP | IRQ_GROUP_BROKEN
+IRQ_MASK = 0xFF
 
 # CLOCK_CTRL bit 0, ENGINE_CLOCKS_ON
 CLOCK_CTRL_MASK = 0x1
@@ -97,6 +109,50 @@ READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x813F77FF, REC1: 
 RW, RO, WO = "RW", "RO", "WO"
 
 MASK32 = 0xFFFFFFFF
+
+# JOB_PUSH membership fields
+MEMBER_BIT = 10
+INDEX_LSB = 11
+GROUP_LSB = 17
+ENC_GROUP_MASK = 0x1033F
+
+
+def ctx_status(context):
+    return CTX_BASE + 0x10 * context
+
+
+def ctx_flags(context):
+    return CTX_BASE + 0x10 * context + 4
+
+
+def ctx_bitmap_lo(context):
+    return CTX_BASE + 0x10 * context + 8
+
+
+def ctx_bitmap_hi(context):
+    return CTX_BASE + 0x10 * context + 12
+
+
+def push_word(tag, in_order=False, hold=False, group=None, index=0):
+    word = tag | int(in_order) << 8 | int(hold) << 9
+    if group is not None:
+        word |= 1 << MEMBER_BIT | (index & 0x3F) << INDEX_LSB | (group & 0x7FFF) << GROUP_LSB
+    return word
+
+
+def enc_group_word(G, E, enable=True):
+    return (G & 0x3F) | (E & 3) << 8 | int(enable) << 16
+
+
+def open_word(context, group, G, E):
+    return (group & 0x7FFF) | (G & 0x3F) << 16 | (E & 3) << 24 | (context & 3) << 28
+
+
+def rebuild_word(context, tag, a, b=None):
+    word = (tag & 0xFF) | (context & 3) << 8 | (a & 0x3F) << 16
+    if b is not None:
+        word |= (b & 0x3F) << 24 | 1 << 31
+    return word
 
 
 def register_access(addr):
@@ -116,6 +172,12 @@ def register_access(addr):
     if addr in (REC0, REC1):
         return RO
     if COUNTERS <= addr < COUNTERS + 4 * len(COUNTER_NAMES):
+        return RO
+    if addr == ENC_GROUP:
+        return RW
+    if addr in (OEC_OPEN, OEC_REBUILD):
+        return WO
+    if addr == OEC_STATUS or CTX_BASE <= addr < CTX_END:
         return RO
     return None
 
@@ -177,6 +239,7 @@ class Job:
     in_order: bool
     hold: bool
     cycle: int
+    member: Optional[tuple] = None
 
 
 @dataclass
@@ -199,6 +262,8 @@ class Sector:
     recovery: bool = False
     windows: tuple = ()
     completed: bool = False
+    rebuild: object = None
+    first_beat: Optional[int] = None
 
     @property
     def in_order(self):
@@ -230,6 +295,7 @@ class Codeword:
     data: list
     keep: list
     cycles: list
+    user: Optional[list] = None
 
 
 @dataclass
@@ -287,9 +353,30 @@ class TopModel:
         self.quiescent = False
         self.delivered = []
         self.enc_beats = []
-        self.enc_expected = []
+        self.outer = OuterModel(self.error, self.member_waiting)
+        self.outer.reset(cycle)
+        self.groups = WriteGroups(self.encode_codeword, self.error)
         if self.untimed_records is not None:
             self.time_records()
+
+    def member_waiting(self, group):
+        return any(sector.job is not None and sector.job.member is not None and sector.job.member[0] == group
+                   and sector.first_beat is None for sector in self.expected.values())
+
+    def encode_codeword(self, payload):
+        bits, _ = self.code.encode_payload(payload)
+        return bytes_from_bits(bits)
+
+    @property
+    def enc_expected(self):
+        return self.groups.expected()
+
+    @property
+    def enc_groups(self):
+        return self.groups.groups
+
+    def enc_pending(self):
+        return list(self.groups.expected())
 
     def error(self, text):
         self.errors.append(text)
@@ -337,7 +424,7 @@ class TopModel:
 
     def apb(self, cycle, addr, write, wdata, rdata, slverr):
         """Check one completed access and apply its effects; returns the errors found."""
-        found = []
+        found = self.outer.advance(cycle)
         access = register_access(addr)
         name = f"{'write' if write else 'read'} 0x{addr:03X}"
 
@@ -370,12 +457,15 @@ class TopModel:
                 found.append(self.error(f"cycle {cycle}: {name} returned 0x{rdata:08X}, expected 0x{expected:08X}"))
             if addr in (REC0, REC1, STATUS, IRQ_STATUS) or addr >= COUNTERS and addr < COUNT_CLEAR:
                 self.check_range_read(cycle, addr, rdata, found)
+            if addr == OEC_STATUS or CTX_BASE <= addr < CTX_END:
+                self.check_outer_read(cycle, addr, rdata, found)
             return found
 
         wdata &= MASK32
         self.quiescent = False if addr in (JOB_PUSH, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY) else self.quiescent
         if addr == IRQ_STATUS:
             self.irq_status &= ~wdata & MASK32
+            self.outer.irq_clear(wdata & IRQ_OUTER)
         elif addr == IRQ_ENABLE:
             self.irq_enable = wdata & IRQ_MASK
         elif STAGING_NORMAL <= addr < ACTIVE_NORMAL:
@@ -439,6 +529,15 @@ class TopModel:
                 self.pop_log.append((cycle, popped))
         elif addr == COUNT_CLEAR:
             self.counters = {n: [0, 0] for n in COUNTER_NAMES}
+        elif addr == ENC_GROUP:
+            found += self.groups.write(cycle, wdata, slverr)
+            return found
+        elif addr == OEC_OPEN:
+            found += self.outer.open(cycle, wdata, slverr)
+            return found
+        elif addr == OEC_REBUILD:
+            self.command_rebuild(cycle, wdata, slverr, found)
+            return found
         expect_error(False)
         return found
 
@@ -463,6 +562,8 @@ class TopModel:
             return self.active[(addr - ACTIVE_NORMAL) // 0x20][(addr & 0x1F) // 4]
         if addr in (EW0, EW1, EW_CTRL):
             return self.ew[(addr - EW0) // 4]
+        if addr == ENC_GROUP:
+            return self.groups.register
         return None
 
     def check_range_read(self, cycle, addr, rdata, found):
@@ -482,8 +583,12 @@ class TopModel:
                 found.append(self.error(f"cycle {cycle}: STATUS busy 0x{busy:02X} held 0x{held:02X} with "
                                         f"{len(self.held)} held tags and nothing in flight"))
         elif addr == IRQ_STATUS:
-            if rdata != self.irq_status:
-                found.append(self.error(f"cycle {cycle}: IRQ_STATUS 0x{rdata:02X}, expected 0x{self.irq_status:02X}"))
+            allowed = {self.irq_status & ~IRQ_OUTER | bits for bits in self.outer.irq_allowed()}
+            if rdata not in allowed:
+                found.append(self.error(f"cycle {cycle}: IRQ_STATUS 0x{rdata:02X}, expected "
+                                        f"{' or '.join(f'0x{value:02X}' for value in sorted(allowed))}"))
+            else:
+                self.outer.irq_seen(rdata & IRQ_OUTER)
         elif addr in (REC0, REC1):
             if self.records:
                 record = self.records[0]
@@ -506,8 +611,88 @@ class TopModel:
                 found.append(self.error(f"cycle {cycle}: counter {name} is {rdata}, expected "
                                         f"{low}" + (f" to {high}" if high != low else "")))
 
+    def irq_allowed(self):
+        """Levels of the irq pin that the model allows now."""
+        return {bool((self.irq_status & ~IRQ_OUTER | bits) & self.irq_enable) for bits in self.outer.irq_allowed()}
+
     def irq_expected(self):
-        return bool(self.irq_status & self.irq_enable)
+        bits = self.outer.worlds[0].irq
+        return bool((self.irq_status & ~IRQ_OUTER | bits) & self.irq_enable)
+
+    def check_outer_read(self, cycle, addr, rdata, found):
+        """OEC_STATUS and the context registers, against every value the read-path states allow."""
+        decision = cycle - 1
+        if addr == OEC_STATUS:
+            allowed = self.outer.register_allowed(None, decision)
+            if rdata not in allowed:
+                found.append(self.error(f"cycle {cycle}: OEC_STATUS 0x{rdata:08X}, expected "
+                                        f"{' or '.join(f'0x{value:08X}' for value in sorted(allowed))}"))
+            return
+        number, register = (addr - CTX_BASE) // 0x10, (addr & 0xF) // 4
+        allowed = self.outer.register_allowed((number, register), decision)
+        worlds = self.outer.context_read(number, register, decision, rdata)
+        names = ("CTX_STATUS", "CTX_FLAGS", "CTX_BITMAP_LO", "CTX_BITMAP_HI")
+        if worlds:
+            self.outer.worlds = worlds
+        else:
+            found.append(self.error(f"cycle {cycle}: {names[register]} of context {number} 0x{rdata:08X}, expected "
+                                    f"{' or '.join(f'0x{value:08X}' for value in sorted(allowed))}"))
+
+    def command_rebuild(self, cycle, wdata, slverr, found):
+        fields = decode_rebuild(wdata)
+        errors, accepted = self.outer.command_rebuild(cycle, wdata, slverr, self.tag_in_use(fields["tag"], cycle))
+        found += errors
+        self.cover("rebuild", "accepted" if accepted else f"rejected {self.outer.last_rejection}")
+        if accepted is None:
+            return
+        tag = fields["tag"]
+        result = self.outer.rebuild_results()[0]
+        sector = Sector(tag, None, None, None, cycle, state="filled", end_cycle=cycle, slotless=True,
+                        completed=True, rebuild=self.outer.last_rebuild)
+        sector.result = self.rebuild_result(result)
+        self.sectors.append(sector)
+        self.expected[tag] = sector
+
+    @staticmethod
+    def rebuild_result(rebuild):
+        return SectorResult(status=rebuild.status, passes=0, iterations=0, unsat=0, dataword=rebuild.dataword,
+                            crc_ok=True)
+
+    def predict_rebuild(self, context, a, b=None):
+        return self.outer.predict_rebuild(context, a, b)
+
+    def open_outcomes(self, word, cycle=None):
+        return self.outer.open_outcomes(word, cycle)
+
+    def rebuild_outcomes(self, word, cycle=None):
+        fields = decode_rebuild(word)
+        cycle = self.outer.cycle + 1 if cycle is None else cycle
+        return self.outer.rebuild_outcomes(word, cycle, self.tag_in_use(fields["tag"], cycle))
+
+    def enc_group_outcomes(self, word):
+        return self.groups.write_outcomes(word)
+
+    @property
+    def last_rejection(self):
+        return self.outer.last_rejection
+
+    @property
+    def rebuild(self):
+        return self.outer.rebuild
+
+    def member_outcome(self, tag):
+        return self.outer.member_outcome(tag)
+
+    def context(self, number):
+        return self.outer.context(number)
+
+    def register_allowed(self, addr, cycle=None):
+        decision = self.outer.cycle if cycle is None else cycle - 1
+        if addr == OEC_STATUS:
+            return self.outer.register_allowed(None, decision)
+        if CTX_BASE <= addr < CTX_END:
+            return self.outer.register_allowed(((addr - CTX_BASE) // 0x10, (addr & 0xF) // 4), decision)
+        return None
 
     # jobs
 
@@ -535,7 +720,10 @@ class TopModel:
         if slverr:
             self.set_irq(IRQ_JOB_REJECT)
             return
-        self.queue[tag] = Job(tag, in_order, hold, cycle)
+        member = None
+        if wdata >> MEMBER_BIT & 1:
+            member = (wdata >> GROUP_LSB & 0x7FFF, wdata >> INDEX_LSB & 0x3F)
+        self.queue[tag] = Job(tag, in_order, hold, cycle, member)
         self.reserved.pop(tag, None)
         self.last_queue_change = cycle
 
@@ -560,6 +748,10 @@ class TopModel:
             self.cover("abort", "not_in_use")
             return
         sector.abort_cycle = cycle
+        if sector.rebuild is not None:
+            self.outer.kill(cycle)
+            self.cover("abort", "rebuild")
+            return
         if sector.state == "arriving":
             sector.state = "aborted"
             sector.end_cycle = cycle
@@ -617,7 +809,7 @@ class TopModel:
             return
         source = self.held_sectors[held_tag]
         self.free_held(held_tag, cycle)
-        job = Job(new_tag, False, True, cycle)
+        job = Job(new_tag, False, True, cycle, source.job.member if source.job is not None else None)
         params = ParamSet.from_regs(self.active[1], self.active1[1])
         sector = Sector(new_tag, None, job, params, cycle, data=source.data, user=source.user, state="filled",
                         end_cycle=cycle, recovery=True, windows=self.windows())
@@ -731,10 +923,29 @@ class TopModel:
         sector = self.expected.get(tag)
         if sector is not None and sector.first_cycle is None:
             sector.first_cycle = cycle
+            if sector.rebuild is not None:
+                self.outer.rebuild_offered(cycle)
+
+    def packet_first_beat(self, cycle, tag, tuser):
+        """The first beat of a packet transferred; a GOOD member packet may be collected from here."""
+        found = self.outer.advance(cycle)
+        sector = self.expected.get(tag)
+        if sector is None or sector.job is None or sector.job.member is None or sector.first_beat is not None:
+            return found
+        sector.first_beat = cycle
+        fields = tuser_fields(tuser)
+        good = fields["status"] == GOOD and not fields["status_only"]
+        self.outer.first_beat(cycle, tag, sector.job.member, good)
+        self.cover("member", "good" if good else "other")
+        return found
 
     def packet(self, packet: Packet):
         """Check one packet that left m_axis; returns the errors found."""
-        found = []
+        found = self.outer.advance(packet.last_cycle)
+        member_sector = self.expected.get(tuser_fields(packet.user[0])["tag"])
+        if member_sector is not None and member_sector.job is not None and member_sector.job.member is not None \
+                and member_sector.first_beat is None:
+            self.packet_first_beat(packet.first_cycle, member_sector.tag, packet.user[0])
         first = tuser_fields(packet.user[0])
         last = tuser_fields(packet.user[-1])
         tag = first["tag"]
@@ -773,7 +984,12 @@ class TopModel:
                     fail(f"in-order sector seq {sector.seq} left before tag {other.tag} seq {other.seq}")
                     break
 
-        outcome = self.check_outcome(sector, packet, fail)
+        if sector.rebuild is not None:
+            outcome = self.check_rebuild(sector, packet, fail)
+        else:
+            outcome = self.check_outcome(sector, packet, fail)
+            if sector.job is not None and sector.job.member is not None:
+                self.end_member(sector, packet)
         self.cover("status", STATUS_NAMES.get(last["status"], "illegal"))
         if sector.recovery:
             self.cover("delivery", "recovery")
@@ -783,8 +999,8 @@ class TopModel:
             self.cover("abort_outcome", outcome)
 
         status = last["status"]
-        if status in STATUS_NAMES:
-            self.count(COUNTER_NAMES[1 + status], 1)
+        if status in STATUS_COUNTERS:
+            self.count(STATUS_COUNTERS[status], 1)
         self.count("ITERATIONS", last["iterations"])
         self.count("PASSES", last["passes"])
         held = (sector.job is not None and sector.job.hold and status in (FAILED, MISCORRECTED)
@@ -804,6 +1020,37 @@ class TopModel:
             self.push_record(record)
         self.delivered.append((tag, status, packet.last_cycle))
         return found
+
+    def check_rebuild(self, sector, packet, fail):
+        """A rebuilt packet against every result the read-path states give, keeping those it matches."""
+        results = self.outer.rebuild_results()
+        outcome = None
+        for result in results:
+            failures = []
+            sector.result = self.rebuild_result(result)
+            outcome = self.check_outcome(sector, packet, failures.append)
+            if not failures:
+                self.outer.keep_rebuild(result)
+                break
+        else:
+            sector.result = self.rebuild_result(results[0])
+            outcome = self.check_outcome(sector, packet, fail)
+        self.outer.rebuild_left(packet.last_cycle)
+        if sector.abort_cycle is None:
+            self.cover("rebuild_status", STATUS_NAMES.get(sector.result.status))
+        return outcome
+
+    def end_member(self, sector, packet):
+        first = tuser_fields(packet.user[0])
+        last = tuser_fields(packet.user[-1])
+        if first["status"] != GOOD or first["status_only"]:
+            return
+        cut = last["status"] == ABORTED
+        payload = self.result(sector).dataword[:PAYLOAD_BYTES]
+        self.outer.packet_end(packet.last_cycle, sector.tag, payload, cut)
+        outcomes = self.outer.member_outcome(sector.tag)
+        for outcome in outcomes:
+            self.cover("member_outcome", outcome)
 
     def push_record(self, record):
         if len(self.records) >= RECORD_DEPTH:
@@ -926,9 +1173,12 @@ class TopModel:
     def enc_beat(self, cycle, tdata, tkeep, tlast):
         """One accepted encoder input beat; a payload is judged at its TLAST."""
         self.quiescent = False
+        found = self.groups.input_beat(cycle)
+        if not self.enc_beats:
+            self.groups.first_beat(cycle)
         self.enc_beats.append((tdata, tkeep))
         if not tlast:
-            return
+            return found
         beats, self.enc_beats = self.enc_beats, []
         keeps = [keep for _, keep in beats]
         good = (len(beats) == ENC_PAYLOAD_BEATS and keeps[-1] == ENC_LAST_KEEP
@@ -939,39 +1189,51 @@ class TopModel:
             kind = "short" if len(beats) < ENC_PAYLOAD_BEATS else ("long" if len(beats) > ENC_PAYLOAD_BEATS
                                                                     else "keep")
             self.cover("encoder", kind)
-            return
+            self.groups.payload_end(cycle, None, False)
+            return found
         payload = b"".join(data.to_bytes(ENC_BYTES_PER_BEAT, "little") for data, _ in beats)[:PAYLOAD_BYTES]
-        bits, _ = self.code.encode_payload(payload)
-        self.enc_expected.append((cycle, bytes_from_bits(bits)))
+        self.groups.payload_end(cycle, payload, True)
         self.cover("encoder", "good")
+        return found
 
     def enc_codeword(self, codeword: Codeword):
-        """Check one codeword that left m_axis_enc against the oldest good payload."""
+        """Check one codeword that left m_axis_enc against the next one of the model, with its sideband."""
         found = []
         where = f"codeword cycles {codeword.cycles[0]} to {codeword.cycles[-1]}"
-        if not self.enc_expected:
+        if not self.groups.expected():
             found.append(self.error(f"{where}: no good payload is waiting for a codeword"))
             return found
-        _, expected = self.enc_expected.pop(0)
+        data = b"".join(word.to_bytes(ENC_BYTES_PER_BEAT, "little") for word in codeword.data)
+        users = codeword.user
+        user = users[0] if users else None
+        (expected, expected_user), _ = self.groups.codeword_left(data, user)
         if len(codeword.data) != ENC_CODEWORD_BEATS:
             found.append(self.error(f"{where}: {len(codeword.data)} beats, expected {ENC_CODEWORD_BEATS}"))
         bad_keep = [index for index, keep in enumerate(codeword.keep) if keep != ENC_KEEP_ALL]
         if bad_keep:
             found.append(self.error(f"{where}: beat {bad_keep[0]} TKEEP 0x{codeword.keep[bad_keep[0]]:02X}"))
-        for index, data in enumerate(codeword.data[:ENC_CODEWORD_BEATS]):
+        for index, word in enumerate(codeword.data[:ENC_CODEWORD_BEATS]):
             want = int.from_bytes(expected[ENC_BYTES_PER_BEAT * index:ENC_BYTES_PER_BEAT * (index + 1)], "little")
-            if data != want:
-                found.append(self.error(f"{where}: beat {index} TDATA 0x{data:016X}, expected 0x{want:016X}"))
+            if word != want:
+                found.append(self.error(f"{where}: beat {index} TDATA 0x{word:016X}, expected 0x{want:016X}"))
                 break
+        if users is None:
+            found.append(self.error(f"{where}: m_axis_enc_tuser was not seen"))
+        else:
+            wrong = [index for index, value in enumerate(users) if value != expected_user]
+            if wrong:
+                found.append(self.error(f"{where}: beat {wrong[0]} m_axis_enc_tuser {users[wrong[0]]}, expected "
+                                        f"{expected_user} on every beat"))
+        self.cover("enc_sideband", expected_user)
         self.enc_checked += 1
         return found
 
     def enc_idle(self):
-        return not self.enc_expected and not self.enc_beats
+        return self.groups.idle() and not self.enc_beats
 
     def finish(self):
         """Tags that never left; called when a test ends with the block idle."""
-        found = []
+        found = self.outer.finish()
         if self.enc_expected:
             found.append(self.error(f"{len(self.enc_expected)} codewords never left m_axis_enc"))
         if self.enc_beats:
