@@ -308,3 +308,77 @@ and p_{j+1} = lambda_j + p_j for j = 1 to 10, where p_0 is added as well when
 row j is the middle row. Here rot(v, s) is the block whose bit j is bit (j + s) mod 256 of
 v, so a circulant applied to a block is a rotation. The codeword is
 u followed by p_0 to p_11 in channel order.
+
+Outer erasure code
+------------------
+
+The outer code protects the payloads of a group of sectors byte by byte, so
+that one or two payloads of the group that cannot be decoded can be rebuilt
+from the others. It is an erasure code only. Every member of a group keeps its
+own CRC-32 and LDPC parity, computed over its own payload as above.
+
+Field
+~~~~~
+
+A symbol is a byte, taken as an element of GF(2^8) with the field polynomial
+x^8 + x^4 + x^3 + x^2 + 1 (0x11D). Bit k of the byte is the coefficient of
+x^k. The primitive element is alpha = x (0x02). Addition is the XOR of the
+bytes, and a product is the polynomial product reduced modulo the field
+polynomial. For example alpha^8 = 0x1D and alpha^-1 = 0x8E.
+
+Group
+~~~~~
+
+A group has G data payloads at indices 0 to G - 1 and E parity payloads
+(E = 1 or 2) at indices G and G + 1, with G >= 1 and G + E <= 64. d_i[j] is
+byte j (0 to 4,219) of the payload of member i, which is byte j of its
+dataword. On ``s_axis_enc`` and ``m_axis_enc`` byte j is byte j mod 8 of
+beat j div 8, and on ``m_axis`` byte j mod 16 of beat j div 16. The CRC bytes
+4,220 to 4,223 and the LDPC parity are not part of the code.
+
+For every byte position j the members of a group satisfy
+
+- sum over i of d_i[j] = 0, and
+- with E = 2, also sum over i of alpha^i d_i[j] = 0.
+
+Sums and solve
+~~~~~~~~~~~~~~
+
+Over the set K of members that are known, the two sums are
+
+- A[j] = sum over i in K of d_i[j]
+- B[j] = sum over i in K of alpha^i d_i[j]
+
+With one missing index a, d_a[j] = A[j]. With two missing indices a and b,
+
+- d_a[j] = (B[j] + alpha^b A[j]) (alpha^a + alpha^b)^-1
+- d_b[j] = A[j] + d_a[j]
+
+The inverse always exists, because alpha^a and alpha^b differ for
+distinct indices below 255.
+
+With E = 2 and one missing index a, the two sums over the other members must
+satisfy B[j] = alpha^a A[j] at every byte. A rebuild that fails this check at
+any byte still delivers d_a = A, with status RECOVERY_MISMATCH. With E = 1,
+or with two missing indices, there is nothing left to check.
+
+Parity
+~~~~~~
+
+The encoder forms the parity payloads as the solve with the data payloads
+known and a = G, b = G + 1. With E = 1 the parity payload is d_G = A. With
+E = 2 it is d_G = (B + alpha^(G+1) A) (alpha^G + alpha^(G+1))^-1 and
+d_(G+1) = A + d_G. Each parity payload is then encoded like any other
+payload, with its own CRC-32 and LDPC parity.
+
+Tables
+~~~~~~
+
+Constants are taken from a log and an antilog table. The antilog table holds
+alpha^e for e = 0 to 254, and the log table the exponent e of each nonzero
+byte. A product of two nonzero bytes x and y is alpha^((log x + log y) mod 255),
+a product with zero is zero, and the inverse of a nonzero x is
+alpha^((255 - log x) mod 255). The powers of alpha and the inverse that a
+group or a rebuild command needs are looked up once for the group or command.
+The RTL holds the tables in ``rtl/include/mt_gf_tables.vh``, written by
+``scripts/gen_gf_tables.py``.

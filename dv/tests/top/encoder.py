@@ -172,7 +172,11 @@ class EncoderOutputMonitor(uvm_monitor):
 
     async def run_phase(self):
         dut = self.dut
-        data, keep, cycles = [], [], []
+        # a top without the sideband port leaves user at None, and the scoreboard fails every codeword
+        sideband = getattr(dut, "m_axis_enc_tuser", None)
+        if sideband is None:
+            self.protocol("m_axis_enc_tuser is not a port of the top")
+        data, keep, user, cycles = [], [], [], []
         held = None
         while True:
             if not data and held is None and dut.m_axis_enc_tvalid.value != 1:
@@ -181,31 +185,34 @@ class EncoderOutputMonitor(uvm_monitor):
             if dut.rst_n.value != 1:
                 if data:
                     self.dropped += 1
-                data, keep, cycles = [], [], []
+                data, keep, user, cycles = [], [], [], []
                 held = None
                 continue
             valid = dut.m_axis_enc_tvalid.value == 1
+            beat = None
+            if valid:
+                beat = (dut.m_axis_enc_tdata.value.to_unsigned(), dut.m_axis_enc_tkeep.value.to_unsigned(),
+                        int(dut.m_axis_enc_tlast.value),
+                        None if sideband is None else sideband.value.to_unsigned())
             if held is not None:
                 if not valid:
                     self.protocol("m_axis_enc_tvalid dropped before the transfer")
-                elif (dut.m_axis_enc_tdata.value.to_unsigned(), dut.m_axis_enc_tkeep.value.to_unsigned(),
-                      int(dut.m_axis_enc_tlast.value)) != held:
+                elif beat != held:
                     self.protocol("m_axis_enc payload changed before the transfer")
                 held = None
             if not valid:
                 continue
-            beat = (dut.m_axis_enc_tdata.value.to_unsigned(), dut.m_axis_enc_tkeep.value.to_unsigned(),
-                    int(dut.m_axis_enc_tlast.value))
             if dut.m_axis_enc_tready.value != 1:
                 held = beat
                 continue
             self.beats += 1
             data.append(beat[0])
             keep.append(beat[1])
+            user.append(beat[3])
             cycles.append(cycle_now())
             if beat[2]:
-                self.ap.write(Codeword(data, keep, cycles))
-                data, keep, cycles = [], [], []
+                self.ap.write(Codeword(data, keep, cycles, None if sideband is None else user))
+                data, keep, user, cycles = [], [], [], []
 
 
 class EncoderAgent(uvm_agent):

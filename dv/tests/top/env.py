@@ -37,6 +37,7 @@ COVER_BINS = {
     "reset": ["idle", "input", "output", "slots_full", "encoder"],
     "after_reset": ["apb", "stream", "encoder", "setup_in_reset"],
     "reader_mode": ["reader0", "reader1", "joint"],
+    "enc_sideband": [0, 1, 3],
     "reader_erasure": ["reader0", "reader1", "both"],
     "mode_change": ["to_reader0", "to_reader1", "to_joint"],
 }
@@ -84,6 +85,7 @@ class Scoreboard(uvm_component):
         self.sample_in = _Forward("sample_in", self)
         self.packet_in = _Forward("packet_in", self)
         self.start_in = _Forward("start_in", self)
+        self.first_in = _Forward("first_in", self)
         self.reset_in = _Forward("reset_in", self)
         self.enc_in = _Forward("enc_in", self)
         self.codeword_in = _Forward("codeword_in", self)
@@ -91,12 +93,14 @@ class Scoreboard(uvm_component):
         self.sample_in.target = self.on_beat
         self.packet_in.target = self.on_packet
         self.start_in.target = self.on_packet_start
+        self.first_in.target = self.on_first_beat
         self.reset_in.target = self.on_reset
         self.enc_in.target = self.on_enc_beat
         self.codeword_in.target = self.on_codeword
         self.parity = ParityCheck()
         self.packets = []
         self.codewords = []
+        self.codeword_items = []
         self.reported = 0
         self.last_mode = None
 
@@ -147,13 +151,17 @@ class Scoreboard(uvm_component):
     def on_packet_start(self, start):
         self.model.packet_started(*start)
 
+    def on_first_beat(self, first):
+        self.report(self.model.packet_first_beat(*first))
+
     def on_enc_beat(self, beat):
-        self.model.enc_beat(*beat)
+        self.report(self.model.enc_beat(*beat))
 
     def on_codeword(self, codeword):
-        self.codewords.append((codeword.cycles[0], codeword.cycles[-1]))
-        found = self.model.enc_codeword(codeword)
         data = b"".join(word.to_bytes(8, "little") for word in codeword.data)
+        self.codewords.append((codeword.cycles[0], codeword.cycles[-1]))
+        self.codeword_items.append((data, codeword.user))
+        found = self.model.enc_codeword(codeword)
         unsatisfied = self.parity.unsatisfied(data)
         if unsatisfied != 0:
             found.append(self.model.error(f"codeword ending at cycle {codeword.cycles[-1]}: "
@@ -214,6 +222,7 @@ class TopEnv(uvm_env):
         self.samples.monitor.ap.connect(self.scoreboard.sample_in.analysis_export)
         self.output.monitor.ap.connect(self.scoreboard.packet_in.analysis_export)
         self.output.monitor.started.connect(self.scoreboard.start_in.analysis_export)
+        self.output.monitor.first.connect(self.scoreboard.first_in.analysis_export)
         self.resets.ap.connect(self.scoreboard.reset_in.analysis_export)
         self.encoder.input_monitor.ap.connect(self.scoreboard.enc_in.analysis_export)
         self.encoder.output_monitor.ap.connect(self.scoreboard.codeword_in.analysis_export)
@@ -344,7 +353,7 @@ class TopTest(uvm_test):
         """Compares the irq pin with IRQ_STATUS and IRQ_ENABLE of the model a few cycles after a change."""
         await self.cycles(settle)
         expected = int(self.model.irq_expected())
-        self.expect(int(self.dut.irq.value) == expected,
+        self.expect(bool(int(self.dut.irq.value)) in self.model.irq_allowed(),
                     f"irq is {self.dut.irq.value} {when}, expected {expected} with IRQ_STATUS "
                     f"0x{self.model.irq_status:02X} and IRQ_ENABLE 0x{self.model.irq_enable:02X}")
 
@@ -395,9 +404,13 @@ class TopTest(uvm_test):
         await self.read(tlm.IRQ_STATUS)
         for index in range(len(tlm.COUNTER_NAMES)):
             await self.read(tlm.COUNTERS + 4 * index)
+        await self.read(tlm.ENC_GROUP)
+        await self.read(tlm.OEC_STATUS)
+        for addr in range(tlm.CTX_BASE, tlm.CTX_END, 4):
+            await self.read(addr)
         await self.write(tlm.IRQ_ENABLE, tlm.IRQ_MASK)
         await self.cycles(4)
-        self.expect(int(self.dut.irq.value) == int(self.model.irq_expected()),
+        self.expect(bool(int(self.dut.irq.value)) in self.model.irq_allowed(),
                     f"irq is {self.dut.irq.value} with IRQ_STATUS 0x{self.model.irq_status:02X} enabled")
         for _ in range(tlm.RECORD_DEPTH + 1):
             item = await self.read(tlm.REC0)

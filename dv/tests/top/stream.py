@@ -175,6 +175,7 @@ class OutputMonitor(uvm_monitor):
         self.dut = ConfigDB().get(self, "", "dut")
         self.ap = uvm_analysis_port("ap", self)
         self.started = uvm_analysis_port("started", self)
+        self.first = uvm_analysis_port("first", self)
         self.protocol_errors = []
         self.beats = 0
         self.dropped = 0
@@ -221,6 +222,9 @@ class OutputMonitor(uvm_monitor):
                         int(dut.m_axis_tlast.value))
                 continue
             self.beats += 1
+            if not data:
+                self.first.write((cycle_now(), dut.m_axis_tuser.value.to_unsigned() & 0xFF,
+                                  dut.m_axis_tuser.value.to_unsigned()))
             data.append(dut.m_axis_tdata.value.to_unsigned())
             user.append(dut.m_axis_tuser.value.to_unsigned())
             keep.append(dut.m_axis_tkeep.value.to_unsigned())
