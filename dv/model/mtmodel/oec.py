@@ -2,7 +2,6 @@ import copy
 from dataclasses import dataclass, field
 from typing import Optional
 
-from .code import PAYLOAD_BYTES
 from .crc import crc_bytes
 from .outer import MAX_MEMBERS, Sums, check, parity, solve
 

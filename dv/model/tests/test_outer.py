@@ -1,4 +1,3 @@
-import itertools
 import sys
 from pathlib import Path
 
