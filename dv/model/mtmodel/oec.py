@@ -304,7 +304,8 @@ class OuterModel:
     def frozen_states(self, number, cycle):
         """Whether context number is frozen for a first beat at cycle, after the rebuild's acceptance."""
         run = self.last_rebuild
-        if run is None or run.context != number or cycle <= run.accept_cycle:
+        # given the acceptance, a first beat that met the command was not collected
+        if run is None or run.context != number or cycle < run.accept_cycle - OEC_MEET:
             return {False}
         if run.left_cycle is not None and cycle > run.left_cycle + OEC_MEET:
             return {False}
@@ -733,7 +734,6 @@ class EncoderWorld:
     E: int = 0
     enable: bool = False
     count: int = 0
-    sums: Sums = field(default_factory=Sums)
     data: list = field(default_factory=list)
     pending: Optional[dict] = None
     expected: list = field(default_factory=list)
@@ -744,7 +744,6 @@ class EncoderWorld:
 
     def clone(self):
         other = copy.copy(self)
-        other.sums = self.sums.copy()
         other.data = list(self.data)
         other.expected = list(self.expected)
         other.before_write = None
@@ -814,7 +813,6 @@ class WriteGroups:
     def apply(world, fields):
         world.G, world.E, world.enable = fields["G"], fields["E"], fields["enable"]
         world.count = 0
-        world.sums = Sums()
         world.data = []
         world.pending = None
 
@@ -844,7 +842,6 @@ class WriteGroups:
         world.queued += 1
         if not world.enable:
             return
-        world.sums.add(world.count, payload)
         world.data.append(payload)
         world.count += 1
         if world.count < world.G:
@@ -859,7 +856,6 @@ class WriteGroups:
         if world is self.worlds[0]:
             self.groups.append((world.G, world.E, world.data + parities))
         world.count = 0
-        world.sums = Sums()
         world.data = []
 
     def input_beat(self, cycle):

@@ -462,7 +462,8 @@ class TopModel:
             return found
 
         wdata &= MASK32
-        self.quiescent = False if addr in (JOB_PUSH, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY) else self.quiescent
+        self.quiescent = False if addr in (JOB_PUSH, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY, OEC_REBUILD) \
+            else self.quiescent
         if addr == IRQ_STATUS:
             self.irq_status &= ~wdata & MASK32
             self.outer.irq_clear(wdata & IRQ_OUTER)
@@ -936,7 +937,8 @@ class TopModel:
         fields = tuser_fields(tuser)
         good = fields["status"] == GOOD and not fields["status_only"]
         self.outer.first_beat(cycle, tag, sector.job.member, good)
-        self.cover("member", "good" if good else "other")
+        if not good:
+            self.cover("member_outcome", "ignored")
         return found
 
     def packet(self, packet: Packet):

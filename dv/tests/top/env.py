@@ -18,11 +18,11 @@ from timing import CLOCK_PS, cycle_now
 
 # cover points and their bins
 COVER_BINS = {
-    "status": ["GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR"],
+    "status": ["GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR", "RECOVERED", "RECOVERY_MISMATCH"],
     "delivery": ["completion", "in_order", "slotless", "recovery"],
     "bind": ["completion", "in_order"],
     "framing": ["good", "short", "long", "extra_start", "no_start", "unknown_tag", "reserved_tag", "reset"],
-    "abort": ["queued", "binding", "arriving", "processing", "completed", "packet", "held", "not_in_use"],
+    "abort": ["queued", "binding", "arriving", "processing", "completed", "packet", "held", "not_in_use", "rebuild"],
     "abort_outcome": ["status_only", "cut", "original"],
     "push": ["accepted", "rejected"],
     "apply": ["normal", "recovery"],
@@ -38,6 +38,11 @@ COVER_BINS = {
     "after_reset": ["apb", "stream", "encoder", "setup_in_reset"],
     "reader_mode": ["reader0", "reader1", "joint"],
     "enc_sideband": [0, 1, 3],
+    "write_group": ["parity", "E1", "E2", "write_before_last", "write_after_last", "write_between_parity",
+                    "write_mid_payload", "reset"],
+    "member_outcome": ["collected", "not_open", "out_of_range", "duplicate", "frozen", "detached", "broken",
+                       "ignored"],
+    "rebuild_status": ["RECOVERED", "RECOVERY_MISMATCH"],
     "reader_erasure": ["reader0", "reader1", "both"],
     "mode_change": ["to_reader0", "to_reader1", "to_joint"],
 }

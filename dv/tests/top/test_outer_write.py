@@ -188,7 +188,6 @@ class WriteGroupHold(WriteGroupTest):
                 self.expect(len(runs) == 4, f"G {G} E {E}: {len(runs) - 1} groups, expected 3")
                 for number, run in enumerate(runs[:3]):
                     self.check_run(run, G, E, where=f"G {G} E {E} group {number}")
-                cover("write_group", f"hold G{G} E{E}")
 
     def check_wait(self, item, last_data, where):
         """The payload after the G-th is taken only once the G-th data codeword has left."""
@@ -303,16 +302,15 @@ class WriteGroupRegister(WriteGroupTest):
         self.expect(item.rdata == tlm.enc_group_word(5, 2, False), f"ENC_GROUP 0x{item.rdata:08X}")
 
         runs = self.runs(start)
-        self.expect(len(runs) == 8, f"{len(runs) - 1} groups, expected 7")
-        if len(runs) == 8:
-            self.check_run(runs[0], 2, 2, dropped=2, where="write before the G-th payload")
-            self.check_run(runs[1], 2, 1, where="write after the G-th payload")
-            self.check_run(runs[2], 1, 2, where="the group after that write")
-            self.check_run(runs[3], 1, 2, where="write between two parity codewords")
-            self.check_run(runs[4], 2, 1, where="write mid-payload, old group")
-            self.check_run(runs[5], 3, 1, where="write mid-payload, new group")
-            self.check_run(runs[6], 1, 1, dropped=2, where="write mid-payload before the G-th")
-            self.check_plain(runs[7], 2, where="ENABLE clear")
+        expected = [((2, 2, 2), "write before the G-th payload"), ((2, 1, 0), "write after the G-th payload"),
+                    ((1, 2, 0), "the group after that write"), ((1, 2, 0), "write between two parity codewords"),
+                    ((2, 1, 0), "the group after that write"), ((2, 1, 0), "write mid-payload, old group"),
+                    ((3, 1, 0), "write mid-payload, new group"), ((1, 1, 2), "write mid-payload before the G-th")]
+        self.expect(len(runs) == len(expected) + 1, f"{len(runs) - 1} groups, expected {len(expected)}")
+        if len(runs) == len(expected) + 1:
+            for run, ((G, E, dropped), where) in zip(runs, expected):
+                self.check_run(run, G, E, dropped=dropped, where=where)
+            self.check_plain(runs[-1], 2, where="ENABLE clear")
 
 
 @pyuvm.test()
