@@ -111,7 +111,7 @@ class Context:
 
 @dataclass
 class Pending:
-    """A first beat of a GOOD member packet whose collection is decided OEC_MEET cycles later."""
+    """A first beat of a GOOD member packet, decided OEC_MEET cycles later unless a rebuild forced it."""
     cycle: int
     tag: int
     group: int
@@ -284,13 +284,8 @@ class OuterModel:
         return branches
 
     def apply_forced(self, world, pending):
-        if pending.forced == COLLECTED:
-            self.admit(world, pending, world.context_of(pending.group))
-        elif pending.forced == DETACHED:
-            world.outcomes[pending.tag] = DETACHED
-        else:
-            number = world.context_of(pending.group)
-            self.drop(world, pending, pending.forced, number if pending.forced != NOT_OPEN else None)
+        """A first beat that an accepted rebuild kept out of its context."""
+        self.drop(world, pending, pending.forced, world.context_of(pending.group))
         return world
 
     def admit(self, world, pending, number):

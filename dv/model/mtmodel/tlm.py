@@ -360,6 +360,9 @@ class TopModel:
             self.time_records()
 
     def member_waiting(self, group):
+        """A queued or bound member job of the group whose packet has not started."""
+        if any(job.member is not None and job.member[0] == group for job in self.queue.values()):
+            return True
         return any(sector.job is not None and sector.job.member is not None and sector.job.member[0] == group
                    and sector.first_beat is None for sector in self.expected.values())
 

@@ -746,3 +746,50 @@ def test_wrong_sideband_is_an_error(code):
     found = bench.model.enc_codeword(tlm.Codeword(words, [tlm.ENC_KEEP_ALL] * len(words),
                                                   list(range(len(words))), [1] * len(words)))
     assert found and "m_axis_enc_tuser" in found[0]
+
+
+def test_rebuild_meeting_a_last_beat(bench):
+    rng = np.random.default_rng(26)
+    data = payloads(rng, 2)
+    members = data + outer.parity(data, 1)
+    for accepted in (True, False):
+        bench.model = tlm.TopModel(code=bench.model.code)
+        bench.write(tlm.OEC_OPEN, tlm.open_word(0, 12, 2, 1))
+        bench.member(0, 12, 0, members[0])
+        bench.deliver(0)
+        bench.settle()
+        bench.member(2, 12, 2, members[2])
+        bench.deliver(2)
+        last = bench.cycle
+        word = tlm.rebuild_word(0, 81, 1)
+        assert bench.model.rebuild_outcomes(word, last + 3) == {True, False}
+        assert not bench.model.apb(last + 1, tlm.CTX_BASE + 8, False, 0, 0b001, False)
+        found = bench.model.apb(last + 3, tlm.OEC_REBUILD, True, word, 0, not accepted)
+        assert not found, found
+        bench.cycle = last + 3
+        if accepted:
+            assert bench.rebuilt(81) == (RECOVERED, members[1] + crc_bytes(members[1]))
+        # long after the last beat the bit is set for every reader
+        bench.settle()
+        assert not bench.read(tlm.ctx_bitmap_lo(0), 0b101)
+        assert bench.read(tlm.ctx_bitmap_lo(0), 0b001)
+
+
+def test_unexplained_rejection_is_reported(bench):
+    rng = np.random.default_rng(27)
+    data = payloads(rng, 2)
+    members = data + outer.parity(data, 1)
+    bench.write(tlm.OEC_OPEN, tlm.open_word(0, 12, 2, 1))
+    for index in (0, 2):
+        bench.member(index, 12, index, members[index])
+        bench.deliver(index)
+    bench.settle()
+
+    # a member still queued could explain a rejection, if its first beat came within the window
+    bench.write(tlm.JOB_PUSH, tlm.push_word(9, group=12, index=1))
+    word = tlm.rebuild_word(0, 81, 1)
+    assert bench.model.rebuild_outcomes(word) == {True, False}
+    bench.write(tlm.OEC_REBUILD, word, slverr=True)
+    bench.step(40)
+    found = bench.model.outer.advance(bench.cycle)
+    assert found and "rejected" in found[0]
