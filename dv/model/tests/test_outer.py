@@ -47,7 +47,13 @@ def test_parity_both_ways(G, E):
     data = payloads(rng, G)
     model_parity = outer.parity(data, E)
     assert outer_code.outer_check(data + model_parity, G, E)
-    assert outer_code.outer_parity(data, E) == model_parity
+    independent = outer_code.outer_parity(data, E)
+    assert independent == model_parity
+
+    # the other way: the independent parity gives zero sums in the model
+    sums = sums_of(data + independent, ())
+    assert not sums.a.any()
+    assert E == 1 or not sums.b.any()
 
     # one byte changed anywhere breaks the group for both
     for victim in (0, G - 1, G + E - 1):
