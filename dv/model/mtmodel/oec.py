@@ -274,9 +274,11 @@ class OuterModel:
             if abs(pending.cycle - opened) > OEC_MEET:
                 continue
             if new_group == pending.group:
-                other = world.clone()
-                self.drop(other, pending, NOT_OPEN)
-                branches.append(other)
+                # not collected, with or without the new context's NOT_COLLECTED
+                for flagged in (None, context):
+                    other = world.clone()
+                    self.drop(other, pending, NOT_OPEN, flagged)
+                    branches.append(other)
             elif old_group == pending.group:
                 other = world.clone()
                 other.outcomes[pending.tag] = DETACHED
