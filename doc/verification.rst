@@ -679,6 +679,93 @@ checks of each run.
        share, both reported
      - G5
 
+Outer erasure code
+~~~~~~~~~~~~~~~~~~
+
+The model follows the outer code in two parts beside the existing ones. Its
+write-group part counts good payloads at the encoder input, applies an
+ENC_GROUP write at the payload boundary that the interface gives, and
+expects every codeword with its ``m_axis_enc_tuser``, the parity codewords
+formed from the data payloads with the log and antilog tables of
+``mtmodel.outer``. It also fails an input beat that is taken between the
+TLAST of the G-th good payload and the last beat of the G-th data codeword.
+Its read-path part keeps the four contexts (group, G, E, bitmap, flags and
+the two sums), decides the collection of every GOOD member packet at the
+edge that transfers its first beat, sets the bit or BROKEN at its last
+beat, checks every OEC_OPEN and OEC_REBUILD answer against the rules of the
+interface, and expects each rebuilt packet (tag, status, rebuilt payload and
+CRC-32, record and counter) or its ABORTED outcome after a kill.
+
+Where the interface leaves an outcome free (an open or a rebuild within
+8 cycles of a first beat, a rebuild or a register read within 8 cycles of a
+last beat, the end of FROZEN, an ENC_GROUP write within 2 cycles of the
+first beat of a payload), the model keeps every state the rules allow, and
+each later observation (a PSLVERR, a register read, IRQ_STATUS, a packet or
+a codeword) keeps only the states that agree with it. An observation that no
+state allows is a mismatch. A rejected rebuild that met every rule is
+allowed only if a member packet of its group is collected with a first beat
+at most 8 cycles after the decision edge.
+
+A second implementation of the code, ``dv/tests/top/outer_code.py``, forms
+products by carry-less multiplication and reduction and inverses by
+exponentiation, without tables. It checks that both sums of a group's
+payloads are zero and solves one or two missing payloads. The model tests
+of ``test_outer.py`` hold the model's tables, parity, solve and check to it
+in both directions for G = 1, 2, 8 and 62 and E = 1 and 2, with every
+one- and two-missing combination for G up to 8, and drive the model through
+every rejection rule, every reason for a member not to be collected, the
+kill before and during a rebuilt packet, and the meetings above.
+
+The write-group tests are in ``test_outer_write.py``. Each checks every
+codeword against the model and H c = 0 through the scoreboard, splits the
+codewords into groups by their sideband, checks the CRC-32 of every parity
+codeword with zlib, and checks every group's payloads with the second
+implementation. The data codewords must carry the good payloads in the
+order they were sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - WriteGroups
+     - three groups in a row each with G = 1 and 8 and E = 1 and 2, random
+       input gaps and 70 % output ready
+     - three closed groups of G data and E parity codewords for each size,
+       the sideband on every beat
+   * - WriteGroupsLarge (long set)
+     - the same with G = 62 and E = 1 and 2
+     - as WriteGroups
+   * - WriteGroupHold
+     - G = 1 and 2 with E = 1 and 2, the next group's first payload
+       offered at once after the G-th, and the payload after the second
+       group offered at once and paused 400 cycles half way
+     - both waiting payloads taken only after the G-th data codeword has
+       left, three closed groups
+   * - WriteGroupLengthError
+     - a short and a long payload inside a group of G = 3, E = 2, and a
+       short payload in place of the second of G = 2, E = 1
+     - no codeword and no count for either, ENC_ERROR, both groups closed
+       with the good payloads alone
+   * - WriteGroupRegister
+     - ENC_GROUP written before the G-th payload, while the parity of a
+       complete group is pending, between its two parity codewords, in the
+       middle of the G-th payload and of an earlier one, and with ENABLE
+       clear
+     - a partial group leaves without parity, a complete group's parity
+       always goes first, a payload in progress belongs to the old
+       settings, ENABLE clear gives sideband zero
+   * - WriteGroupReject
+     - ENC_GROUP with ENABLE set and G = 0, E = 0 or 3, and G + E = 65,
+       inside a group, then G + E = 64 and ENABLE clear with every bit set
+     - PSLVERR, ENC_GROUP unchanged and the group unaffected, the largest
+       groups accepted, only the named fields read back
+   * - WriteGroupReset
+     - reset during the first parity codeword of a group with G = 1, E = 2
+     - the codeword cut, ENC_GROUP zero after reset, the next codeword
+       with sideband zero
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 
