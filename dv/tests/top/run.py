@@ -17,10 +17,10 @@ ROOT = HERE.parents[2]
 sys.path[:0] = [str(HERE), str(ROOT / "dv" / "model")]
 TOP = "mt_top"
 # test modules, each a group of pyuvm tests
-TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating")
+TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating", "test_outer")
 
 # tests too long for CI
-LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate"}
+LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate", "OecStream"}
 
 # The longest tests of the CI set start first, so that they do not start last
 # and hold up the whole set. A run's own times, when there are any, order it.
