@@ -24,7 +24,7 @@ LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate", "OecStream"}
 
 # The longest tests of the CI set start first, so that they do not start last
 # and hold up the whole set. A run's own times, when there are any, order it.
-SLOW_FIRST = ["GateKillStates", "GateKillNextGo", "ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "RecoveryTwoWindows", "SlotsFullInput",
+SLOW_FIRST = ["GateKillStates", "GateKillNextGo", "OecMeetings", "OecMissingSets", "ResetUnderTraffic", "ApplyMidSector", "RecoveryWindows", "RecoveryTwoWindows", "SlotsFullInput",
               "FirstPassConvergence", "AbortDecoding", "MixedStatuses", "Framing"]
 
 

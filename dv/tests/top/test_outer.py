@@ -12,6 +12,7 @@ from env import save_metrics
 from mtmodel import tlm
 from mtmodel.channel import ThermalAsperity
 from mtmodel.sector import ABORTED, FAILED, GOOD, RECOVERED, RECOVERY_MISMATCH
+from mtmodel.sector import MISCORRECTED as MISCORRECTED_STATUS
 from outer_read import (CONTEXTS, COUNTER_RECOVERED, COUNTER_RECOVERY_MISMATCH, MEET_CYCLES, REBUILD_LATENCY,
                         CodewordLog, ContextView, MemberStimulus, OutputGaps, PacketLog, StartLog, beats_of,
                         bitmap_of, codeword_bytes, cover_oec, dataword_of, expected_rebuild, group_check,
@@ -39,6 +40,7 @@ class Member:
     item: object
     hold: bool = False
     good: bool = True
+    in_order: bool = False
 
 
 class OuterTest(SectorTest):
@@ -89,7 +91,7 @@ class OuterTest(SectorTest):
     # commands
 
     async def push_member(self, member, expect=True):
-        word = tlm.push_word(member.tag, hold=member.hold, group=member.group, index=member.index)
+        word = tlm.push_word(member.tag, member.in_order, member.hold, member.group, member.index)
         item = await self.write(tlm.JOB_PUSH, word)
         self.expect(bool(item.slverr) != expect, f"push of member tag {member.tag} "
                                                  f"{'rejected' if item.slverr else 'accepted'}")
@@ -128,7 +130,7 @@ class OuterTest(SectorTest):
     async def open_context(self, context, group, size, parity, expect=True, reason=None):
         item = await self.write(tlm.OEC_OPEN, tlm.open_word(context, group, size, parity))
         accepted = not item.slverr
-        self.expect(accepted == expect, f"tlm.OEC_OPEN of context {context} group {group} G {size} E {parity} "
+        self.expect(accepted == expect, f"OEC_OPEN of context {context} group {group} G {size} E {parity} "
                                         f"{'accepted' if accepted else 'rejected'}")
         if accepted == expect:
             cover_oec("oec_open", "accepted" if accepted and reason is None else reason)
@@ -138,7 +140,7 @@ class OuterTest(SectorTest):
         item = await self.write(tlm.OEC_REBUILD, tlm.rebuild_word(context, tag, a, b))
         accepted = not item.slverr
         if expect is not None:
-            self.expect(accepted == expect, f"tlm.OEC_REBUILD of context {context} a {a} b {b} tag {tag} "
+            self.expect(accepted == expect, f"OEC_REBUILD of context {context} a {a} b {b} tag {tag} "
                                             f"{'accepted' if accepted else 'rejected'}, expected "
                                             f"{'accepted' if expect else 'rejected'}")
             if accepted == expect:
@@ -327,7 +329,7 @@ class OecRebuild(OuterTest):
         item = await self.read(COUNTER_RECOVERED)
         self.expect(item.rdata == 2, f"RECOVERED counter {item.rdata}, expected 2")
         item = await self.read(tlm.OEC_STATUS)
-        self.expect(item.rdata == 0, f"tlm.OEC_STATUS 0x{item.rdata:08X} with no rebuild in progress")
+        self.expect(item.rdata == 0, f"OEC_STATUS 0x{item.rdata:08X} with no rebuild in progress")
 
 
 def missing_sets(size, parity):
@@ -435,7 +437,7 @@ class OecMismatch(OuterTest):
 
 @pyuvm.test()
 class OecCommands(OuterTest):
-    """Every rejection of tlm.OEC_OPEN and tlm.OEC_REBUILD, each met alone, and tlm.OEC_STATUS during a rebuild."""
+    """Every rejection of OEC_OPEN and OEC_REBUILD, each met alone, and OEC_STATUS during a rebuild."""
 
     async def body(self):
         await self.setup_outer()
@@ -499,7 +501,7 @@ class OecCommands(OuterTest):
                                                f"was accepted, expected FROZEN")
         status = await self.read(tlm.OEC_STATUS)
         expected = 1 | 0 << 4 | 91 << 8
-        self.expect(status.rdata == expected, f"tlm.OEC_STATUS 0x{status.rdata:08X}, expected 0x{expected:08X}")
+        self.expect(status.rdata == expected, f"OEC_STATUS 0x{status.rdata:08X}, expected 0x{expected:08X}")
         await self.rebuild(3, 92, 0, expect=False, reason="in_progress")
         await self.rebuild(0, 92, 2, 0, expect=False, reason="in_progress")
         await self.open_context(0, 10, 3, 2, expect=False, reason="rebuild_in_progress")
@@ -508,13 +510,13 @@ class OecCommands(OuterTest):
         await self.push(91, expect=False)
         await self.wait_offered(91, item.cycle - 1, REBUILD_WAIT)
         status = await self.read(tlm.OEC_STATUS)
-        self.expect(status.rdata == expected, f"tlm.OEC_STATUS 0x{status.rdata:08X} with the first beat held, "
+        self.expect(status.rdata == expected, f"OEC_STATUS 0x{status.rdata:08X} with the first beat held, "
                                               f"expected 0x{expected:08X}")
         self.release_output()
         await self.expect_rebuilt(item, 91, wide[0], kind="two_data")
         await self.cycles(tlm.TAG_FREE_DELAY + 4)
         status = await self.read(tlm.OEC_STATUS)
-        self.expect(status.rdata & 1 == 0, f"tlm.OEC_STATUS 0x{status.rdata:08X} after the rebuilt packet left")
+        self.expect(status.rdata & 1 == 0, f"OEC_STATUS 0x{status.rdata:08X} after the rebuilt packet left")
 
         await self.rebuild_and_check(3, 0, None, pair[0], kind="one_e1")
         await self.rebuild_and_check(0, 2, 0, wide[2], kind="two_data")
@@ -527,77 +529,59 @@ class OecCommands(OuterTest):
 class OecCollection(OuterTest):
     """Members that are not collected for each reason, a member of another status, the bitmap halves and irq."""
 
-    async def expect_flags(self, context, flags, when):
-        item = await self.read(tlm.ctx_flags(context))
-        self.expect(item.rdata == flags, f"CTX_FLAGS 0x{item.rdata:X} of context {context} {when}, "
-                                         f"expected 0x{flags:X}")
-
-    async def read_one(self, member):
-        await self.read_members([member])
-        await self.quiesce()
-        self.check_statuses([member])
-
     async def body(self):
         await self.setup_outer()
         self.env.output.sink.ready_probability = 0.8
         await self.write(tlm.IRQ_ENABLE, tlm.IRQ_MEMBER_DROP | tlm.IRQ_GROUP_BROKEN)
         small = self.group(1, 1)
-        await self.open_context(1, 41, 1, 1)
-
-        # group not open: MEMBER_DROP only
-        await self.read_one(self.member(1, 39, 0, small[0]))
-        await self.check_irq("after a member of a group that is not open")
-        await self.expect_irq_bits(tlm.IRQ_MEMBER_DROP, when="after a member of a group that is not open")
-        await self.expect_flags(1, 0, "after a member of another group")
-        cover_oec("oec_not_collected", "group_not_open")
-
-        # index out of range
-        await self.read_one(self.member(2, 41, 5, small[1]))
-        await self.expect_irq_bits(tlm.IRQ_MEMBER_DROP, when="after a member out of range")
-        await self.expect_context(1, 41, 1, 1, [], tlm.CTX_NOT_COLLECTED)
-        cover_oec("oec_not_collected", "index_range")
-
-        # duplicate of a collected index
-        await self.open_context(1, 41, 1, 1)
-        await self.read_one(self.member(3, 41, 1, small[1]))
-        await self.expect_irq_bits(0, when="after a collected member")
-        await self.expect_context(1, 41, 1, 1, [1])
-        cover_oec("oec_member", "collected")
-        await self.read_one(self.member(4, 41, 1, self.members.payload()))
-        await self.expect_irq_bits(tlm.IRQ_MEMBER_DROP, when="after a duplicate member")
-        await self.expect_context(1, 41, 1, 1, [1], tlm.CTX_NOT_COLLECTED)
-        cover_oec("oec_not_collected", "duplicate")
-
-        # the duplicate added nothing: the rebuild still gives the written payload
-        await self.rebuild_and_check(1, 0, None, small[0], kind="one_e1")
-
-        # a member of another status is ignored
-        await self.open_context(1, 41, 1, 1)
-        await self.read_members([Member(5, 41, 0, self.stim.sector(5, MISCORRECTED), good=False)])
-        await self.quiesce()
-        self.require(self.status_of(5) not in (GOOD, None), f"MISCORRECTED stimulus is {self.status_of(5)}")
-        await self.expect_irq_bits(0, when="after a MISCORRECTED member")
-        await self.expect_context(1, 41, 1, 1, [])
-        cover_oec("oec_member", "not_good")
-
-        # the high half of the bitmap as it stood at the last read of the low half
         wide = self.group(40, 2)
         await self.open_context(0, 40, 40, 2)
-        members = [self.member(6, 40, 35, wide[35]), self.member(7, 40, 2, wide[2])]
+        await self.open_context(1, 41, 1, 1)
+        await self.open_context(2, 42, 1, 1)
+        await self.open_context(3, 43, 1, 1)
+
+        # In-order jobs, so the duplicate leaves after the member it repeats. Group 39 is not open, index 5 is
+        # out of range, and the MISCORRECTED member is ignored.
+        members = [self.member(1, 39, 0, small[0]), self.member(2, 42, 5, small[1]),
+                   self.member(3, 41, 1, small[1]), self.member(4, 41, 1, self.members.payload()),
+                   Member(5, 43, 0, self.stim.sector(5, MISCORRECTED), good=False),
+                   self.member(6, 40, 35, wide[35]), self.member(7, 40, 2, wide[2])]
+        for member in members:
+            member.in_order = True
         await self.read_members(members)
         await self.quiesce()
         self.check_statuses(members)
+        self.require(self.status_of(5) == MISCORRECTED_STATUS, f"MISCORRECTED stimulus is {self.status_of(5)}")
+        await self.check_irq("after members that were not collected")
+        await self.expect_irq_bits(tlm.IRQ_MEMBER_DROP, when="after members that were not collected")
+
+        # the high half of the bitmap as it stood at the last read of the low half, zero after reset
         high = await self.read(tlm.ctx_bitmap_hi(0))
         self.expect(high.rdata == 0, f"CTX_BITMAP_HI 0x{high.rdata:08X} before any read of the low half, "
                                      f"expected 0")
         await self.expect_context(0, 40, 40, 2, [2, 35])
-        await self.read_one(self.member(8, 40, 41, wide[41]))
+        await self.expect_context(1, 41, 1, 1, [1], tlm.CTX_NOT_COLLECTED)
+        await self.expect_context(2, 42, 1, 1, [], tlm.CTX_NOT_COLLECTED)
+        await self.expect_context(3, 43, 1, 1, [])
+        for reason in ("group_not_open", "index_range", "duplicate"):
+            cover_oec("oec_not_collected", reason)
+        cover_oec("oec_member", "collected")
+        cover_oec("oec_member", "not_good")
+
+        # the duplicate added nothing, so the rebuild gives the written payload
+        await self.rebuild_and_check(1, 0, None, small[0], kind="one_e1")
+
+        member = self.member(8, 40, 41, wide[41])
+        await self.read_members([member])
+        await self.quiesce()
+        self.check_statuses([member])
         await self.read(tlm.ctx_bitmap_lo(1))
         high = await self.read(tlm.ctx_bitmap_hi(0))
         self.expect(high.rdata == 1 << 3, f"CTX_BITMAP_HI 0x{high.rdata:08X} of context 0 before its low half "
                                           f"was read again, expected 0x00000008")
         await self.expect_context(0, 40, 40, 2, [2, 35, 41])
         cover_oec("oec_member", "bitmap_high")
+        await self.expect_irq_bits(0, when="after a collected member")
         await self.check_irq("at the end")
 
 
@@ -741,7 +725,7 @@ class OecRebuildAbort(OuterTest):
             if not item.slverr:
                 break
             if item.cycle - 1 > free:
-                self.expect(False, f"tlm.OEC_REBUILD rejected at cycle {item.cycle}, the aborted tag {aborted_tag} "
+                self.expect(False, f"OEC_REBUILD rejected at cycle {item.cycle}, the aborted tag {aborted_tag} "
                                    f"left at cycle {packet.last_cycle}")
                 return
         await self.expect_rebuilt(item, tag, payload, kind="one_e2")
@@ -923,7 +907,7 @@ class OecMeetings(OuterTest):
             await self.read_members([member])
             await self.wait_offered(member.tag)
             item, seen = await self.meet(offset, lambda: self.apb.write(tlm.OEC_OPEN, tlm.open_word(1, group, 1, 1), 0))
-            self.expect(not item.slverr, f"tlm.OEC_OPEN of group {group} rejected")
+            self.expect(not item.slverr, f"OEC_OPEN of group {group} rejected")
             await self.finish_packet()
             await self.cycles(tlm.RECORD_DELAY + 8)
             view = await self.context(1)
@@ -1004,7 +988,7 @@ class OecReset(OuterTest):
     """Reset during a collection, in a check pass and in a rebuilt packet; accesses at the reset edge."""
 
     async def reset_with_open(self, lead_context):
-        """Reset with an tlm.OEC_OPEN whose setup phase ends one edge before the block leaves reset."""
+        """Reset with an OEC_OPEN whose setup phase ends one edge before the block leaves reset."""
         dut = self.dut
         dut.rst_n.value = 0
         for _ in range(4):
@@ -1016,12 +1000,12 @@ class OecReset(OuterTest):
         leave = cycle_now()
         self.model.left_reset(leave)
         item = await task
-        self.expect(item.slverr == 1, f"tlm.OEC_OPEN set up before the block left reset at cycle {leave}: {item}")
+        self.expect(item.slverr == 1, f"OEC_OPEN set up before the block left reset at cycle {leave}: {item}")
 
     async def after_reset(self):
         """The first access after reset completes normally and shows every context closed."""
         item = await self.read(tlm.OEC_STATUS, gap=0)
-        self.expect(item.rdata == 0 and not item.slverr, f"tlm.OEC_STATUS 0x{item.rdata:08X} in the first cycle after "
+        self.expect(item.rdata == 0 and not item.slverr, f"OEC_STATUS 0x{item.rdata:08X} in the first cycle after "
                                                          f"reset")
         cover_oec("oec_after_reset", "status")
         for context in range(CONTEXTS):
@@ -1048,7 +1032,7 @@ class OecReset(OuterTest):
         # an open in the first cycle after reset, then a rebuild reset in its check pass
         await self.reset()
         item = await self.write(tlm.OEC_OPEN, tlm.open_word(0, 131, 1, 2), gap=0)
-        self.expect(not item.slverr, "tlm.OEC_OPEN in the first cycle after reset rejected")
+        self.expect(not item.slverr, "OEC_OPEN in the first cycle after reset rejected")
         cover_oec("oec_after_reset", "open")
         await self.setup_outer()
         self.release_output()
