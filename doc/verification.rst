@@ -679,6 +679,131 @@ checks of each run.
        share, both reported
      - G5
 
+Outer erasure code, read path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read-path tests of the outer erasure code are in ``test_outer.py``,
+with their stimulus, monitors and cover points in ``outer_read.py``. Each
+member sector carries a payload of a group through the channel model. The
+group's parity payloads come from the model, and the independent NumPy check
+(``outer_code.py``) confirms every group before it is sent. A rebuilt
+packet is compared with the payload that was written, or for a group with
+a replaced member with the independent check's solve over the members that
+were collected, and the scoreboard compares it with the model as well. The
+normal set caps decoding at 2 passes and 8 iterations with a budget of 4,
+so a member at 12 dB decodes and one at 5 dB fails quickly. Each test asks
+the model for the status of every member after it has left and fails when
+the stimulus missed the case it was built for. Registers probes unmapped
+space at 0x170 where it took 0x168, which the RECOVERED counter now holds.
+
+The rebuild latency is counted from the edge that ends the setup phase of
+the OEC_REBUILD access to the first edge at which the first beat is on
+offer, with the output idle and ready. The lost cycles of ``m_axis`` are
+the cycles inside a packet (from its first transfer to its last) with
+``m_axis_tready`` high and ``m_axis_tvalid`` low. OecStream counts them
+for the same sectors read twice, outside any group and as one group, and
+requires no more with membership than without.
+
+Where the meeting table leaves the order free, the tests accept either
+outcome and check that exactly one happened. At offsets beyond the 8 cycles
+of the table they require the outcome that the order gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - review cases
+   * - OecRebuild
+     - a group written through the encoder in group mode (G = 4 and E = 2 in
+       the CI set, G = 16 in the long set) and read back, two data members
+       at 5 dB, which fail
+     - the written group against the independent check, the context's
+       bitmap and count, both data payloads rebuilt (a and b, then b and a)
+       equal to the written ones with status RECOVERED and their CRC-32,
+       RECOVERED counter, OEC_STATUS idle, the latency of each rebuild
+     -
+   * - OecMissingSets
+     - every set of one missing data index, and with E = 2 every pair with
+       at least one data index, of groups with G = 2 (G = 2 to 4 in the long
+       set) and E = 1 and 2, four contexts a batch
+     - context state before each rebuild, every data index of the set
+       rebuilt equal to the written payload, the latency of each rebuild
+       (at most 600 cycles)
+     -
+   * - OecMismatch
+     - E = 2 with the member at index 1 replaced by another payload and
+       index 0 missing, E = 1 with its parity replaced, and E = 2 with two
+       missing and a replaced member
+     - RECOVERY_MISMATCH twice for the first (the context is unchanged),
+       RECOVERED for the others (no check is made), data equal to the
+       independent solve, both counters
+     - O6
+   * - OecCommands
+     - contexts whose bitmaps make each rule of OEC_REBUILD fail alone,
+       OEC_OPEN with G = 0, E = 0 and 3, G + E = 65, a group number open
+       elsewhere, the largest groups, and commands while a rebuild is held
+       at its first beat
+     - every rejection with PSLVERR, FROZEN and OEC_STATUS during the
+       rebuild, a push of its tag rejected, both rebuilt payloads afterwards
+     -
+   * - OecCollection
+     - in-order members of a group that is not open, out of range, a
+       duplicate with other data, a MISCORRECTED member, and members at
+       indices 2, 35 and 41 of a group with G = 40
+     - NOT_COLLECTED where the group is open, MEMBER_DROP and ``irq``, the
+       sums untouched by the duplicate (rebuild), CTX_BITMAP_HI zero before
+       the first read of the low half and as it stood at the last one
+     - O1, O2
+   * - OecBroken
+     - a member held after 5 beats, then aborted, a queued member aborted
+     - COLLECTING and the rebuild rejected while it is held, BROKEN and
+       GROUP_BROKEN after the cut, the rebuild rejected as broken, an open
+       clearing it and a rebuild after it
+     -
+   * - OecHeldMembers
+     - hold-on-fail members with an unflagged thermal asperity, recovered
+       with an erasure window: one while a rebuild of its own index holds
+       the context frozen, one after its context was opened for another
+       group
+     - the recovered members GOOD and not collected, NOT_COLLECTED only on
+       the frozen context, MEMBER_DROP, both rebuilt payloads equal to the
+       written ones
+     - O1, O2
+   * - OecRebuildAbort
+     - ABORT of a rebuilt tag in the check pass, ready behind a held sector
+       packet, with its first beat on offer, after 100 beats (twice), and at
+       3 delays from acceptance (11 in the long set), each followed by the
+       next rebuild as soon as the aborted packet has left
+     - one packet of the tag in the allowed form, ABORT_UNKNOWN for the
+       second ABORT, the next rebuild accepted at most 8 cycles after the
+       aborted packet left and its data whole
+     - O4
+   * - OecMeetings
+     - OEC_OPEN in the middle of a collected packet, to another group and to
+       the same group, OEC_OPEN and OEC_REBUILD against the first beat, and
+       OEC_REBUILD against the last beat of a member, at offsets of -12
+       and 12 cycles (from -12 to 12 in the long set)
+     - the cut-off packets add no bit and no sum (rebuild), exactly one
+       outcome at each meeting, the outcome of the order beyond 8 cycles
+     - O1, O2
+   * - OecReset
+     - reset in a collected packet, in a check pass and in a rebuilt packet,
+       OEC_OPEN in the first cycle after reset and set up before the block
+       leaves it
+     - every context closed and OEC_STATUS idle in the first cycle after
+       reset, no packet of the abandoned rebuild, its tag free, the open
+       set up in reset rejected, a clean rebuild afterwards
+     -
+   * - OecStream (long set)
+     - the 24 sectors of StreamLineRate's long set as one group of 22 and
+       2, read once outside any group and once as members
+     - both runs at most 7,373 cycles a sector at input and output, no
+       input stall after the first sector, the lost cycles of ``m_axis``
+       with membership at most those without, the context's bitmap
+     - O5
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1199,6 +1324,23 @@ the tests of a run.
    * - mode change
      - a bound sector whose mode differs from that of the sector bound
        before it, by its new mode
+   * - oec open, oec rebuild
+     - accepted, and each rejection reason of OEC_OPEN and OEC_REBUILD
+   * - oec rebuild kind, oec rebuilt status
+     - one missing with E = 1 and E = 2, two data, two with a parity index;
+       RECOVERED, RECOVERY_MISMATCH, ABORTED
+   * - oec member, oec not collected
+     - collected, another status, cut, high half of the bitmap; not
+       collected because the group is not open, out of range, duplicate,
+       frozen, frozen at the index being rebuilt, group reopened
+   * - oec rebuild abort
+     - check pass, ready, first beat on offer, in the packet, second ABORT
+   * - oec meeting
+     - open in a collected packet (other and same group), open and rebuild
+       against a first beat and rebuild against a last beat, each outcome
+   * - oec reset, oec after reset, oec irq
+     - reset in a collection, a check pass and a rebuilt packet; status read
+       and open in the first cycle; MEMBER_DROP and GROUP_BROKEN seen
 
 The model cannot see the end of decoding, so it counts an abort as one of a
 completed sector only for a FORMAT_ERROR sector or for a sector that the test
