@@ -2,7 +2,6 @@ import copy
 from dataclasses import dataclass, field
 from typing import Optional
 
-from .code import PAYLOAD_BYTES
 from .crc import crc_bytes
 from .outer import MAX_MEMBERS, Sums, check, parity, solve
 
@@ -112,7 +111,7 @@ class Context:
 
 @dataclass
 class Pending:
-    """A first beat of a GOOD member packet whose collection is decided OEC_MEET cycles later."""
+    """A first beat of a GOOD member packet, decided OEC_MEET cycles later unless a rebuild forced it."""
     cycle: int
     tag: int
     group: int
@@ -275,9 +274,11 @@ class OuterModel:
             if abs(pending.cycle - opened) > OEC_MEET:
                 continue
             if new_group == pending.group:
-                other = world.clone()
-                self.drop(other, pending, NOT_OPEN)
-                branches.append(other)
+                # not collected, with or without the new context's NOT_COLLECTED
+                for flagged in (None, context):
+                    other = world.clone()
+                    self.drop(other, pending, NOT_OPEN, flagged)
+                    branches.append(other)
             elif old_group == pending.group:
                 other = world.clone()
                 other.outcomes[pending.tag] = DETACHED
@@ -285,13 +286,8 @@ class OuterModel:
         return branches
 
     def apply_forced(self, world, pending):
-        if pending.forced == COLLECTED:
-            self.admit(world, pending, world.context_of(pending.group))
-        elif pending.forced == DETACHED:
-            world.outcomes[pending.tag] = DETACHED
-        else:
-            number = world.context_of(pending.group)
-            self.drop(world, pending, pending.forced, number if pending.forced != NOT_OPEN else None)
+        """A first beat that an accepted rebuild kept out of its context."""
+        self.drop(world, pending, pending.forced, world.context_of(pending.group))
         return world
 
     def admit(self, world, pending, number):
@@ -305,7 +301,8 @@ class OuterModel:
     def frozen_states(self, number, cycle):
         """Whether context number is frozen for a first beat at cycle, after the rebuild's acceptance."""
         run = self.last_rebuild
-        if run is None or run.context != number or cycle <= run.accept_cycle:
+        # given the acceptance, a first beat that met the command was not collected
+        if run is None or run.context != number or cycle < run.accept_cycle - OEC_MEET:
             return {False}
         if run.left_cycle is not None and cycle > run.left_cycle + OEC_MEET:
             return {False}
@@ -734,7 +731,6 @@ class EncoderWorld:
     E: int = 0
     enable: bool = False
     count: int = 0
-    sums: Sums = field(default_factory=Sums)
     data: list = field(default_factory=list)
     pending: Optional[dict] = None
     expected: list = field(default_factory=list)
@@ -745,7 +741,6 @@ class EncoderWorld:
 
     def clone(self):
         other = copy.copy(self)
-        other.sums = self.sums.copy()
         other.data = list(self.data)
         other.expected = list(self.expected)
         other.before_write = None
@@ -815,7 +810,6 @@ class WriteGroups:
     def apply(world, fields):
         world.G, world.E, world.enable = fields["G"], fields["E"], fields["enable"]
         world.count = 0
-        world.sums = Sums()
         world.data = []
         world.pending = None
 
@@ -845,7 +839,6 @@ class WriteGroups:
         world.queued += 1
         if not world.enable:
             return
-        world.sums.add(world.count, payload)
         world.data.append(payload)
         world.count += 1
         if world.count < world.G:
@@ -860,7 +853,6 @@ class WriteGroups:
         if world is self.worlds[0]:
             self.groups.append((world.G, world.E, world.data + parities))
         world.count = 0
-        world.sums = Sums()
         world.data = []
 
     def input_beat(self, cycle):

@@ -360,6 +360,9 @@ class TopModel:
             self.time_records()
 
     def member_waiting(self, group):
+        """A queued or bound member job of the group whose packet has not started."""
+        if any(job.member is not None and job.member[0] == group for job in self.queue.values()):
+            return True
         return any(sector.job is not None and sector.job.member is not None and sector.job.member[0] == group
                    and sector.first_beat is None for sector in self.expected.values())
 
@@ -462,7 +465,8 @@ class TopModel:
             return found
 
         wdata &= MASK32
-        self.quiescent = False if addr in (JOB_PUSH, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY) else self.quiescent
+        self.quiescent = False if addr in (JOB_PUSH, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY, OEC_REBUILD) \
+            else self.quiescent
         if addr == IRQ_STATUS:
             self.irq_status &= ~wdata & MASK32
             self.outer.irq_clear(wdata & IRQ_OUTER)
@@ -936,7 +940,8 @@ class TopModel:
         fields = tuser_fields(tuser)
         good = fields["status"] == GOOD and not fields["status_only"]
         self.outer.first_beat(cycle, tag, sector.job.member, good)
-        self.cover("member", "good" if good else "other")
+        if not good:
+            self.cover("member_outcome", "ignored")
         return found
 
     def packet(self, packet: Packet):
