@@ -1280,7 +1280,7 @@ class IrqCauses(EncoderTest):
         # zeros and unlisted bits clear nothing, then one bit at a time
         await self.write(tlm.IRQ_STATUS, 0)
         await self.write(tlm.IRQ_STATUS, ~tlm.IRQ_MASK & tlm.MASK32)
-        await self.expect_status(tlm.IRQ_MASK, "after writes of zero and of unlisted bits")
+        await self.expect_status(status, "after writes of zero and of unlisted bits")
         for bit in range(6):
             await self.write(tlm.IRQ_ENABLE, 1 << bit)
             await self.write(tlm.IRQ_STATUS, 1 << bit)
