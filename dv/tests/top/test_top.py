@@ -659,7 +659,7 @@ class Registers(SectorTest):
             await self.write(addr, 0xFFFFFFFF)
         for addr in (tlm.APPLY, tlm.JOB_PUSH, tlm.ABORT, tlm.REC_POP, tlm.COUNT_CLEAR, tlm.TAG_UNRESERVE):
             await self.read(addr)
-        for addr in (0x018, 0x03C, 0x0C4, 0x130, 0x168, 0x180, 0xFFC, 0x002):
+        for addr in (0x018, 0x03C, 0x0C4, 0x130, 0x170, 0x180, 0xFFC, 0x002):
             await self.read(addr)
             await self.write(addr, 0)
         await self.read(tlm.ID)
@@ -1280,7 +1280,7 @@ class IrqCauses(EncoderTest):
         # zeros and unlisted bits clear nothing, then one bit at a time
         await self.write(tlm.IRQ_STATUS, 0)
         await self.write(tlm.IRQ_STATUS, ~tlm.IRQ_MASK & tlm.MASK32)
-        await self.expect_status(tlm.IRQ_MASK, "after writes of zero and of unlisted bits")
+        await self.expect_status(status, "after writes of zero and of unlisted bits")
         for bit in range(6):
             await self.write(tlm.IRQ_ENABLE, 1 << bit)
             await self.write(tlm.IRQ_STATUS, 1 << bit)
