@@ -5,4 +5,3 @@ rtl/common/mt_ram_sp.v
 rtl/common/mt_ram_1r1w.v
 rtl/common/mt_clk_gate.v
 rtl/common/mt_gf_mul.v
-rtl/common/mt_gf_log.v

@@ -48,5 +48,7 @@ rtl/ctl/mt_out_table.v
 rtl/ctl/mt_out_oec.v
 rtl/ctl/mt_out.v
 rtl/ctl/mt_rec.v
--f rtl/mt_oec.f
+rtl/ctl/mt_oec_sums.v
+rtl/ctl/mt_oec_rbd.v
+rtl/ctl/mt_oec.v
 rtl/top/mt_top.v
