@@ -223,7 +223,7 @@ include syn/blocks.mk
 
 SYNTH_SDC := syn/constraints.sdc
 SYNTH_UNITS ?= mt_enc mt_sbuf mt_lseq mt_shf mt_cnu mt_synd mt_dec_queue mt_dec mt_det_engine mt_det mt_reg \
-	mt_sched mt_out mt_rec mt_top
+	mt_sched mt_out mt_oec mt_rec mt_top
 SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE := $(CELL_DONT_USE)
 SYNTH_PLACED_CELLS := $(CLOCK_GATE_CELL)

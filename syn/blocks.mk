@@ -1,7 +1,7 @@
 # Blocks of the layout. A block is laid out from its own file list
 # (rtl/<block>.f) unless PNR_LIST_<block> names another, and
 # PNR_PARAMS_<block> gives parameters of its top as name=value words.
-PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_sbuf \
+PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_oec mt_sbuf \
 	mt_cnu mt_shf mt_synd mt_lseq mt_det_engine mt_det_write mt_det_llr \
 	mt_det_delay mt_det_fetch mt_dec_queue
 
