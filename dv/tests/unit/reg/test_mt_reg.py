@@ -603,24 +603,23 @@ async def test_kill(dut):
     await env.expect(COUNTERS + 4 * RECOVERED, 0, "RECOVERED after two aborted rebuilds")
 
     # an ABORT on the edge that takes the record finds the tag free
-    setup = await env.expect_write(OEC_REBUILD, oec_rebuild(0x42, 2, 3), True, "rebuild before a late ABORT")
+    await env.expect_write(OEC_REBUILD, oec_rebuild(0x42, 2, 3), True, "rebuild before a late ABORT")
     env.take_pulses("rbc")
-    dut_ = env.dut
-    await RisingEdge(dut_.clk)
-    dut_.psel.value = 1
-    dut_.penable.value = 0
-    dut_.pwrite.value = 1
-    dut_.paddr.value = ABORT
-    dut_.pwdata.value = 0x42
-    await RisingEdge(dut_.clk)
-    dut_.penable.value = 1
-    dut_.out_rec_valid.value = 1
-    dut_.out_rec_data.value = 0x42 << P["REC_TAG_LSB"] | ST_RECOVERED << P["REC_STATUS_LSB"] | \
+    await RisingEdge(dut.clk)
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = ABORT
+    dut.pwdata.value = 0x42
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    dut.out_rec_valid.value = 1
+    dut.out_rec_data.value = 0x42 << P["REC_TAG_LSB"] | ST_RECOVERED << P["REC_STATUS_LSB"] | \
         SLOT_NONE << P["REC_SLOT_LSB"]
-    await RisingEdge(dut_.clk)
-    dut_.psel.value = 0
-    dut_.penable.value = 0
-    dut_.out_rec_valid.value = 0
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.out_rec_valid.value = 0
     await env.cycles(2)
     env.expect_no_pulse("kill", "ABORT meeting the record")
     await env.expect(IRQ_STATUS, IRQ_ABORT_UNKNOWN | IRQ_RECORD, "ABORT meeting the record")
