@@ -129,6 +129,8 @@ module mt_out #(
   input wire reg_rkill_valid;
   input wire [TAG_W-1:0] reg_rkill_tag;
 
+  integer i;
+
   function [OUT_TUSER_W-1:0] sideband;
     input [TAG_W-1:0] tag;
     input [STATUS_W-1:0] status;
@@ -168,6 +170,7 @@ module mt_out #(
   reg cur_collect_q;
   reg [OEC_GROUP_W-1:0] cur_group_q;
   reg [OEC_INDEX_W-1:0] cur_member_index_q;
+  reg start_late_q;
 
   // hard-decision words read ahead
   reg [HD_WORD_W-1:0] hd_q[0:HD_DEPTH-1];
@@ -220,7 +223,6 @@ module mt_out #(
   wire [UNSAT_W-1:0] pick_unsat;
   wire pick_held;
   wire pick_data;
-  wire [MB_W-1:0] pick_member;
   wire head_rebuilt;
   wire [TAG_W-1:0] head_tag;
   wire [STATUS_W-1:0] head_status;
@@ -243,7 +245,6 @@ module mt_out #(
       .sch_kill_out_data(sch_kill_out_data),
       .sch_live_valid(sch_live_valid),
       .sch_live_seq(sch_live_seq),
-      .reg_member_map(reg_member_map),
       .engine_idle(eng_q == ENG_IDLE),
       .rebuilt_busy(rbd_busy),
       .done_valid(finish && !cur_slotless_q),
@@ -259,7 +260,6 @@ module mt_out #(
       .pick_unsat(pick_unsat),
       .pick_held(pick_held),
       .pick_data(pick_data),
-      .pick_member(pick_member),
       .head_rebuilt(head_rebuilt),
       .head_tag(head_tag),
       .head_status(head_status),
@@ -273,8 +273,20 @@ module mt_out #(
   wire [OEC_BEAT_W-1:0] beat_data;
   wire start = start_slot || start_qab;
 
+  // member entry of the packet's slot
+  reg [MB_W-1:0] member;
+  always @* begin
+    member = {MB_W{1'b0}};
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      if (cur_slot_q == i[SLOT_W-1:0]) begin
+        member = reg_member_map[i*MB_W+:MB_W];
+      end
+    end
+  end
+
   // kill: cut the packet in progress. A rebuilt packet loads no further data
   // beat on the kill's own edge, so the beat after the one on offer is the cut.
+  wire kill_pause;
   wire kill_rebuilt = cur_rebuilt_q && kill_valid && kill_tag == cur_tag_q;
   wire kill_cur = eng_q == ENG_SEND && (sch_kill_out_valid && !cur_slotless_q &&
       kill_slot == cur_slot_q || kill_rebuilt);
@@ -290,7 +302,7 @@ module mt_out #(
   wire send_cut = eng_q == ENG_SEND && out_free && cur_data_q && cur_cut_q && started_data;
   wire word_ready = cur_rebuilt_q ? beat_valid : !hd_empty;
   wire send_data = eng_q == ENG_SEND && out_free && cur_data_q && !cur_cut_q && word_ready &&
-      !kill_rebuilt;
+      !(cur_rebuilt_q && kill_pause);
   wire send_last = send_data && beat_q == LAST_BEAT;
   wire hd_pop = send_data && beat_q[0] && !cur_rebuilt_q;
   wire beat_take = send_data && cur_rebuilt_q;
@@ -403,6 +415,7 @@ module mt_out #(
       cur_collect_q <= 1'b0;
       cur_group_q <= {OEC_GROUP_W{1'b0}};
       cur_member_index_q <= {OEC_INDEX_W{1'b0}};
+      start_late_q <= 1'b0;
     end else begin
       pending_q <= pending_q + {{(HD_COUNT_W - 1) {1'b0}}, req_push} -
           {{(HD_COUNT_W - 1) {1'b0}}, sbf_hrd_rsp_valid};
@@ -435,10 +448,17 @@ module mt_out #(
         cur_data_q <= pick_data && !start_killed;
         cur_cut_q <= 1'b0;
         cur_rebuilt_q <= 1'b0;
-        cur_collect_q <= pick_member[MB_MEMBER_LSB] && pick_status == ST_GOOD && pick_data &&
-            !start_killed;
-        cur_group_q <= pick_member[MB_GROUP_LSB+:OEC_GROUP_W];
-        cur_member_index_q <= pick_member[MB_INDEX_LSB+:OEC_INDEX_W];
+        cur_collect_q <= 1'b0;
+      end
+
+      // The member entry is taken in the cycle after the start, to keep it off
+      // the pick's paths. No data beat is loaded that early, and the entry of a
+      // slot does not change while its packet is in progress.
+      start_late_q <= start_slot;
+      if (start_late_q) begin
+        cur_collect_q <= member[MB_MEMBER_LSB] && cur_status_q == ST_GOOD && cur_data_q;
+        cur_group_q <= member[MB_GROUP_LSB+:OEC_GROUP_W];
+        cur_member_index_q <= member[MB_INDEX_LSB+:OEC_INDEX_W];
       end
       if (start) begin
         beat_q <= {BEAT_W{1'b0}};
@@ -557,6 +577,8 @@ module mt_out #(
       .reg_rkill_tag(reg_rkill_tag),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
+      .kill_pause_tag(cur_tag_q),
+      .kill_pause(kill_pause),
       .rbd_start(start_qab && head_rebuilt),
       .rbd_start_tag(head_tag),
       .rbd_start_beats(!head_status_only),

@@ -25,6 +25,8 @@ module mt_out_oec (
     reg_rkill_tag,
     kill_valid,
     kill_tag,
+    kill_pause_tag,
+    kill_pause,
     rbd_start,
     rbd_start_tag,
     rbd_start_beats,
@@ -77,6 +79,8 @@ module mt_out_oec (
 
   output wire kill_valid;
   output wire [TAG_W-1:0] kill_tag;
+  input wire [TAG_W-1:0] kill_pause_tag;
+  output wire kill_pause;
 
   input wire rbd_start;
   input wire [TAG_W-1:0] rbd_start_tag;
@@ -219,6 +223,10 @@ module mt_out_oec (
 
   assign kill_valid = kept_q || kill_new;
   assign kill_tag = kill_new ? reg_rkill_tag : kept_tag_q;
+
+  // Any kill pulse pauses a rebuilt packet for its cycle, which keeps the tag
+  // compares out of the beat enables. A pulse that turns out stale costs a cycle.
+  assign kill_pause = reg_rkill_valid || kept_q && kept_tag_q == kill_pause_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

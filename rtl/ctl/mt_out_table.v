@@ -17,7 +17,6 @@ module mt_out_table #(
     sch_kill_out_data,
     sch_live_valid,
     sch_live_seq,
-    reg_member_map,
     engine_idle,
     rebuilt_busy,
     done_valid,
@@ -33,7 +32,6 @@ module mt_out_table #(
     pick_unsat,
     pick_held,
     pick_data,
-    pick_member,
     head_rebuilt,
     head_tag,
     head_status,
@@ -67,8 +65,6 @@ module mt_out_table #(
   input wire sch_live_valid;
   input wire [SEQ_W-1:0] sch_live_seq;
 
-  input wire [NUM_SLOTS*MB_W-1:0] reg_member_map;
-
   input wire engine_idle;
   input wire rebuilt_busy;
   input wire done_valid;
@@ -85,7 +81,6 @@ module mt_out_table #(
   output reg [UNSAT_W-1:0] pick_unsat;
   output reg pick_held;
   output reg pick_data;
-  output reg [MB_W-1:0] pick_member;
   output wire head_rebuilt;
   output wire [TAG_W-1:0] head_tag;
   output wire [STATUS_W-1:0] head_status;
@@ -209,12 +204,6 @@ module mt_out_table #(
     pick_unsat = {UNSAT_W{1'b0}};
     pick_held = 1'b0;
     pick_data = 1'b0;
-    pick_member = {MB_W{1'b0}};
-    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-      if (pick_index == i[SLOT_INDEX_W-1:0]) begin
-        pick_member = reg_member_map[i*MB_W+:MB_W];
-      end
-    end
     if (pick_index < NUM_SLOTS) begin
       pick_ready = ent_valid_q[pick_index] && !ent_active_q[pick_index];
       entry_killed = ent_killed_q[pick_index];
