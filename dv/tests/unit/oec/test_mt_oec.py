@@ -844,6 +844,88 @@ async def test_rebuild_meets_first_beat(dut):
 
 
 @cocotb.test()
+async def test_rebuild_meets_last_beat(dut):
+    """Rebuild commands at every offset around the last beat of the member that completes the
+    group: rejected while the context is COLLECTING, else decided on the bitmap with the bit
+    set and the whole packet in the sums."""
+    tb = bench(dut)
+    rng = tb.rng
+
+    async def body():
+        await tb.step(5)
+        tb.col_gap = 0.0
+        tb.rcp_stop_rate = 0.0
+        tb.rbt_stop_rate = 0.2
+        tag = 1
+        outcomes = set()
+        for offset in range(-3, 9):
+            payloads = ref.encode_group(rng, 2, 2)
+            tb.open(2, 31, 2, 2)
+            await tb.step(2)
+            collect(tb, 2, 31, {0: payloads[0], 3: payloads[3]})
+            await tb.col_idle()
+            packet = tb.send(Packet(31, 2, payloads[2]))
+            tb.contexts[2].members[2] = payloads[2]
+            await tb.until(lambda: packet.done_cycle is not None and len(tb.col_beats) == 0
+                           and tb.col_current is None, 1000, "last beat")
+            await tb.step(offset + 3)
+            rebuild = tb.request(Rebuild(2, 1, None, tag, payloads[1], RECOVERED))
+            tag += 1
+            await tb.until(lambda: rebuild.accepted_cycle is not None or rebuild.rejected, 100, "decision")
+            outcomes.add("accepted" if rebuild.accepted_cycle is not None else "rejected")
+            if rebuild.accepted_cycle is not None:
+                await tb.rebuild_done(rebuild)
+                tb.check_rebuild(rebuild)
+            await tb.step(5)
+            tb.check_contexts()
+        if outcomes != {"accepted", "rejected"}:
+            tb.error(f"the offsets gave only {outcomes}")
+
+    await run(tb, body)
+
+
+@cocotb.test()
+async def test_collect_beside_rebuild(dut):
+    """Collection into one context runs at full rate while rebuilds, some killed, read another."""
+    tb = bench(dut)
+    rng = tb.rng
+
+    async def body():
+        await tb.step(5)
+        ready = ref.encode_group(rng, 4, 2)
+        tb.open(1, 700, 4, 2)
+        await tb.step(2)
+        collect(tb, 1, 700, {i: p for i, p in enumerate(ready) if i != 1})
+        await tb.col_idle()
+
+        filling = ref.encode_group(rng, 6, 2)
+        tb.open(0, 701, 6, 2)
+        await tb.step(2)
+        tb.col_gap = 0.0
+        collect(tb, 0, 701, {i: p for i, p in enumerate(filling) if i != 4})
+        tag = 1
+        rebuilds = 0
+        while tb.col_beats or tb.col_current is not None:
+            rebuild = await start_rebuild(tb, expected_rebuild(tb, 1, 1, None, tag, ready[1]))
+            tag += 1
+            if rng.random() < 0.4:
+                await tb.step(rng.randrange(20, 500))
+                tb.kill(rebuild.tag)
+            await tb.rebuild_done(rebuild)
+            tb.check_rebuild(rebuild)
+            rebuilds += 1
+        await tb.col_idle()
+        tb.check_contexts()
+        if rebuilds < 2:
+            tb.error(f"only {rebuilds} rebuilds beside the collection")
+        rebuild = await start_rebuild(tb, expected_rebuild(tb, 0, 4, None, tag, filling[4]))
+        await tb.rebuild_done(rebuild)
+        tb.check_rebuild(rebuild)
+
+    await run(tb, body)
+
+
+@cocotb.test()
 async def test_reset(dut):
     """Reset during a collection and during a rebuild's packet, then a clean group."""
     tb = bench(dut)
