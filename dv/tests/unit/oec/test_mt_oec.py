@@ -119,6 +119,7 @@ class OecBench:
         self.rcp_hold = False
         self.rbt_hold = False
         self.kill_at_hand = None
+        self.tracking = False
 
         self.contexts = [Context() for _ in range(CONTEXTS)]
         self._clear_state()
@@ -140,6 +141,11 @@ class OecBench:
         self.rcp_stop_now = 0
         self.rbt_stop_now = 0
         self.finished = []
+        self.open_requests = deque()
+        self.open_pending = [None] * CONTEXTS
+        self.tracked = [{} for _ in range(CONTEXTS)]
+        self.tracked_bitmap = [0] * CONTEXTS
+        self.recent = deque()
 
     def put(self, handle, value):
         key = id(handle)
@@ -195,6 +201,10 @@ class OecBench:
         self.requests.append(rebuild)
         return rebuild
 
+    def request_open(self, ctx, group, size_g, size_e, accepted):
+        """An open through the stand-in for mt_reg, which calls accepted() if it takes it."""
+        self.open_requests.append((ctx, group, size_g, size_e, accepted))
+
     def kill(self, tag):
         self.pulse("kill", tag)
 
@@ -236,6 +246,40 @@ class OecBench:
             ok = ok and not bitmap >> rebuild.index_b & 1 and state["e"] == 2 and state["count"] == members - 2
         return bool(ok)
 
+    def _expect(self, rebuild):
+        """Payload and status of a rebuild from the members the bench saw collected."""
+        members = self.tracked[rebuild.ctx]
+        rebuild.expected = ref.solve(members, rebuild.index_a, rebuild.index_b)
+        rebuild.status = RECOVERED
+        if rebuild.index_b is None and self.sampled[rebuild.ctx]["e"] == 2 and not ref.check_passes(
+                members, rebuild.index_a):
+            rebuild.status = RECOVERY_MISMATCH
+
+    def _track(self):
+        """Credit every bit that a context sets to the packet whose last beat has just left."""
+        while self.recent and self.recent[0][0] < self.cycle - 16:
+            self.recent.popleft()
+        for ctx in range(CONTEXTS):
+            bitmap = self.sampled[ctx]["bitmap"]
+            if self.open_pending[ctx] is not None:
+                if self.cycle > self.open_pending[ctx]:
+                    self.tracked[ctx] = {}
+                    self.tracked_bitmap[ctx] = bitmap
+                    self.open_pending[ctx] = None
+                continue
+            rising = bitmap & ~self.tracked_bitmap[ctx]
+            if self.tracked_bitmap[ctx] & ~bitmap:
+                self.error(f"context {ctx} lost bits {self.tracked_bitmap[ctx] & ~bitmap:#x} without an open")
+            for index in range(64):
+                if rising >> index & 1:
+                    found = [packet for _, packet in self.recent if packet.index == index and packet.cut_at is None
+                             and packet.group == self.sampled[ctx]["group"]]
+                    if not found:
+                        self.error(f"context {ctx} set bit {index} with no packet of its group just ended")
+                    else:
+                        self.tracked[ctx][index] = found[-1].payload
+            self.tracked_bitmap[ctx] = bitmap
+
     # per-cycle drive and sample
 
     def _drive(self):
@@ -248,6 +292,15 @@ class OecBench:
         if self.col_current is not None:
             self.put(dut.out_col_data, self.col_current[2])
 
+        if self.open_requests and "open" not in self.pulses:
+            ctx, group, size_g, size_e, accepted = self.open_requests.popleft()
+            rebuilding = self.current is not None and self.current.ctx == ctx
+            taken = any(self.sampled[c]["open"] and self.sampled[c]["group"] == group
+                        for c in range(CONTEXTS) if c != ctx)
+            if not rebuilding and not taken:
+                self.open(ctx, group, size_g, size_e)
+                self.open_pending[ctx] = self.cycle
+                accepted()
         open_data = self.pulses.pop("open", None)
         self.put(dut.reg_open_valid, int(open_data is not None))
         self.put(dut.reg_open_data, open_data or 0)
@@ -265,6 +318,8 @@ class OecBench:
                 rbc_valid = 1
                 rebuild.accepted_cycle = self.cycle
                 self.current = rebuild
+                if rebuild.expected is None:
+                    self._expect(rebuild)
                 self.put(dut.reg_rbc_data, rebuild.data())
             else:
                 rebuild.rejected = True
@@ -285,10 +340,12 @@ class OecBench:
         if int(dut.out_col_stop.value):
             self.error("collection stopped")
         if self.col_current is not None:
-            packet, number, _ = self.col_current
+            packet, number, word = self.col_current
             if number == 0:
                 packet.first_cycle = self.cycle
             packet.done_cycle = self.cycle
+            if word >> P["COL_LAST_LSB"] & 1:
+                self.recent.append((self.cycle, packet))
             self.col_current = None
 
         state = int(dut.oec_ctx_state.value)
@@ -301,6 +358,8 @@ class OecBench:
                 drop=field(word, P["CST_DROP_LSB"], 1), frozen=field(word, P["CST_FROZEN_LSB"], 1),
                 collecting=field(word, P["CST_COLLECTING_LSB"], 1), bitmap=field(word, P["CST_BITMAP_LSB"], 64))
         self.busy = int(dut.oec_rbd_busy.value)
+        if self.tracking:
+            self._track()
         self.member_drops += int(dut.oec_member_drop.value)
         self.group_breaks += int(dut.oec_group_broken.value)
 
@@ -921,6 +980,100 @@ async def test_collect_beside_rebuild(dut):
         rebuild = await start_rebuild(tb, expected_rebuild(tb, 0, 4, None, tag, filling[4]))
         await tb.rebuild_done(rebuild)
         tb.check_rebuild(rebuild)
+
+    await run(tb, body)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Opens, members of every kind, cuts, rebuilds and kills at random, each decided by the
+    stand-in for mt_reg on the state before its edge, with every rebuild checked against the
+    members that the bench saw collected."""
+    tb = bench(dut)
+    rng = tb.rng
+
+    async def kill_later(rebuild, delay):
+        await tb.step(delay)
+        if tb.current is rebuild:
+            tb.kill(rebuild.tag)
+
+    async def body():
+        await tb.step(5)
+        tb.tracking = True
+        encodings = {}
+        rebuilds = []
+        tag = 1
+        for _ in range(200):
+            if sum(rebuild.accepted_cycle is not None for rebuild in rebuilds) >= 6:
+                break
+            roll = rng.random()
+            if roll < 0.12 or not encodings:
+                number = rng.randrange(6)
+                size_g = rng.choice([1, 2, 3, 5])
+                size_e = rng.choice([1, 2])
+                group = ref.encode_group(rng, size_g, size_e)
+                tb.request_open(rng.randrange(CONTEXTS), number, size_g, size_e,
+                                lambda n=number, g=group: encodings.__setitem__(n, g))
+                await tb.step(3)
+            elif roll < 0.72:
+                # mostly a missing member of an open group, so that groups fill up
+                number = rng.choice(list(encodings))
+                open_contexts = [c for c in range(CONTEXTS) if tb.sampled[c]["open"]
+                                 and tb.sampled[c]["group"] in encodings]
+                missing = []
+                if open_contexts and rng.random() < 0.8:
+                    state = tb.sampled[rng.choice(open_contexts)]
+                    number = state["group"]
+                    missing = [i for i in range(len(encodings[number])) if not state["bitmap"] >> i & 1]
+                group = encodings[number]
+                if missing and rng.random() < 0.7:
+                    index = rng.choice(missing)
+                    payload = group[index]
+                elif rng.random() < 0.1:
+                    index = len(group) + rng.randrange(2)
+                    payload = np.frombuffer(rng.randbytes(ref.PAYLOAD_BYTES), dtype=np.uint8).copy()
+                else:
+                    index = rng.randrange(len(group))
+                    payload = group[index]
+                cut_at = rng.randrange(1, BEATS) if rng.random() < 0.08 else None
+                tb.send(Packet(number, index, payload, cut_at))
+                await tb.step(rng.randrange(0, 400))
+            else:
+                candidates = []
+                for ctx in range(CONTEXTS):
+                    state = tb.sampled[ctx]
+                    if not state["open"] or state["broken"]:
+                        continue
+                    missing = [i for i in range(state["g"] + state["e"]) if not state["bitmap"] >> i & 1]
+                    data_missing = [i for i in missing if i < state["g"]]
+                    if len(missing) == 1 and data_missing:
+                        candidates.append((ctx, missing[0], None))
+                    if len(missing) == 2 and state["e"] == 2 and data_missing:
+                        index_a = rng.choice(data_missing)
+                        candidates.append((ctx, index_a, [i for i in missing if i != index_a][0]))
+                if candidates and tb.current is None:
+                    ctx, index_a, index_b = rng.choice(candidates)
+                    rebuild = tb.request(Rebuild(ctx, index_a, index_b, tag, None, None))
+                    tag += 1
+                    rebuilds.append(rebuild)
+                    tb.rcp_stop_rate = rng.choice([0.0, 0.4])
+                    tb.rbt_stop_rate = rng.choice([0.0, 0.4])
+                    if rng.random() < 0.3:
+                        cocotb.start_soon(kill_later(rebuild, rng.randrange(2, 600)))
+                await tb.step(rng.randrange(0, 60))
+        await tb.col_idle()
+        accepted = [rebuild for rebuild in rebuilds if rebuild.accepted_cycle is not None]
+        for rebuild in accepted:
+            await tb.rebuild_done(rebuild)
+            tb.check_rebuild(rebuild)
+        await tb.step(10)
+        for ctx in range(CONTEXTS):
+            if tb.sampled[ctx]["bitmap"] != sum(1 << index for index in tb.tracked[ctx]):
+                tb.error(f"context {ctx}: bitmap and tracked members differ")
+        dut._log.info(f"{len(accepted)} of {len(rebuilds)} rebuilds accepted, "
+                      f"{sum(rebuild.kill_cycle is not None for rebuild in accepted)} killed")
+        if len(accepted) < 4:
+            tb.error(f"only {len(accepted)} rebuilds accepted")
 
     await run(tb, body)
 
