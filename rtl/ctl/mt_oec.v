@@ -309,7 +309,7 @@ module mt_oec #(
       group_broken_q <= (a_continue && a_cut_q) || a_stray_first;
       for (c = 0; c < OEC_CONTEXTS; c = c + 1) begin
         // end of a collection, or an admission cancelled
-        if (a_valid_q && a_first_q && (a_ctx_q == c[OEC_CTX_W-1:0]) && !admit) begin
+        if (a_valid_q && a_first_q && a_match_q && (a_ctx_q == c[OEC_CTX_W-1:0]) && !admit) begin
           collecting_q[c] <= 1'b0;
         end
         if (cur_valid_q && (cur_ctx_q == c[OEC_CTX_W-1:0]) && a_valid_q && (a_first_q || a_last_q || a_cut_q) &&
