@@ -124,7 +124,6 @@ module mt_oec #(
   wire a_cancel;
   wire admit;
   wire a_continue;
-  wire a_continue_open;
   wire a_stray_first;
   wire a_drop;
   wire collect_beat;
@@ -242,7 +241,6 @@ module mt_oec #(
       bitmap_q[a_ctx_q][a_index_q];
   assign admit = a_valid_q && a_first_q && a_take_q && !a_cancel;
   assign a_continue = a_valid_q && !a_first_q && cur_valid_q && !open_hit[cur_ctx_q];
-  assign a_continue_open = a_valid_q && !a_first_q && cur_valid_q && open_hit[cur_ctx_q];
   assign a_stray_first = a_valid_q && a_first_q && cur_valid_q;
   assign a_drop = a_valid_q && a_first_q && !a_last_q && !a_cut_q && !admit;
   assign collect_beat = admit || (a_continue && !a_cut_q);
@@ -268,9 +266,12 @@ module mt_oec #(
       w_valid_q   <= 1'b0;
     end else begin
       w_valid_q <= collect_beat;
+      // an open ends the collection into its context, between beats as well
       if (admit) begin
         cur_valid_q <= 1'b1;
-      end else if (a_valid_q && (a_first_q || a_last_q || a_cut_q || a_continue_open)) begin
+      end else if (cur_valid_q && open_hit[cur_ctx_q]) begin
+        cur_valid_q <= 1'b0;
+      end else if (a_valid_q && (a_first_q || a_last_q || a_cut_q)) begin
         cur_valid_q <= 1'b0;
       end
     end

@@ -711,11 +711,14 @@ async def test_open_meets_collection(dut):
 
     async def body():
         await tb.step(5)
-        tb.col_gap = 0.0
         tag = 1
         size_g = 3
         outcomes = set()
-        for offset in [-4, -3, -2, -1, 0, 1, 2, 3, 4, 100, 262, 263, 264, 265, 266, 267]:
+        plan = [(offset, 0.0) for offset in [-4, -3, -2, -1, 0, 1, 2, 3, 4, 100, 262, 263, 264, 265, 266, 267]]
+        plan += [(offset, 0.5) for offset in [-1, 0, 1, 2, 3, 4, 5, 6, 60, 200, 400, 500]]
+        for offset, gap in plan:
+            # with gaps, the open also meets a packet between two of its beats
+            tb.col_gap = gap
             old = ref.encode_group(rng, size_g, 2)
             new = ref.encode_group(rng, size_g, 2)
             tb.open(0, 500, size_g, 2)
