@@ -57,6 +57,15 @@ class OuterTest(SectorTest):
         self.env.output.monitor.started.connect(self.start_log.analysis_export)
         self.env.encoder.output_monitor.ap.connect(self.codeword_log.analysis_export)
 
+    def end_of_elaboration_phase(self):
+        super().end_of_elaboration_phase()
+
+        # A rebuilt packet's sector has no parameter set, and the scoreboard's reader cover reads one, so it
+        # skips such packets here.
+        scoreboard = self.env.scoreboard
+        cover_readers = scoreboard.cover_readers
+        scoreboard.cover_readers = lambda sector: cover_readers(sector) if sector.params is not None else None
+
     def start_of_simulation_phase(self):
         super().start_of_simulation_phase()
         self.members = MemberStimulus(self.stim)
