@@ -31,6 +31,9 @@ ASPERITY_LENGTH = 2000
 # cycles to wait for a rebuilt packet, well past the latency target and 264 beats
 REBUILD_WAIT = 20_000
 
+# cycles after an aborted rebuild's packet within which the next rebuild is retried
+NEXT_REBUILD_LIMIT = 5000
+
 
 @dataclass
 class Member:
@@ -723,20 +726,33 @@ class OecRebuildAbort(OuterTest):
     """ABORT of a rebuilt tag in the check pass, before its first beat, at it and in the packet, then the next rebuild."""
 
     async def next_rebuild(self, aborted_tag, aborted_after, payload):
-        """The next rebuild as soon as the aborted packet has left; it is order free for the record's 8 cycles."""
+        """The next rebuild as soon as the aborted packet has left; it is order free for the record's 8 cycles.
+
+        A rejection after those cycles is an error, and the command is repeated until it is accepted so that
+        the delay can be reported and the later cases still run.
+        """
         packet = await self.wait_packet(aborted_tag, aborted_after)
         if packet is None:
             return
         free = packet.last_cycle + tlm.RECORD_DELAY
+        tag = self.rebuild_tag()
+        late = None
         while True:
-            tag = self.rebuild_tag()
             item = await self.rebuild(0, tag, 0, expect=None)
             if not item.slverr:
                 break
-            if item.cycle - 1 > free:
-                self.expect(False, f"OEC_REBUILD rejected at cycle {item.cycle}, the aborted tag {aborted_tag} "
-                                   f"left at cycle {packet.last_cycle}")
+            if item.cycle - 1 > free and late is None:
+                late = item.cycle - 1
+            if item.cycle - packet.last_cycle > NEXT_REBUILD_LIMIT:
+                self.expect(False, f"OEC_REBUILD still rejected {NEXT_REBUILD_LIMIT} cycles after the aborted tag "
+                                   f"{aborted_tag} left at cycle {packet.last_cycle}")
                 return
+        delay = item.cycle - 1 - packet.last_cycle
+        self.next_delays.append(delay)
+        if late is not None:
+            self.expect(False, f"OEC_REBUILD rejected at cycle {late}, {late - packet.last_cycle} cycles after the "
+                               f"aborted tag {aborted_tag} left at cycle {packet.last_cycle}, and accepted "
+                               f"{delay} cycles after it")
         await self.expect_rebuilt(item, tag, payload, kind="one_e2")
         await self.cycles(tlm.TAG_FREE_DELAY + 4)
 
@@ -757,6 +773,7 @@ class OecRebuildAbort(OuterTest):
         return packet
 
     async def body(self):
+        self.next_delays = []
         await self.setup_outer()
         self.env.output.sink.ready_probability = 1.0
         payloads = self.group(1, 2)
@@ -844,6 +861,9 @@ class OecRebuildAbort(OuterTest):
                             f"rebuilt tag {tag} left whole before its ABORT with wrong data")
             else:
                 self.expect_aborted(tag, item.cycle - 1)
+        if self.next_delays:
+            save_metrics(type(self).__name__, {"next_rebuild_delay_max": max(self.next_delays)})
+            self.logger.info(f"next rebuild accepted {self.next_delays} cycles after each aborted packet")
 
 
 @pyuvm.test()
