@@ -571,8 +571,13 @@ An ABORT of the rebuild's tag while it is in progress ends it:
      - the packet ends at its next beat, which has TLAST and status ABORTED
 
 A second ABORT of the tag, from the access after the first until the tag is
-free, sets ABORT_UNKNOWN and has no other effect. The next rebuild can be
-accepted once the aborted one's packet has left.
+free, sets ABORT_UNKNOWN and has no other effect.
+
+A rebuild stays in progress after its packet has left until the read path
+has drained its stream, at most 24 cycles after the edge that transfers the
+packet's last beat, and OEC_STATUS bit 0 shows it. A command that needs no
+rebuild in progress is rejected until then, so firmware that starts the next
+rebuild at once after a kill waits for that bit to clear.
 
 Status
 ~~~~~~

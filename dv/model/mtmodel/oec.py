@@ -10,6 +10,8 @@ CONTEXTS = 4
 # Order-free windows of the interface's meeting table, in cycles. The encoder's has no
 # number there, so a write within two edges of a payload's first beat may go either way.
 OEC_MEET = 8
+# a rebuild stays in progress this long after its packet's last beat, while the read path drains
+OEC_DRAIN = 24
 ENC_MEET = 2
 
 RECOVERED = 5
@@ -471,7 +473,7 @@ class OuterModel:
             return {False}
         if run.left_cycle is None:
             return {True}
-        return {True, False} if decision <= run.left_cycle + OEC_MEET else {False}
+        return {True, False} if decision <= run.left_cycle + OEC_DRAIN else {False}
 
     def reasons(self, views, fields, decision, tag_in_use):
         tag_states = {True, False} if tag_in_use is None else {bool(tag_in_use)}
@@ -656,7 +658,7 @@ class OuterModel:
             if run is not None and decision >= run.accept_cycle:
                 if run.left_cycle is None:
                     busy = {1}
-                elif decision <= run.left_cycle + OEC_MEET:
+                elif decision <= run.left_cycle + OEC_DRAIN:
                     busy = {0, 1}
             for value in busy:
                 if value:
