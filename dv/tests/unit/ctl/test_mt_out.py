@@ -54,7 +54,6 @@ class Rebuild:
     # beats still to move to the channel, and whether the real last has gone
     beats: collections.deque = field(default_factory=collections.deque)
     last_sent: bool = False
-    killed: bool = False
 
 
 class OutEnv:
@@ -276,11 +275,9 @@ class OutEnv:
         reading and ends its stream with a marker unless the last beat has gone."""
         self.kill_pulse = tag
         for rebuild in self.rebuilds:
-            if rebuild.tag == tag and not rebuild.status_only:
-                rebuild.killed = True
-                if not rebuild.last_sent:
-                    rebuild.beats.clear()
-                    rebuild.beats.append((0xDEAD, 1))
+            if rebuild.tag == tag and not rebuild.status_only and not rebuild.last_sent:
+                rebuild.beats.clear()
+                rebuild.beats.append((0xDEAD, 1))
 
     def rebuild_done(self):
         """The model of mt_oec ends its rebuild at the done pulse."""
@@ -596,7 +593,7 @@ async def test_rebuilt_order(dut):
     env.rebuild(92, MISMATCH)
     await env.cycles(3)
     env.tready_chance = 0.9
-    # the second rebuild is handed once the first has ended, as mt_oec would
+    # the beats of the second rebuild follow the done pulse of the first
     await env.until(lambda: len(env.rdones) == 1, what="first done pulse")
     env.rebuild_done()
     await env.until(lambda: len(env.rdones) == 2, what="second done pulse")
