@@ -27,7 +27,11 @@ bind mt_oec mt_oec_chk #(
     .written0(written[0]),
     .written1(written[1]),
     .written2(written[2]),
-    .written3(written[3])
+    .written3(written[3]),
+    .ctx_state(oec_ctx_state),
+    .busy(oec_rbd_busy),
+    .member_drop(oec_member_drop),
+    .group_broken(oec_group_broken)
 );
 
 bind mt_oec_rbd mt_oec_rbd_chk #(

@@ -203,10 +203,16 @@ module mt_oec_chk #(
     input wire [WORDS-1:0] written0,
     input wire [WORDS-1:0] written1,
     input wire [WORDS-1:0] written2,
-    input wire [WORDS-1:0] written3
+    input wire [WORDS-1:0] written3,
+    input wire [4*99-1:0] ctx_state,
+    input wire busy,
+    input wire member_drop,
+    input wire group_broken
 );
 
   `include "mt_params.vh"
+
+  localparam logic [$clog2(WORDS)-1:0] LAST_WORD = $clog2(WORDS)'(WORDS - 1);
 
   logic [WORDS-1:0] written[OEC_CONTEXTS];
   logic [WORDS-1:0] written_was_q[OEC_CONTEXTS];
@@ -331,8 +337,22 @@ module mt_oec_chk #(
 
   a_col_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !col_xfer || col_last == (col_cut || col_word_q == WORDS - 1))
+      !col_xfer || col_last == (col_cut || col_word_q == LAST_WORD))
   else $error("%m: beat %0d with last %0d cut %0d", col_word_q, col_last, col_cut);
+
+  // Quiet in reset, from the third edge in reset on. Verilator may skip the
+  // first edge of a reset that was already low when the clock started.
+  logic [1:0] reset_edges_q = 2'd0;
+
+  always @(posedge clk) begin
+    reset_edges_q <= (rst_n !== 1'b0) ? 2'd0 : reset_edges_q + {1'b0, reset_edges_q != 2'd2};
+    if (rst_n === 1'b0 && reset_edges_q == 2'd2) begin
+      a_reset_quiet :
+      assert (oec_rcp_valid === 1'b0 && oec_rbt_valid === 1'b0 && out_col_stop === 1'b0 && busy === 1'b0 &&
+          ctx_state === '0 && member_drop === 1'b0 && group_broken === 1'b0)
+      else $error("%m: output not at its reset value in reset");
+    end
+  end
 
   c_open_meets_write :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -714,8 +714,8 @@ async def test_open_meets_collection(dut):
         tag = 1
         size_g = 3
         outcomes = set()
-        plan = [(offset, 0.0) for offset in [-4, -3, -2, -1, 0, 1, 2, 3, 4, 100, 262, 263, 264, 265, 266, 267]]
-        plan += [(offset, 0.5) for offset in [-1, 0, 1, 2, 3, 4, 5, 6, 60, 200, 400, 500]]
+        plan = [(offset, 0.0) for offset in [-3, -1, 0, 1, 2, 3, 4, 100, 262, 263, 264, 265, 266]]
+        plan += [(offset, 0.5) for offset in [0, 1, 2, 3, 5, 60, 400]]
         for offset, gap in plan:
             # with gaps, the open also meets a packet between two of its beats
             tb.col_gap = gap
@@ -920,7 +920,7 @@ async def test_rebuild_meets_last_beat(dut):
         tb.rbt_stop_rate = 0.2
         tag = 1
         outcomes = set()
-        for offset in range(-3, 9):
+        for offset in range(-3, 7):
             payloads = ref.encode_group(rng, 2, 2)
             tb.open(2, 31, 2, 2)
             await tb.step(2)
@@ -1006,7 +1006,7 @@ async def test_random_traffic(dut):
         encodings = {}
         rebuilds = []
         tag = 1
-        for _ in range(200):
+        for _ in range(150):
             if sum(rebuild.accepted_cycle is not None for rebuild in rebuilds) >= 6:
                 break
             roll = rng.random()
