@@ -1000,6 +1000,22 @@ async def test_random_traffic(dut):
         if tb.current is rebuild:
             tb.kill(rebuild.tag)
 
+    def candidates():
+        """Rebuilds that the stand-in for mt_reg would take on the state as sampled."""
+        found = []
+        for ctx in range(CONTEXTS):
+            state = tb.sampled[ctx]
+            if not state["open"] or state["broken"] or state["collecting"]:
+                continue
+            missing = [i for i in range(state["g"] + state["e"]) if not state["bitmap"] >> i & 1]
+            data_missing = [i for i in missing if i < state["g"]]
+            if len(missing) == 1 and data_missing:
+                found.append((ctx, missing[0], None))
+            if len(missing) == 2 and state["e"] == 2 and data_missing:
+                index_a = rng.choice(data_missing)
+                found.append((ctx, index_a, [i for i in missing if i != index_a][0]))
+        return found
+
     async def body():
         await tb.step(5)
         tb.tracking = True
@@ -1007,63 +1023,54 @@ async def test_random_traffic(dut):
         rebuilds = []
         tag = 1
         for _ in range(150):
-            if sum(rebuild.accepted_cycle is not None for rebuild in rebuilds) >= 6:
+            if sum(rebuild.accepted_cycle is not None for rebuild in rebuilds) >= 12:
                 break
+            ready = candidates()
+            # contexts that can no longer be rebuilt from: closed, broken or full
+            spent = [c for c in range(CONTEXTS) if not tb.sampled[c]["open"] or tb.sampled[c]["broken"]
+                     or tb.sampled[c]["count"] == tb.sampled[c]["g"] + tb.sampled[c]["e"]]
             roll = rng.random()
-            if roll < 0.12 or not encodings:
+            if ready and tb.current is None and roll < 0.6:
+                ctx, index_a, index_b = rng.choice(ready)
+                rebuild = tb.request(Rebuild(ctx, index_a, index_b, tag, None, None))
+                tag += 1
+                rebuilds.append(rebuild)
+                tb.rcp_stop_rate = rng.choice([0.0, 0.4])
+                tb.rbt_stop_rate = rng.choice([0.0, 0.4])
+                if rng.random() < 0.3:
+                    cocotb.start_soon(kill_later(rebuild, rng.randrange(2, 600)))
+                await tb.step(rng.randrange(0, 60))
+            elif not encodings or (spent and roll < 0.75) or roll < 0.05:
                 number = rng.randrange(6)
                 size_g = rng.choice([1, 2, 3, 5])
                 size_e = rng.choice([1, 2])
                 group = ref.encode_group(rng, size_g, size_e)
-                tb.request_open(rng.randrange(CONTEXTS), number, size_g, size_e,
-                                lambda n=number, g=group: encodings.__setitem__(n, g))
+                ctx = rng.choice(spent) if spent else rng.randrange(CONTEXTS)
+                tb.request_open(ctx, number, size_g, size_e, lambda n=number, g=group: encodings.__setitem__(n, g))
                 await tb.step(3)
-            elif roll < 0.72:
-                # mostly a missing member of an open group, so that groups fill up
+            else:
+                # mostly a missing member of an open group that still needs more than it
+                # takes to be rebuilt, so that groups fill up without closing
                 number = rng.choice(list(encodings))
-                open_contexts = [c for c in range(CONTEXTS) if tb.sampled[c]["open"]
-                                 and tb.sampled[c]["group"] in encodings]
-                missing = []
-                if open_contexts and rng.random() < 0.8:
-                    state = tb.sampled[rng.choice(open_contexts)]
-                    number = state["group"]
-                    missing = [i for i in range(len(encodings[number])) if not state["bitmap"] >> i & 1]
-                group = encodings[number]
-                if missing and rng.random() < 0.7:
-                    index = rng.choice(missing)
-                    payload = group[index]
-                elif rng.random() < 0.1:
-                    index = len(group) + rng.randrange(2)
+                wanted = []
+                for c in range(CONTEXTS):
+                    state = tb.sampled[c]
+                    if state["open"] and state["group"] in encodings and not state["broken"]:
+                        missing = [i for i in range(state["g"] + state["e"]) if not state["bitmap"] >> i & 1]
+                        if len(missing) > state["e"]:
+                            wanted += [(state["group"], i) for i in missing]
+                if wanted and rng.random() < 0.75:
+                    number, index = rng.choice(wanted)
+                    payload = encodings[number][index]
+                elif rng.random() < 0.15:
+                    index = len(encodings[number]) + rng.randrange(2)
                     payload = np.frombuffer(rng.randbytes(ref.PAYLOAD_BYTES), dtype=np.uint8).copy()
                 else:
-                    index = rng.randrange(len(group))
-                    payload = group[index]
+                    index = rng.randrange(len(encodings[number]))
+                    payload = encodings[number][index]
                 cut_at = rng.randrange(1, BEATS) if rng.random() < 0.08 else None
                 tb.send(Packet(number, index, payload, cut_at))
                 await tb.step(rng.randrange(0, 400))
-            else:
-                candidates = []
-                for ctx in range(CONTEXTS):
-                    state = tb.sampled[ctx]
-                    if not state["open"] or state["broken"]:
-                        continue
-                    missing = [i for i in range(state["g"] + state["e"]) if not state["bitmap"] >> i & 1]
-                    data_missing = [i for i in missing if i < state["g"]]
-                    if len(missing) == 1 and data_missing:
-                        candidates.append((ctx, missing[0], None))
-                    if len(missing) == 2 and state["e"] == 2 and data_missing:
-                        index_a = rng.choice(data_missing)
-                        candidates.append((ctx, index_a, [i for i in missing if i != index_a][0]))
-                if candidates and tb.current is None:
-                    ctx, index_a, index_b = rng.choice(candidates)
-                    rebuild = tb.request(Rebuild(ctx, index_a, index_b, tag, None, None))
-                    tag += 1
-                    rebuilds.append(rebuild)
-                    tb.rcp_stop_rate = rng.choice([0.0, 0.4])
-                    tb.rbt_stop_rate = rng.choice([0.0, 0.4])
-                    if rng.random() < 0.3:
-                        cocotb.start_soon(kill_later(rebuild, rng.randrange(2, 600)))
-                await tb.step(rng.randrange(0, 60))
         await tb.col_idle()
         accepted = [rebuild for rebuild in rebuilds if rebuild.accepted_cycle is not None]
         for rebuild in accepted:
@@ -1075,7 +1082,7 @@ async def test_random_traffic(dut):
                 tb.error(f"context {ctx}: bitmap and tracked members differ")
         dut._log.info(f"{len(accepted)} of {len(rebuilds)} rebuilds accepted, "
                       f"{sum(rebuild.kill_cycle is not None for rebuild in accepted)} killed")
-        if len(accepted) < 4:
+        if len(accepted) < 8:
             tb.error(f"only {len(accepted)} rebuilds accepted")
 
     await run(tb, body)
