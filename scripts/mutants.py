@@ -28,7 +28,7 @@ RESOLVED = ROOT / "dv" / "mutants" / "resolved.txt"
 SEED = "20261220"
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
 SURVEY_SEEDS = ("1", "2")
-SUITE_ORDER = ("top", "dec", "det", "ctl", "sbuf", "enc", "rec")
+SUITE_ORDER = ("top", "dec", "det", "ctl", "sbuf", "enc", "rec", "oec", "reg")
 
 # C++ optimization of the mutant builds, empty for the simulator's own choice
 OPTIMIZE = os.environ.get("MUTANT_OPT", "")
@@ -47,6 +47,7 @@ UNITS = {
     "shf": ("datapath", ["rtl/dec/mt_shf*.v"], "dec"),
     "synd": ("datapath", ["rtl/dec/mt_synd*.v"], "dec"),
     "enc": ("datapath", ["rtl/enc/*.v"], "enc"),
+    "oec": ("control", ["rtl/ctl/mt_oec*.v"], "oec"),
 }
 
 # fixed operator list, tried in this order from a place set by the row's draw
@@ -126,7 +127,7 @@ def suite(name, copy, build, test, seed):
         return Suite(([python, unit / name / "run.py"] + ([test] if test else []), env),
                      build / "results.xml", [], build / "sim" / top,
                      cocotb_names(unit / name / f"test_mt_{name}.py"))
-    if name in ("enc", "rec"):
+    if name in ("enc", "rec", "oec", "reg"):
         return Suite(([python, unit / name / f"run_{name}.py", "--build-dir", build, "--seeds", seed,
                        "--result", build / "unit.result"] + (["--testcase", test] if test else []), env),
                      build / f"seed{seed}" / "results.xml", [build / f"seed{seed}" / "sim.log"],
