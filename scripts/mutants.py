@@ -131,7 +131,9 @@ def suite(name, copy, build, test, seed):
         return Suite(([python, unit / name / f"run_{name}.py", "--build-dir", build, "--seeds", seed,
                        "--result", build / "unit.result"] + (["--testcase", test] if test else []), env),
                      build / f"seed{seed}" / "results.xml", [build / f"seed{seed}" / "sim.log"],
-                     build / "sim" / f"mt_{name}", cocotb_names(unit / name / f"test_mt_{name}.py"))
+                     build / "sim" / f"mt_{name}",
+                     [test for module in sorted((unit / name).glob(f"test_mt_{name}*.py"))
+                      for test in cocotb_names(module)])
     if name == "sbuf":
         return Suite(([python, unit / "sbuf" / "run.py", "--build", build, "--seeds", seed,
                        "--result", build / "cocotb.result"] + (["--testcase", test] if test else []), env),
