@@ -296,3 +296,102 @@ These cases concern the clock gates of the idle detector engines.
      - make pnr of mt_det_engine with the clock-gating checks at both
        corners, make synth of mt_det and mt_det_engine
      - passes
+
+Outer erasure code
+------------------
+
+These cases concern the track-level outer erasure code. The reviewer worked
+the code's algebra numerically for G = 1, 2, 8 and 62 with E = 1 and 2, and
+traced collection, rebuild, abort, reopening and the encoder's input across
+the units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - O1
+     - Index 3 of a group fails and is held. Firmware recovers it and also
+       commands a rebuild of index 3. The re-decoded sector leaves GOOD
+       before the rebuild reads the sums and is collected, so A = B = 0 and
+       the rebuild leaves 4,220 zero bytes marked RECOVERED with a valid
+       CRC. A duplicate GOOD member gives d_a plus the duplicate the same
+       way.
+     - high, wrong data with a good status
+     - The context is frozen from the accepting edge to the rebuild's last
+       read and collects nothing. A GOOD member that is not collected
+       (duplicate, frozen, group not open, index out of range) leaves the
+       sums unchanged and sets NOT_COLLECTED and MEMBER_DROP. A rebuild is
+       rejected while a member packet is being collected into its context,
+       which mt_oec shows one cycle before the packet's binding.
+     - top-level OecHeldMembers, OecCollection and OecMeetings, the outer
+       code's unit tests of the freeze, duplicates and commands around a
+       first beat, checker assertions on the freeze
+     - passes
+   * - O2
+     - Membership named a context number. Context 0 is reopened for another
+       group while a member of the old group is held, and its deferred
+       recovery comes out GOOD and is collected into the new group.
+       Reopening mid-packet or with a smaller G + E does the same.
+     - high, wrong data with a good status
+     - A job names a 15-bit group number. An open binds a context to a
+       group number, collection goes only to an open context with that
+       number, and an open stops a collection in progress into its context,
+       including beats in the read-modify-write pipeline.
+     - top-level OecHeldMembers, OecMeetings and OecCollection, the outer
+       code's unit test of opens at every offset around a packet
+     - passes
+   * - O3
+     - G = 2, E = 1. While the second codeword leaves, the encoder has taken
+       300 beats of the next group's first payload when it must encode the
+       parity payload. The engine holds the partial payload's CRC and parity
+       state, so it deadlocks or corrupts a codeword.
+     - high, hang or corrupt codeword
+     - mt_enc counts good payloads at its input and holds
+       ``s_axis_enc_tready`` low from the TLAST of the G-th good payload
+       until the last parity payload has entered the engine. Accumulation
+       stays on the output side.
+     - top-level WriteGroupHold and WriteGroups, encoder test_parity_holds_input
+       and the checker of the input hold
+     - passes
+   * - O4
+     - An ABORT of a rebuilt tag finds the tag in neither the job queue nor
+       the slot table, so it reads as unknown and the rebuild leaves
+       RECOVERED. During the packet, mt_out cuts it but mt_oec never learns,
+       so it keeps a beat on its channel (hang) or starts the next rebuild
+       with stale beats.
+     - high, hang or corrupt packet
+     - mt_reg holds the rebuild's tag and sends a kill by tag to mt_oec and
+       mt_out. The rebuild answers it exactly once, mt_oec ends its stream
+       with a marker beat, mt_out drains the stream and then signals the
+       end, and mt_out keeps a kill that arrives before the completion.
+     - top-level OecRebuildAbort, the outer code's unit tests of kills in
+       every phase, the proof of the rebuild engine (``make formal``)
+     - passes
+   * - O5
+     - The check pass and a collection, or a rebuild's reads and a trailing
+       collection, compete for one read port shared by the contexts, so
+       ``m_axis`` loses cycles against the stream target.
+     - low
+     - Each context has memories of its own, and a frozen context collects
+       nothing, so the two never meet on a port.
+     - top-level OecStream (long set), which counts the lost cycles of
+       ``m_axis``
+     - see the README
+   * - O6
+     - The mismatch target did not name E = 2, beats were numbered from 1,
+       no counter rule covered the new statuses, a two-register bitmap read
+       could tear, and a group-register write between two parity codewords
+       dropped a group whose first parity had left.
+     - low
+     - The target names E = 2, beats are numbered 0 to 263, the interface
+       gives counter rules and a consistent bitmap read, and a write after
+       the G-th payload waits for the group's parity.
+     - top-level OecMismatch, OecCollection, WriteGroupRegister and
+       CounterWrap, the register unit tests of the bitmap latch
+     - passes
