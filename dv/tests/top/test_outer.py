@@ -448,6 +448,44 @@ class OecMismatch(OuterTest):
 
 
 @pyuvm.test()
+class OecCounterWrap(OuterTest):
+    """RECOVERED and RECOVERY_MISMATCH started at 0xFFFFFFFF in the simulator and counted past the wrap."""
+
+    async def body(self):
+        await self.setup_outer()
+        self.env.output.sink.ready_probability = 1.0
+        registers = self.dut.u_reg.u_rec.counter_q
+        names = ("RECOVERED", "RECOVERY_MISMATCH")
+        for name in names:
+            registers[tlm.COUNTER_NAMES.index(name)].value = tlm.MASK32
+        await self.cycles(2)
+        for name in names:
+            self.model.preset_counter(name, tlm.MASK32)
+
+        # E = 1 rebuilds without a check, E = 2 with a replaced member fails it
+        single = self.group(1, 1)
+        double = self.group(1, 2)
+        other = self.members.payload()
+        await self.open_context(0, 0x410, 1, 1)
+        await self.open_context(1, 0x411, 1, 2)
+        members = [self.member(1, 0x410, 1, single[1]), self.member(2, 0x411, 1, double[1]),
+                   self.member(3, 0x411, 2, other)]
+        await self.read_members(members)
+        await self.quiesce()
+        self.check_statuses(members)
+        await self.rebuild_and_check(0, 0, None, single[0], kind="one_e1")
+        mismatch = expected_rebuild([None, double[1], other], 1, 2, 0)
+        await self.rebuild_and_check(1, 0, None, mismatch, RECOVERY_MISMATCH, kind="one_e2")
+
+        for name in names:
+            low = self.model.counters[name][0]
+            self.require(low > tlm.MASK32, f"counter {name} did not pass its wrap in the model")
+            item = await self.read(tlm.COUNTERS + 4 * tlm.COUNTER_NAMES.index(name))
+            self.expect(item.rdata == low & tlm.MASK32, f"counter {name} 0x{item.rdata:08X}, expected "
+                                                        f"0x{low & tlm.MASK32:08X}")
+
+
+@pyuvm.test()
 class OecCommands(OuterTest):
     """Every rejection of OEC_OPEN and OEC_REBUILD, each met alone, and OEC_STATUS during a rebuild."""
 

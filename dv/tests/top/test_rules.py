@@ -14,6 +14,9 @@ from timing import cycle_now
 STATUS_FIELDS = 0x013F3F1F
 
 
+# counters of rebuilt packets, which only the outer code's tests drive
+REBUILD_COUNTERS = ("RECOVERED", "RECOVERY_MISMATCH")
+
 class RuleTest(EncoderTest):
     def start_irq_log(self):
         """Keeps the irq pin as sampled on every edge, so a value is the one driven after the edge before."""
@@ -595,9 +598,11 @@ class CounterWrap(RuleTest):
         await self.send([noise])
         await self.quiesce()
 
+        # the rebuild counters wrap in OecCounterWrap, and here they must keep their value
         for index, name in enumerate(tlm.COUNTER_NAMES):
             low = self.model.counters[name][0]
-            self.require(low > tlm.MASK32, f"counter {name} did not pass its wrap in the model")
+            if name not in REBUILD_COUNTERS:
+                self.require(low > tlm.MASK32, f"counter {name} did not pass its wrap in the model")
             item = await self.read(tlm.COUNTERS + 4 * index)
             self.expect(item.rdata == low & tlm.MASK32, f"counter {name} 0x{item.rdata:08X}, expected "
                                                         f"0x{low & tlm.MASK32:08X}")
