@@ -11,6 +11,7 @@ from encoder import PayloadItem, payload_beats
 from env import save_metrics
 from mtmodel import tlm
 from mtmodel.channel import ThermalAsperity
+from mtmodel.oec import OEC_DRAIN
 from mtmodel.sector import ABORTED, FAILED, GOOD, RECOVERED, RECOVERY_MISMATCH
 from mtmodel.sector import MISCORRECTED as MISCORRECTED_STATUS
 from outer_read import (CONTEXTS, COUNTER_RECOVERED, COUNTER_RECOVERY_MISMATCH, MEET_CYCLES, REBUILD_LATENCY,
@@ -772,7 +773,7 @@ class OecRebuildAbort(OuterTest):
         packet = await self.wait_packet(aborted_tag, aborted_after)
         if packet is None:
             return
-        free = packet.last_cycle + tlm.RECORD_DELAY
+        free = packet.last_cycle + OEC_DRAIN
         tag = self.rebuild_tag()
         late = None
         while True:
