@@ -891,6 +891,46 @@ of the table they require the outcome that the order gives.
        with membership at most those without, the context's bitmap
      - O5
 
+Outer erasure code, unit testbenches and proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read path's unit ``mt_oec`` has a cocotb testbench of its own in
+``dv/tests/unit/oec`` (``make test-oec``), built with the register-file
+models. Its expected values come from ``oec_ref.py``, a GF(2^8) computation
+in NumPy written for the testbench, with the CRC-32 of ``zlib``. Its eleven
+tests collect groups with G = 1, 2 to 8 and 62 and E = 1 and 2, rebuild every
+kind (one missing, two data, data and parity), fail the check, kill a rebuild
+in its setup, its check pass, on the cycle of the hand-over, with the
+completion handed but not taken, in the middle of the stream and after its
+last beat (each followed at once by the next rebuild), open contexts at
+every offset around a packet with and without gaps between beats, place
+rebuild commands around a member's first and last beats, send frozen,
+duplicate, out-of-range and unbound members and cut packets, apply
+backpressure, reset during a collection and a rebuild, and run random
+traffic in which a stand-in of the register unit decides every command.
+
+The register unit has a testbench of its own in ``dv/tests/unit/reg``
+(``make test-reg``), which drives the context state, the records and the
+lookups and checks every new register, every rejection of ENC_GROUP,
+OEC_OPEN and OEC_REBUILD, the timing of the command pulses, the kill of a
+rebuild and a second ABORT, the tag in use from acceptance to its record, the
+counters, the bitmap latch, the interrupt bits and the membership table, and
+decides 1,500 random commands a seed against a Python version of the
+acceptance rules. The output unit's testbench (``run_ctl.py --bench out``)
+checks the collection beats, the rebuilt packets, the kill in every state,
+the drain and the done pulse against a reference of its own. The encoder's
+group mode has ten tests in ``test_mt_enc_group.py`` with a GF(2^8)
+computation of their own.
+
+``formal/mt_oec_rbd.sby`` proves the rebuild engine's bookkeeping unbounded
+by PDR at two words a payload: one completion per rebuild under its own tag,
+a status-only ABORTED completion only after a kill before the hand-over,
+beats only after a data completion and none after the last or the marker,
+busy until the done pulse, reads only while the context is frozen and not
+after a kill, and no hang while the output takes what is offered. Its
+properties are the assertions of ``mt_oec_rbd_chk``, which the unit and
+top-level tests run as well.
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 
