@@ -737,8 +737,10 @@ class OecRebuildAbort(OuterTest):
         free = packet.last_cycle + tlm.RECORD_DELAY
         tag = self.rebuild_tag()
         late = None
+        first = None
         while True:
             item = await self.rebuild(0, tag, 0, expect=None)
+            first = item.cycle - 1 if first is None else first
             if not item.slverr:
                 break
             if item.cycle - 1 > free and late is None:
@@ -748,7 +750,8 @@ class OecRebuildAbort(OuterTest):
                                    f"{aborted_tag} left at cycle {packet.last_cycle}")
                 return
         delay = item.cycle - 1 - packet.last_cycle
-        self.next_delays.append(delay)
+        if first <= free:
+            self.next_delays.append(delay)
         if late is not None:
             self.expect(False, f"OEC_REBUILD rejected at cycle {late}, {late - packet.last_cycle} cycles after the "
                                f"aborted tag {aborted_tag} left at cycle {packet.last_cycle}, and accepted "
@@ -863,7 +866,8 @@ class OecRebuildAbort(OuterTest):
                 self.expect_aborted(tag, item.cycle - 1)
         if self.next_delays:
             save_metrics(type(self).__name__, {"next_rebuild_delay_max": max(self.next_delays)})
-            self.logger.info(f"next rebuild accepted {self.next_delays} cycles after each aborted packet")
+            self.logger.info(f"next rebuild, tried within 8 cycles of the last packet, accepted {self.next_delays} "
+                             f"cycles after it")
 
 
 @pyuvm.test()
@@ -931,7 +935,7 @@ class OecMeetings(OuterTest):
         # an open and the first beat of a member of its group
         self.hold_output()
         for trial, offset in enumerate(offsets):
-            group = 100 + trial
+            group = 0x400 + trial
             member = self.member(next(tag), group, 1, self.members.payload())
             await self.read_members([member])
             await self.wait_offered(member.tag)
