@@ -1594,6 +1594,34 @@ detector to idle, so no gate was held open by an engine still draining. In
 GateKillNextGo the next go came 5 cycles after the killed pass ended, in
 both runs.
 
+The read-path tests of the outer erasure code ran on the RTL of the
+integration tree at 47339b2, with the test changes that follow it on the
+test branch, seed 1, random initial state, every bound checker and the
+macro simulation models, through the runner with two jobs. The rest of the
+CI set and of the long set was not run on that tree by these runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - CI set: the ten outer code tests, Registers and IrqCauses
+     - 11 passed, OecRebuildAbort failed (see Known failures), every cover
+       bin of the outer code's read path hit
+   * - long set (``--set long --tests``): OecRebuild, OecMissingSets,
+       OecStream, OecMeetings, OecRebuildAbort
+     - 4 passed, OecRebuildAbort failed as in the CI set
+
+The first beat of a rebuilt packet was offered 15 cycles after the
+accepting edge without the check pass and 282 cycles with it, against the
+600 of the target, in every rebuild of these runs. In OecStream both runs
+took 7,372.8 cycles a sector at the input and at the output, the input
+never stalled after the first sector, and no cycle inside a packet had
+``m_axis_tready`` high without a beat on offer, with membership or without.
+All 24 members were collected. The CI-set tests took 49 to 186 s each
+(928 s in all) on the shared machine, and OecMissingSets of the long set,
+which reads 160 members, 1,291 s.
+
 Build time
 ~~~~~~~~~~
 
@@ -1705,7 +1733,13 @@ no part in this testbench.
 Known failures
 ~~~~~~~~~~~~~~
 
-None. SlotsFullInput, listed here before, passes since the interface
+OecRebuildAbort fails on the RTL of the integration tree at 47339b2. After
+a rebuild that an ABORT ended, the next OEC_REBUILD is rejected until 9 to
+14 cycles after the aborted packet's last beat, where the interface allows
+the 8 cycles in which a tag is released. Every packet of the test, the
+aborted ones included, is as the interface requires.
+
+SlotsFullInput, listed here before, passes since the interface
 specification allows the input elastic buffer to take up to two sample beats
 while all six slots are busy.
 
