@@ -1618,7 +1618,7 @@ accepting edge without the check pass and 282 cycles with it, against the
 took 7,372.8 cycles a sector at the input and at the output, the input
 never stalled after the first sector, and no cycle inside a packet had
 ``m_axis_tready`` high without a beat on offer, with membership or without.
-All 24 members were collected. The CI-set tests took 49 to 186 s each
+The context held every member that left GOOD. The CI-set tests took 49 to 186 s each
 (928 s in all) on the shared machine, and OecMissingSets of the long set,
 which reads 160 members, 1,291 s.
 
