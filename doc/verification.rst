@@ -1612,15 +1612,15 @@ CI set and of the long set was not run on that tree by these runs.
        OecStream, OecMeetings, OecRebuildAbort
      - 4 passed, OecRebuildAbort failed as in the CI set
 
-The first beat of a rebuilt packet was offered 15 cycles after the
-accepting edge without the check pass and 282 cycles with it, against the
-600 of the target, in every rebuild of these runs. In OecStream both runs
-took 7,372.8 cycles a sector at the input and at the output, the input
-never stalled after the first sector, and no cycle inside a packet had
-``m_axis_tready`` high without a beat on offer, with membership or without.
-The context held every member that left GOOD. The CI-set tests took 49 to 186 s each
-(928 s in all) on the shared machine, and OecMissingSets of the long set,
-which reads 160 members, 1,291 s.
+The first beat of a rebuilt packet was offered 15 cycles after the accepting
+edge without the check pass and 282 cycles with it, against the 600 of the
+target, in every rebuild of these runs. In OecStream both runs took 7,372.8
+cycles a sector at the input and at the output, the input never stalled
+after the first sector, and no cycle inside a packet had ``m_axis_tready``
+high without a beat on offer, with membership or without. The context held
+every member that left GOOD. The CI-set tests took 49 to 186 s each (928 s
+in all) on the shared machine, and OecMissingSets of the long set, which
+reads 160 members, 1,291 s.
 
 Build time
 ~~~~~~~~~~
