@@ -11,6 +11,7 @@ from encoder import PayloadItem, payload_beats
 from env import save_metrics
 from mtmodel import tlm
 from mtmodel.channel import ThermalAsperity
+from mtmodel.oec import OEC_DRAIN
 from mtmodel.sector import ABORTED, FAILED, GOOD, RECOVERED, RECOVERY_MISMATCH
 from mtmodel.sector import MISCORRECTED as MISCORRECTED_STATUS
 from outer_read import (CONTEXTS, COUNTER_RECOVERED, COUNTER_RECOVERY_MISMATCH, MEET_CYCLES, REBUILD_LATENCY,
@@ -448,6 +449,44 @@ class OecMismatch(OuterTest):
 
 
 @pyuvm.test()
+class OecCounterWrap(OuterTest):
+    """RECOVERED and RECOVERY_MISMATCH started at 0xFFFFFFFF in the simulator and counted past the wrap."""
+
+    async def body(self):
+        await self.setup_outer()
+        self.env.output.sink.ready_probability = 1.0
+        registers = self.dut.u_reg.u_rec.counter_q
+        names = ("RECOVERED", "RECOVERY_MISMATCH")
+        for name in names:
+            registers[tlm.COUNTER_NAMES.index(name)].value = tlm.MASK32
+        await self.cycles(2)
+        for name in names:
+            self.model.preset_counter(name, tlm.MASK32)
+
+        # E = 1 rebuilds without a check, E = 2 with a replaced member fails it
+        single = self.group(1, 1)
+        double = self.group(1, 2)
+        other = self.members.payload()
+        await self.open_context(0, 0x410, 1, 1)
+        await self.open_context(1, 0x411, 1, 2)
+        members = [self.member(1, 0x410, 1, single[1]), self.member(2, 0x411, 1, double[1]),
+                   self.member(3, 0x411, 2, other)]
+        await self.read_members(members)
+        await self.quiesce()
+        self.check_statuses(members)
+        await self.rebuild_and_check(0, 0, None, single[0], kind="one_e1")
+        mismatch = expected_rebuild([None, double[1], other], 1, 2, 0)
+        await self.rebuild_and_check(1, 0, None, mismatch, RECOVERY_MISMATCH, kind="one_e2")
+
+        for name in names:
+            low = self.model.counters[name][0]
+            self.require(low > tlm.MASK32, f"counter {name} did not pass its wrap in the model")
+            item = await self.read(tlm.COUNTERS + 4 * tlm.COUNTER_NAMES.index(name))
+            self.expect(item.rdata == low & tlm.MASK32, f"counter {name} 0x{item.rdata:08X}, expected "
+                                                        f"0x{low & tlm.MASK32:08X}")
+
+
+@pyuvm.test()
 class OecCommands(OuterTest):
     """Every rejection of OEC_OPEN and OEC_REBUILD, each met alone, and OEC_STATUS during a rebuild."""
 
@@ -734,11 +773,13 @@ class OecRebuildAbort(OuterTest):
         packet = await self.wait_packet(aborted_tag, aborted_after)
         if packet is None:
             return
-        free = packet.last_cycle + tlm.RECORD_DELAY
+        free = packet.last_cycle + OEC_DRAIN
         tag = self.rebuild_tag()
         late = None
+        first = None
         while True:
             item = await self.rebuild(0, tag, 0, expect=None)
+            first = item.cycle - 1 if first is None else first
             if not item.slverr:
                 break
             if item.cycle - 1 > free and late is None:
@@ -748,7 +789,8 @@ class OecRebuildAbort(OuterTest):
                                    f"{aborted_tag} left at cycle {packet.last_cycle}")
                 return
         delay = item.cycle - 1 - packet.last_cycle
-        self.next_delays.append(delay)
+        if first <= free:
+            self.next_delays.append(delay)
         if late is not None:
             self.expect(False, f"OEC_REBUILD rejected at cycle {late}, {late - packet.last_cycle} cycles after the "
                                f"aborted tag {aborted_tag} left at cycle {packet.last_cycle}, and accepted "
@@ -863,7 +905,8 @@ class OecRebuildAbort(OuterTest):
                 self.expect_aborted(tag, item.cycle - 1)
         if self.next_delays:
             save_metrics(type(self).__name__, {"next_rebuild_delay_max": max(self.next_delays)})
-            self.logger.info(f"next rebuild accepted {self.next_delays} cycles after each aborted packet")
+            self.logger.info(f"next rebuild, tried within 8 cycles of the last packet, accepted {self.next_delays} "
+                             f"cycles after it")
 
 
 @pyuvm.test()
@@ -931,7 +974,7 @@ class OecMeetings(OuterTest):
         # an open and the first beat of a member of its group
         self.hold_output()
         for trial, offset in enumerate(offsets):
-            group = 100 + trial
+            group = 0x400 + trial
             member = self.member(next(tag), group, 1, self.members.payload())
             await self.read_members([member])
             await self.wait_offered(member.tag)
