@@ -830,6 +830,138 @@ engine's registers. Synthesized alone, the engine has no path from an input
 to an output. mt_det_llr has one, from in_valid to busy_next, and inside the
 engine in_valid comes from a register.
 
+Outer erasure code units
+------------------------
+
+The units that the outer erasure code added or changed were synthesized and
+laid out again with the settings above, at commits whose RTL is that of this
+tree. mt_oec has four sums memories of 264 x 256 bits, one a context, each
+tiled as twelve ``fakeregfile_128x64`` macros, and mt_enc two of 528 x 64
+bits. Both take the pin-track script of the register-file macros
+(``syn/blocks/mt_oec.mk``, ``syn/blocks/mt_enc.mk``) and otherwise the
+default die.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - registers
+     - macros
+     - worst slack (ps)
+     - ideal-clock worst / total slack (ps)
+     - headroom (ps)
+     - headroom by
+     - commit
+   * - mt_enc
+     - 45,940
+     - 6,347
+     - 20
+     - +22.6
+     - -0.4 / -
+     - 949
+     - spare
+     - 7d59a65
+   * - mt_oec
+     - 28,193
+     - 4,465
+     - 48
+     - +61.2
+     - -782.8 / -687,444.0
+     - 989
+     - spare
+     - eb5c1cb
+   * - mt_out
+     - 8,712
+     - 2,379
+     - 0
+     - +379.5
+     - +206.8 / 0
+     - 1,019
+     - spare
+     - eb5c1cb
+   * - mt_reg
+     - 17,611
+     - 4,090
+     - 0
+     - +21.0
+     - -137.8 / -2,939.4
+     - 522
+     - spare
+     - eb5c1cb
+   * - mt_top
+     - 3,322,425
+     - 670,863
+     - 517
+     - +0.4
+     - -836.0 / -919,154.2
+     - at least 208 (tight run +40.2 with 3,347,501 cells)
+     - tight run
+     - 2319bee
+
+The ideal-clock misses of mt_oec are wide nets that layout buffers: the
+decode of the write word into the 264 written flags of each context
+(1,052 endpoints at a fanout of 55 to 64), and the kill compare of the
+rebuild engine that selects the read word of the written flags, whose two
+loaded stages take about 830 ps unbuffered and which has +248.7 ps at WC in
+the routed block. mt_reg's are the record-counter paths behind the input
+budget that the known issues of the README name. mt_top took 35.6 minutes
+and 13.7 GB, with the detector engine's distance unit its worst path at the
+period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - die (um)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - unrouted nets, DRC
+     - equivalence
+     - commit
+   * - mt_enc
+     - 45,940
+     - 20
+     - default
+     - +328.3 / +959.1
+     - +46.7 / +3.9
+     - 0, 0
+     - proved
+     - 7d59a65
+   * - mt_oec
+     - 28,193
+     - 48
+     - 213.3
+     - +245.6 / +870.7
+     - +59.7 / +21.2
+     - 0, 0
+     - proved, macros at their pins
+     - eb5c1cb
+   * - mt_out
+     - 8,712
+     - 0
+     - 61.4
+     - +760.0 / +1,106.9
+     - +65.7 / +15.8
+     - 0, 0
+     - proved
+     - eb5c1cb
+   * - mt_reg
+     - 17,611
+     - 0
+     - 86.8
+     - +178.4 / +679.9
+     - +67.3 / +25.6
+     - 0, 0
+     - proved
+     - eb5c1cb
+
+mt_enc's first layout failed with 1,436 M4 faults at the pin edges of its
+register-file macros, which the pin-track script cleared. Its fast-corner
+hold slack, +3.9 ps, is thin.
+
 Gate-level simulation
 ---------------------
 
