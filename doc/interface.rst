@@ -496,8 +496,9 @@ progress, when another open context has the same group number, or when
 G = 0, E is not 1 or 2, or G + E > 64. An accepted open takes effect on the
 edge that ends its access phase: the context is open for the new group, its
 bitmap, count and flags are clear, and its sums are zero. A packet that was
-being collected into the context adds nothing more to it and does not set a
-bit. Opening a context closes the group that it held before.
+being collected into the context adds nothing more to it, does not set a
+bit and sets no flag or interrupt bit, and an ABORT that later cuts it
+marks nothing broken. Opening a context closes the group that it held before.
 
 Collection
 ~~~~~~~~~~
