@@ -7,10 +7,12 @@ import numpy as np
 from .channel import (READER1_TARGET, ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors,
                       pick_registers, pick_two_reader_registers)
 from .code import INFO_COLS, N, PAYLOAD_BYTES, Z, bytes_from_bits, default_code
-from .decoder import LLR_MAX, decode
-from .float_ref import FloatDetectorParams, float_detect, float_sectors
+from .crc import check_dataword
+from .decoder import LLR_MAX, POST_MAX, CheckState, DecodeResult, decode
+from .detector import _bit, backward, forward, reader_metric, soft_output
+from .float_ref import FloatDecodeResult, FloatDetectorParams, float_detect, float_sectors
 from .params import MODE_JOINT, MODE_READER0
-from .sector import GOOD, run_sector
+from .sector import FAILED, GOOD, MISCORRECTED, run_sector
 
 JITTER = 0.05
 CORRELATION = 0.5
@@ -234,3 +236,130 @@ def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6,
     log(f"{name}: {snr:.4f} dB on {len(other_seeds)} other sectors, reference fails {reference}, "
         f"fixed point {fixed}")
     return Calibration(mode, scale, bracket, dict(sorted(rates.items())), snr, len(other_seeds), reference, fixed)
+
+
+class QuantizedDecoder:
+    """The model's decoder behind the reference's detector.
+
+    The reference's decoder input x is rounded to channel LLRs of lsb steps a unit and saturated to 6 bits, and
+    the extrinsic values go back in the reference's own units.
+    """
+
+    def __init__(self, lsb, offset, code=None, decoder=None):
+        self.lsb = lsb
+        self.offset = offset
+        self.code = code or default_code()
+        self.decoder = decoder or decode
+
+    def __call__(self, x, budget, final):
+        lc = np.clip(np.floor(self.lsb * x + 0.5), -LLR_MAX, LLR_MAX).astype(np.int64)
+        result = self.decoder(lc, budget, final, self.offset, self.code)
+        extrinsic = None if result.extrinsic is None else result.extrinsic / self.lsb
+        return FloatDecodeResult(result.converged, result.iterations, result.posterior, result.hard, extrinsic)
+
+
+def fixed_channel_metrics(sectors: Sectors, index, registers):
+    """D of the selected readers for one sector, which every pass shares."""
+    streams = [(sectors.samples, sectors.erased), (sectors.samples1, sectors.erased1)]
+    d = np.zeros((N, 32), dtype=np.int64)
+    for reader in registers.readers_used:
+        samples, erased = streams[reader]
+        taps, coefs, dshift = registers.reader(reader)
+        d += reader_metric(samples[index], erased[index], taps, coefs, dshift)
+    return d
+
+
+def fixed_sector(d, registers, code=None, decoder=None, pass_offsets=None):
+    """run_sector on cached metrics, with decoder(lc, budget, final, offset, code) standing in for decode."""
+    code = code or default_code()
+    decoder = decoder or decode
+    p = registers
+    apriori = np.zeros(N, dtype=np.int64)
+    used = 0
+    for pass_number in range(1, p.pass_limit + 1):
+        offset = p.offset if pass_offsets is None else pass_offsets[min(pass_number, len(pass_offsets)) - 1]
+        a = apriori * (1 << p.ashift)
+        gamma = d + np.outer(a, _bit)
+        _, _, lc = soft_output(forward(gamma), gamma, backward(gamma), a, p.oshift, p.oscale)
+        remaining = p.iter_limit - used
+        final = pass_number == p.pass_limit or p.budget_limit >= remaining
+        result = decoder(lc, min(p.budget_limit, remaining), final, offset, code)
+        used += result.iterations
+        if result.converged or final:
+            dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])
+            status = (GOOD if result.crc_ok else MISCORRECTED) if result.converged else FAILED
+            return status, dataword, pass_number, used
+        apriori = result.extrinsic
+    raise AssertionError("the last pass is always final")
+
+
+class CandidateDecoder:
+    """decode with the candidate changes, equal to decode at the defaults.
+
+    late_offset takes over from OFFSET at iteration switch of an invocation. escale scales the extrinsic values
+    by escale / 8 with rounding before their saturation. hold_offset rebuilds R_old with the offset of the visit
+    that wrote it rather than the current one.
+    """
+
+    def __init__(self, late_offset=None, switch=None, escale=8, hold_offset=False):
+        self.late_offset = late_offset
+        self.switch = switch
+        self.escale = escale
+        self.hold_offset = hold_offset
+
+    def offset_at(self, iteration, offset):
+        if self.late_offset is None or iteration < self.switch:
+            return offset
+        return self.late_offset
+
+    def __call__(self, lc, budget, final, offset, code=None):
+        code = code or default_code()
+        lc = np.asarray(lc).astype(np.int64)
+        posterior = lc.copy()
+        states = [CheckState(len(code.column_order[r])) for r in range(len(code.column_order))]
+        written_with = [offset] * len(states)
+        converged = False
+        counted = budget
+
+        for iteration in range(1, budget + 1):
+            now = self.offset_at(iteration, offset)
+            satisfied = True
+            changed = False
+            for row in code.layer_order:
+                index = code.row_bits[row]
+                state = states[row]
+                read = posterior[index]
+                if np.bitwise_xor.reduce(read < 0, axis=0).any():
+                    satisfied = False
+
+                old = written_with[row] if self.hold_offset else now
+                q = np.clip(read - state.messages(old), -POST_MAX, POST_MAX)
+                state.update(q)
+                written = np.clip(q + state.messages(now), -POST_MAX, POST_MAX)
+                written_with[row] = now
+                if not changed and np.any((written < 0) != (read < 0)):
+                    changed = True
+                posterior[index] = written
+
+            if satisfied and not changed:
+                converged = True
+                counted = iteration - 1
+                break
+
+        hard = (posterior < 0).astype(np.uint8)
+        unsat = 0 if converged else None
+        if not converged and final:
+            unsat = code.unsatisfied(hard)
+            converged = unsat == 0
+
+        if converged or final:
+            extrinsic = None
+            crc_ok = check_dataword(bytes_from_bits(hard[:INFO_COLS * Z]))
+        else:
+            difference = posterior - lc
+            if self.escale != 8:
+                difference = (difference * self.escale + 4) >> 3
+            extrinsic = np.clip(difference, -LLR_MAX, LLR_MAX)
+            crc_ok = None
+        return DecodeResult(converged=converged, iterations=counted, unsat=unsat, posterior=posterior, hard=hard,
+                            extrinsic=extrinsic, crc_ok=crc_ok)

@@ -37,7 +37,13 @@ class FloatDetectorParams:
 def float_branch_metrics(samples, erased, apriori, fp: FloatDetectorParams, samples1=None, erased1=None,
                          fp1: Optional[FloatDetectorParams] = None):
     """Metrics of reader 0, or of both readers summed when reader 1 and its parameters are given."""
-    la = np.atleast_2d(np.asarray(apriori, dtype=float))
+    d = float_channel_metrics(samples, erased, fp, samples1, erased1, fp1)
+    return _with_apriori(d, apriori)
+
+
+def float_channel_metrics(samples, erased, fp: FloatDetectorParams, samples1=None, erased1=None,
+                          fp1: Optional[FloatDetectorParams] = None):
+    """The branch metrics without the a-priori term, which every pass of a sector shares."""
     d = _reader_metrics(samples, erased, fp)
     if fp1 is not None:
         if samples1 is None:
@@ -45,6 +51,11 @@ def float_branch_metrics(samples, erased, apriori, fp: FloatDetectorParams, samp
         if erased1 is None:
             erased1 = np.zeros(np.shape(samples1), dtype=bool)
         d = d + _reader_metrics(samples1, erased1, fp1)
+    return d
+
+
+def _with_apriori(d, apriori):
+    la = np.atleast_2d(np.asarray(apriori, dtype=float))
     return d + la[..., None] * _bit
 
 
@@ -150,8 +161,17 @@ def _windowed(score, merge):
 
 def _float_detect_batch(samples, erased, apriori, fp, log_map, samples1=None, erased1=None, fp1=None,
                         windows=False):
-    # log-probability domain, time-major
     metrics = float_branch_metrics(samples, erased, apriori, fp, samples1, erased1, fp1)
+    return _detect_from_metrics(metrics, apriori, log_map, windows)
+
+
+def float_detect_cached(channel, apriori, log_map=True, windows=False):
+    """float_detect on the channel metrics of float_channel_metrics, with the same result."""
+    return _detect_from_metrics(_with_apriori(channel, apriori), np.atleast_2d(apriori), log_map, windows)
+
+
+def _detect_from_metrics(metrics, apriori, log_map, windows):
+    # log-probability domain, time-major
     score = -np.ascontiguousarray(metrics.transpose(1, 0, 2))
     merge = np.logaddexp if log_map else np.maximum
     alpha, beta_next = (_windowed if windows else _whole_sector)(score, merge)
@@ -179,7 +199,8 @@ class FloatDecodeResult:
     extrinsic: Optional[np.ndarray]
 
 
-def float_decode(lc, budget, code=None):
+def float_decode(lc, budget, code=None, offset=None):
+    """Layered sum-product, or layered offset min-sum with a real offset when one is given."""
     code = code or default_code()
     lc = np.asarray(lc, dtype=float)
     posterior = lc.copy()
@@ -192,10 +213,7 @@ def float_decode(lc, budget, code=None):
         for row in code.layer_order:
             index = code.row_bits[row]
             q = posterior[index] - messages[row]
-            t = np.clip(np.tanh(np.abs(q) / 2.0), 1e-15, 1.0 - 1e-15)
-            log_t = np.log(t)
-            others = np.exp(log_t.sum(axis=0, keepdims=True) - log_t)
-            mag = 2.0 * np.arctanh(np.clip(others, 0.0, 1.0 - 1e-15))
+            mag = _sum_product_magnitudes(q) if offset is None else _min_sum_magnitudes(q, offset)
             negative = q < 0
             sign = np.bitwise_xor.reduce(negative, axis=0, keepdims=True) ^ negative
             r_new = np.where(sign, -mag, mag)
@@ -209,6 +227,21 @@ def float_decode(lc, budget, code=None):
     return FloatDecodeResult(False, budget, posterior, hard, extrinsic)
 
 
+def _sum_product_magnitudes(q):
+    t = np.clip(np.tanh(np.abs(q) / 2.0), 1e-15, 1.0 - 1e-15)
+    log_t = np.log(t)
+    others = np.exp(log_t.sum(axis=0, keepdims=True) - log_t)
+    return 2.0 * np.arctanh(np.clip(others, 0.0, 1.0 - 1e-15))
+
+
+def _min_sum_magnitudes(q, offset):
+    m = np.abs(q)
+    first = np.argmin(m, axis=0)
+    lowest = np.partition(m, 1, axis=0)
+    mag = np.where(np.arange(m.shape[0])[:, None] == first[None, :], lowest[1], lowest[0])
+    return np.maximum(mag - offset, 0.0)
+
+
 @dataclass
 class FloatSectorResult:
     good: bool
@@ -220,14 +253,30 @@ class FloatSectorResult:
 
 def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap=40, budget=10,
                   log_map=True, code=None, samples1=None, erased1=None, fp1: Optional[FloatDetectorParams] = None,
-                  llr_scale=1.0, windows=False):
+                  llr_scale=1.0, windows=False, decoder=None, group=16):
+    """Turbo loop of every sector. decoder(x, budget, final) stands in for float_decode when given."""
     code = code or default_code()
+    decoder = decoder or (lambda x, this_budget, final: float_decode(x, this_budget, code))
     samples = np.atleast_2d(samples)
     erased = np.atleast_2d(erased)
     if fp1 is not None:
         samples1 = np.atleast_2d(samples1)
         erased1 = np.zeros(samples1.shape, dtype=bool) if erased1 is None else np.atleast_2d(erased1)
-    count = samples.shape[0]
+    results = []
+
+    # sectors are independent, so a group at a time keeps the cached metrics small
+    for first in range(0, samples.shape[0], group):
+        part = slice(first, first + group)
+        reader1 = (samples1[part], erased1[part], fp1) if fp1 is not None else (None, None, None)
+        channel = float_channel_metrics(samples[part], erased[part], fp, *reader1)
+        results += float_turbo(channel, decoder, pass_cap, iter_cap, budget, log_map, windows, llr_scale)
+    return results
+
+
+def float_turbo(channel, decoder, pass_cap=6, iter_cap=40, budget=10, log_map=True, windows=False, llr_scale=1.0,
+                first=None):
+    """The turbo loop of float_sectors on cached channel metrics, optionally with pass 1's LLRs given."""
+    count = channel.shape[0]
     apriori = np.zeros((count, N))
     used = np.zeros(count, dtype=int)
     results = [None] * count
@@ -236,11 +285,10 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
     for pass_number in range(1, pass_cap + 1):
         if not active:
             break
-        reader1 = {}
-        if fp1 is not None:
-            reader1 = dict(samples1=samples1[active], erased1=erased1[active], fp1=fp1)
-        lc_all = float_detect(samples[active], erased[active], apriori[active], fp, log_map, windows=windows,
-                              **reader1)
+        if pass_number == 1 and first is not None:
+            lc_all = first
+        else:
+            lc_all = float_detect_cached(channel[active], apriori[active], log_map, windows)
         if llr_scale != 1.0:
             lc_all = llr_scale * lc_all
         still = []
@@ -248,7 +296,7 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
             remaining = iter_cap - used[sector]
             this_budget = min(budget, remaining)
             final = pass_number == pass_cap or budget >= remaining
-            result = float_decode(lc_all[row], this_budget, code)
+            result = decoder(lc_all[row], this_budget, final)
             used[sector] += result.iterations
             if result.converged or final:
                 dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])

@@ -1,0 +1,133 @@
+import numpy as np
+import pytest
+
+from mtmodel import code_tables
+from mtmodel.accuracy import (CandidateDecoder, QuantizedDecoder, draw_sectors, fixed_channel_metrics, fixed_sector,
+                              setup)
+from mtmodel.code import default_code
+from mtmodel.decoder import decode
+from mtmodel.detector import detect
+from mtmodel.float_ref import (FloatDecodeResult, float_channel_metrics, float_decode, float_detect,
+                               float_detect_cached)
+from mtmodel.params import MODE_JOINT, MODE_READER0
+from mtmodel.sector import run_sector
+
+N = 36864
+
+
+def test_cached_channel_metrics_give_the_same_llrs():
+    settings = setup(MODE_JOINT, 5.4)
+    sectors = draw_sectors(MODE_JOINT, 5.4, [700, 707])
+    rng = np.random.default_rng(70)
+    apriori = rng.normal(0.0, 4.0, (2, N))
+    fp0, fp1 = settings.reference
+    direct = float_detect(sectors.samples, sectors.erased, apriori, fp0, log_map=False, samples1=sectors.samples1,
+                          erased1=sectors.erased1, fp1=fp1, windows=True)
+    channel = float_channel_metrics(sectors.samples, sectors.erased, fp0, sectors.samples1, sectors.erased1, fp1)
+    assert np.array_equal(float_detect_cached(channel, apriori, log_map=False, windows=True), direct)
+
+
+def _layered_min_sum(parity_check, llr, iterations, offset):
+    # one message an edge, layers of the base matrix in the code's layer order
+    checks = parity_check.check
+    bits = parity_check.bit
+    messages = np.zeros(len(checks))
+    posterior = np.array(llr, dtype=float)
+    for _ in range(iterations):
+        for row in code_tables.LAYER_ORDER:
+            edges = np.flatnonzero(checks // 256 == row)
+            q = posterior[bits[edges]] - messages[edges]
+            local = checks[edges]
+            magnitude = np.empty(len(edges))
+            negative = np.empty(len(edges), dtype=bool)
+            for check in np.unique(local):
+                members = np.flatnonzero(local == check)
+                for position in members:
+                    others = members[members != position]
+                    magnitude[position] = max(np.abs(q[others]).min() - offset, 0.0)
+                    negative[position] = np.sum(q[others] < 0) % 2 == 1
+            messages[edges] = np.where(negative, -magnitude, magnitude)
+            posterior[bits[edges]] = q + messages[edges]
+    return posterior
+
+
+@pytest.mark.parametrize("offset", [0.0, 0.5])
+def test_float_decoder_is_layered_offset_min_sum(parity_check, offset):
+    code = default_code()
+    rng = np.random.default_rng(71)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    sigma = 0.9
+    llr = 2.0 * ((1.0 - 2.0 * codeword) + rng.normal(0, sigma, N)) / sigma ** 2
+    result = float_decode(llr, 1, code, offset=offset)
+    assert not result.converged
+    assert np.allclose(result.posterior, _layered_min_sum(parity_check, llr, 1, offset), rtol=0, atol=1e-9)
+
+
+def test_quantized_decoder_rounds_saturates_and_returns_reference_units():
+    seen = {}
+
+    def recording(lc, budget, final, offset, code):
+        seen.update(lc=lc, budget=budget, final=final, offset=offset)
+        extrinsic = np.resize(np.array([-31, -3, 0, 5, 31]), N)
+        return FloatDecodeResult(False, budget, lc.astype(float), (lc < 0).astype(np.uint8), extrinsic)
+
+    x = np.resize(np.array([-20.0, -0.26, -0.24, 0.24, 0.26, 1.0, 20.0]), N)
+    result = QuantizedDecoder(2.0, 3, decoder=recording)(x, 7, False)
+    assert np.array_equal(seen["lc"][:7], [-31, -1, 0, 0, 1, 2, 31])
+    assert (seen["budget"], seen["final"], seen["offset"]) == (7, False, 3)
+    assert np.array_equal(result.extrinsic[:5], [-15.5, -1.5, 0.0, 2.5, 15.5])
+
+
+def test_fixed_sector_follows_run_sector():
+    for mode, snr, seeds in ((MODE_READER0, 8.25, [300000, 300007]), (MODE_JOINT, 5.3, [300000])):
+        settings = setup(mode, snr)
+        sectors = draw_sectors(mode, snr, seeds)
+        for index in range(len(seeds)):
+            reader1 = {}
+            if mode == MODE_JOINT:
+                reader1 = dict(samples1=sectors.samples1[index], erased1=sectors.erased1[index])
+            expected = run_sector(sectors.samples[index], sectors.erased[index], settings.registers,
+                                  keep_debug=False, **reader1)
+            d = fixed_channel_metrics(sectors, index, settings.registers)
+            got = fixed_sector(d, settings.registers)
+            assert expected.passes > 1
+            assert got == (expected.status, expected.dataword, expected.passes, expected.iterations)
+            assert fixed_sector(d, settings.registers, pass_offsets=[settings.registers.offset]) == got
+
+
+@pytest.fixture(scope="module")
+def channel_llrs():
+    settings = setup(MODE_READER0, 8.2)
+    sectors = draw_sectors(MODE_READER0, 8.2, [400000])
+    return detect(sectors.samples[0], sectors.erased[0], np.zeros(N, dtype=np.int64), settings.registers)
+
+
+def _same(a, b):
+    extrinsic = (a.extrinsic is None and b.extrinsic is None) or np.array_equal(a.extrinsic, b.extrinsic)
+    return (a.converged, a.iterations, a.unsat, a.crc_ok) == (b.converged, b.iterations, b.unsat, b.crc_ok) \
+        and np.array_equal(a.posterior, b.posterior) and extrinsic
+
+
+def test_candidate_decoder_defaults_are_the_model(channel_llrs):
+    for final in (False, True):
+        assert _same(CandidateDecoder()(channel_llrs, 5, final, 2), decode(channel_llrs, 5, final, 2))
+        assert _same(CandidateDecoder(hold_offset=True)(channel_llrs, 5, final, 2),
+                     decode(channel_llrs, 5, final, 2))
+
+
+def test_candidate_offsets(channel_llrs):
+    # the late offset from the first iteration is that offset throughout
+    assert _same(CandidateDecoder(late_offset=1, switch=1)(channel_llrs, 4, False, 3),
+                 decode(channel_llrs, 4, False, 1))
+    assert _same(CandidateDecoder(late_offset=1, switch=5)(channel_llrs, 4, False, 3),
+                 decode(channel_llrs, 4, False, 3))
+    late = CandidateDecoder(late_offset=1, switch=3)(channel_llrs, 4, False, 3)
+    assert not np.array_equal(late.posterior, decode(channel_llrs, 4, False, 3).posterior)
+
+
+def test_candidate_extrinsic_scale(channel_llrs):
+    result = CandidateDecoder(escale=6)(channel_llrs, 3, False, 2)
+    plain = decode(channel_llrs, 3, False, 2)
+    assert np.array_equal(result.posterior, plain.posterior)
+    difference = plain.posterior - channel_llrs
+    assert np.array_equal(result.extrinsic, np.clip(np.floor(difference * 0.75 + 0.5), -31, 31))
