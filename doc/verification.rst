@@ -1013,39 +1013,230 @@ At its calibration point the reference fails fewer sectors than fixed point
 in both modes, so it meets the condition of the tests. Fixed point misses
 the target of 15% in both modes.
 
-The cause is the decoder. ``accuracy_sweep.py --scales 0.8,hybrid
---firmware 2:12``, with ``--snr 8.3313`` and ``--snr 5.3887``, also runs the
-reference's detector ahead of the fixed-point decoder: every pass rounds the reference's LLRs, times the
-fixed-point scale c, to the 6-bit channel LLRs, decodes them with the
-offset min-sum decoder of the model, and gives the detector the decoder's
-extrinsic values over c as a-priori values. On sectors that the figures do
-not use, at the calibration points, it gave the failures below.
+Breakdown of the loss
+^^^^^^^^^^^^^^^^^^^^^
 
-.. list-table::
+Four decoders run behind the reference's detector on the same sectors, in
+the turbo loop of the reference with its caps and budget:
+
+1. the reference's layered sum-product decoder, with its input scaled by
+   s = 0.8;
+2. layered offset min-sum in floating point on the same input, with a real
+   offset (in the units of the decoder's input);
+3. the model's decoder, at the design's widths, on channel LLRs
+   Lc = sat(round(c/s * x), 31) of the reference's decoder input x, where c
+   is the fixed-point scale, with OFFSET in LSBs. Its extrinsic values go
+   back to the detector as Le * s/c, in the units of x, as the reference's
+   own do. Lc is then c times the reference's LLR, as in fixed point;
+4. the fixed-point model (OFFSET 2, OSCALE 12).
+
+Variant 3 replaces the hybrid of ``accuracy_sweep.py``, which returns Le/c
+and so leaves out the factor s that the reference's loop applies to the
+values that reach its detector. The hybrid's figures are not used any more.
+Variants 1 and 2 differ in the check rule alone, 2 and 3 in the decoder's
+quantization and stopping rule, and 3 and 4 in the detector.
+
+``dv/model/accuracy_breakdown.py`` runs the variants, each given as a name
+and settings, on groups of 16 sectors and writes one JSON line a group.
+``dv/model/accuracy_report.py`` reads the lines and places the 10% point of
+every variant run at two or more SNRs. It fits the failure rate with a
+logistic curve in the SNR by maximum likelihood over all grid points and
+sectors, evaluates the curve on a 0.001 dB grid and takes the first grid
+point at which the rate is at most 10%. The spread is the standard
+deviation over 400 resamples of the sectors, drawn with replacement and
+kept together over the grid points, and so is the spread of each shift from
+the reference, which pairs the sectors. The runs below used 200 sectors a
+mode (seeds F + 7i), which no figure uses, one process a mode, and took
+about 75 minutes. The offsets of variants 2 and 3 were swept at the first
+SNR, and the best of each ran at the others.
+
+.. code-block:: text
+
+    python dv/model/accuracy_breakdown.py --mode reader0 --snrs 8.33 \
+        --count 200 --first-seed 200000 --jobs 1 --out reader0.jsonl \
+        --variant reference --variant "min-sum offset=0.25" \
+        --variant "min-sum offset=0.5" --variant "min-sum offset=0.75" \
+        --variant "quantized offset=1" --variant "quantized offset=2" \
+        --variant "quantized offset=3" --variant fixed
+    python dv/model/accuracy_breakdown.py --mode reader0 --snrs 8.36,8.40 \
+        --count 200 --first-seed 200000 --jobs 1 --out reader0.jsonl \
+        --variant reference --variant "min-sum offset=0.5" \
+        --variant "quantized offset=2" --variant fixed
+    python dv/model/accuracy_breakdown.py --mode reader0 --snrs 8.44 \
+        --count 200 --first-seed 200000 --jobs 1 --out reader0.jsonl \
+        --variant fixed
+    python dv/model/accuracy_report.py reader0.jsonl --base reference
+
+The joint runs were the same with ``--mode joint --first-seed 210000``, all
+eight variants at 5.39 dB, ``min-sum offset=0.75``, ``quantized offset=2``
+and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
+5.42 dB.
+
+.. list-table:: Reader 0, 200 sectors (F = 200,000), failures by SNR
    :header-rows: 1
 
-   * - model
-     - reader 0, 99 sectors at 8.331 dB (F = 100,000)
-     - joint, 99 sectors at 5.389 dB (F = 110,000)
-   * - fixed point
-     - 37
-     - 25
-   * - reference, s = 0.8
-     - 14
-     - 5
-   * - reference's detector, fixed-point decoder
+   * - variant
+     - setting
+     - 8.33 dB
+     - 8.36 dB
+     - 8.40 dB
+     - 8.44 dB
+     - 10% point (dB)
+     - from the reference (dB)
+   * - 1 reference
+     - s = 0.8
+     - 36
+     - 18
+     - 12
+     -
+     - 8.364 +/- 0.013
+     -
+   * - 2 float min-sum
+     - offset 0.25
+     - 111
+     -
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
+     - offset 0.5
+     - 66
+     - 47
+     - 24
+     -
+     - 8.414 +/- 0.014
+     - +0.050 +/- 0.010
+   * - 2 float min-sum
+     - offset 0.75
+     - 73
+     -
+     -
+     -
+     -
+     -
+   * - 3 design widths
+     - OFFSET 1
+     - 119
+     -
+     -
+     -
+     -
+     -
+   * - 3 design widths
+     - OFFSET 2
+     - 74
+     - 57
+     - 32
+     -
+     - 8.437 +/- 0.017
+     - +0.073 +/- 0.012
+   * - 3 design widths
+     - OFFSET 3
+     - 76
+     -
+     -
+     -
+     -
+     -
+   * - 4 fixed point
+     - OFFSET 2, OSCALE 12
+     - 79
      - 58
-     - 35
+     - 28
+     - 15
+     - 8.424 +/- 0.012
+     - +0.060 +/- 0.008
 
-With the reference's own LLRs the offset min-sum decoder fails more sectors
-than fixed point, so the fixed-point detector is not what the reference
-gains over. The layered sum-product decoder with its input scaled by 0.8
-corrects sectors that the offset min-sum decoder with 6-bit messages does
-not. The waterfall is steep, because the reference's failures on the grid
-fall by about two fifths over 0.025 dB in both modes, so a small loss of
-the decoder shows as a large ratio of failures. How much of the loss the
-min-sum approximation takes and how much the 6-bit quantization was not
-measured.
+.. list-table:: Joint, 200 sectors (F = 210,000), failures by SNR
+   :header-rows: 1
+
+   * - variant
+     - setting
+     - 5.36 dB
+     - 5.39 dB
+     - 5.42 dB
+     - 5.45 dB
+     - 10% point (dB)
+     - from the reference (dB)
+   * - 1 reference
+     - s = 0.8
+     - 29
+     - 18
+     - 7
+     -
+     - 5.380 +/- 0.010
+     -
+   * - 2 float min-sum
+     - offset 0.25
+     -
+     - 100
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
+     - offset 0.5
+     -
+     - 43
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
+     - offset 0.75
+     -
+     - 42
+     - 25
+     - 15
+     - 5.434 +/- 0.012
+     - +0.054 +/- 0.008
+   * - 3 design widths
+     - OFFSET 1
+     -
+     - 95
+     -
+     -
+     -
+     -
+   * - 3 design widths
+     - OFFSET 2
+     -
+     - 43
+     - 24
+     - 12
+     - 5.428 +/- 0.010
+     - +0.048 +/- 0.006
+   * - 3 design widths
+     - OFFSET 3
+     -
+     - 50
+     -
+     -
+     -
+     -
+   * - 4 fixed point
+     - OFFSET 2, OSCALE 12
+     -
+     - 51
+     - 30
+     - 19
+     - 5.446 +/- 0.012
+     - +0.066 +/- 0.007
+
+The min-sum approximation takes most of the loss in both modes, 0.050 dB of
+0.060 dB in reader-0 mode and 0.054 dB of 0.066 dB in joint mode. The
+decoder's quantization adds 0.023 dB in reader-0 mode and nothing that the
+runs resolve in joint mode (-0.006 dB), and the fixed-point detector
+-0.013 dB and +0.018 dB. These two shares are within about twice their
+spread of zero and of each other, so only their sum (0.010 dB and
+0.012 dB) is measured with some confidence. In every variant nearly all the
+sectors that the reference fails fail as well (at most one exception at any
+point), so the variants lose sectors that the reference decodes rather
+than trading sectors with it. The 10% points of these sectors lie about
+0.03 dB (reader 0) and 0.01 dB (joint) above the points that the tests found
+on their own grid sectors, and the reader-0 reference flattens between
+8.36 and 8.40 dB, where the logistic curve fits it less well.
 
 Noise estimate
 ^^^^^^^^^^^^^^
