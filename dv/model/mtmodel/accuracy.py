@@ -12,7 +12,7 @@ from .decoder import LLR_MAX, POST_MAX, CheckState, DecodeResult, decode
 from .detector import _bit, backward, forward, reader_metric, soft_output
 from .float_ref import FloatDecodeResult, FloatDetectorParams, float_detect, float_sectors
 from .params import MODE_JOINT, MODE_READER0
-from .sector import FAILED, GOOD, MISCORRECTED, run_sector
+from .sector import FAILED, GOOD, MISCORRECTED
 
 JITTER = 0.05
 CORRELATION = 0.5
@@ -21,8 +21,8 @@ FIT_SEED = 1000
 # scale ahead of the reference's decoder, chosen by accuracy_sweep.py
 REFERENCE_SCALE = {MODE_READER0: 0.8, MODE_JOINT: 0.8}
 
-# fixed-point OFFSET and OSCALE, chosen by the same sweep
-FIRMWARE = {MODE_READER0: dict(offset=2, oscale=12), MODE_JOINT: dict(offset=2, oscale=12)}
+# fixed-point OFFSET and OSCALE, chosen by the same sweep, and the budget that both models take
+FIRMWARE = {MODE_READER0: dict(offset=2, oscale=12, budget=7), MODE_JOINT: dict(offset=2, oscale=12, budget=7)}
 
 MODE_NAMES = {MODE_READER0: "reader 0", MODE_JOINT: "joint"}
 
@@ -104,7 +104,10 @@ def reference_failures(sectors: Sectors, settings: Setup, scale, code=None):
     reader1 = {}
     if settings.mode == MODE_JOINT:
         reader1 = dict(samples1=sectors.samples1, erased1=sectors.erased1, fp1=settings.reference[1])
-    results = float_sectors(sectors.samples, sectors.erased, settings.reference[0], log_map=False, code=code,
+    # the reference runs the turbo loop of fixed point, caps and budget included
+    p = settings.registers
+    results = float_sectors(sectors.samples, sectors.erased, settings.reference[0], pass_cap=p.pass_limit,
+                            iter_cap=p.iter_limit, budget=p.budget_limit, log_map=False, code=code,
                             llr_scale=scale, windows=True, **reader1)
     return [not (r.good and r.dataword == d) for r, d in zip(results, sectors.datawords)]
 
@@ -142,12 +145,8 @@ def fixed_failures(sectors: Sectors, registers, code=None):
     code = code or default_code()
     flags = []
     for index, dataword in enumerate(sectors.datawords):
-        reader1 = {}
-        if registers.mode == MODE_JOINT:
-            reader1 = dict(samples1=sectors.samples1[index], erased1=sectors.erased1[index])
-        result = run_sector(sectors.samples[index], sectors.erased[index], registers, code=code, keep_debug=False,
-                            **reader1)
-        flags.append(result.status != GOOD or result.dataword != dataword)
+        status, word, _, _ = fixed_sector(fixed_channel_metrics(sectors, index, registers), registers, code)
+        flags.append(status != GOOD or word != dataword)
     return flags
 
 

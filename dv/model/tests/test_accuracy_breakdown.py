@@ -131,3 +131,21 @@ def test_candidate_extrinsic_scale(channel_llrs):
     assert np.array_equal(result.posterior, plain.posterior)
     difference = plain.posterior - channel_llrs
     assert np.array_equal(result.extrinsic, np.clip(np.floor(difference * 0.75 + 0.5), -31, 31))
+
+
+def test_reference_runs_the_turbo_loop_of_the_registers(monkeypatch):
+    from dataclasses import replace
+
+    from mtmodel import accuracy
+
+    seen = {}
+
+    def recording(samples, erased, fp, **options):
+        seen.update(options)
+        return []
+
+    monkeypatch.setattr(accuracy, "float_sectors", recording)
+    settings = setup(MODE_READER0, 8.3)
+    settings = replace(settings, registers=replace(settings.registers, pass_cap=5, iter_cap=33, budget=7))
+    accuracy.reference_failures(draw_sectors(MODE_READER0, 8.3, []), settings, 0.8)
+    assert (seen["pass_cap"], seen["iter_cap"], seen["budget"]) == (5, 33, 7)
