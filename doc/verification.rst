@@ -781,8 +781,9 @@ in reader-0 mode on the channel of release 1.0 (target (1.0, 1.2, 0.2, 0,
 channel of the joint stream tests (reader 1 with the target (1.0, 1.0, 0.3,
 0, 0), jitter of 0.05 bit periods, half of it common to both readers). Both
 models fit their predictors on two training sectors drawn at the SNR of the
-run, and both use 6 passes, 40 iterations and a budget of 10 iterations a
-pass.
+run, and both use 6 passes, 40 iterations and a budget of 7 iterations a
+pass (see Mending the loss). The breakdown and the first figures below
+were measured with a budget of 10.
 
 The reference detects with the detector of the algorithm specification in
 floating point. Its predictor coefficients are the unrounded fit, the
@@ -964,54 +965,81 @@ fixed point must fail at most 15%. Seeds are 7 apart.
      - 400 from 40,000
      - 400 from 60,000
 
-``MT_MODEL_WORKERS=3 PYTHONPATH=dv/model pytest -m slow -s
+``MT_MODEL_WORKERS=1 PYTHONPATH=dv/model pytest -m slow -s
 dv/model/tests/test_float_ref.py -k accuracy`` and the same with
-``test_joint.py`` gave the figures below, in 30 and 38
-minutes with three workers on a shared machine.
+``test_joint.py``, run side by side with one worker each on a shared
+machine at 9d9cc98, took 43 minutes (reader 0) and 50 minutes (joint) and
+gave the figures below with a budget of 7. The figures with a budget of
+10, from three workers at cf38903 (reader 0) and 2ae2c36 (joint), are
+given beside them.
 
 .. list-table::
    :header-rows: 1
 
    * - mode
      - step
-     - SNR (dB)
-     - sector failures
+     - budget 7: SNR (dB)
+     - budget 7: sector failures
+     - budget 10: SNR (dB)
+     - budget 10: sector failures
    * - reader 0
      - bracket, 64 sectors
+     - 8.242
+     -
      - 8.336
      -
    * - reader 0
      - grid, 400 sectors
+     - 8.225
+     - reference 13.25%
      - 8.325
      - reference 11.25%
    * - reader 0
      - grid, 400 sectors
+     - 8.250
+     - reference 7.75%
      - 8.350
      - reference 6.25%
    * - reader 0
      - 400 other sectors
+     - 8.240
+     - reference 11.0%, fixed point 28.0%
      - 8.331
      - reference 9.75%, fixed point 29.75%
    * - joint
      - bracket, 64 sectors
+     - 5.275
+     -
      - 5.375
      -
    * - joint
      - grid, 400 sectors
+     - 5.275
+     - reference 15.0%
      - 5.375
      - reference 12.75%
    * - joint
      - grid, 400 sectors
+     - 5.300
+     - reference 10.25%
      - 5.400
      - reference 7.75%
    * - joint
+     - grid, 400 sectors
+     - 5.325
+     - reference 6.25%
+     -
+     -
+   * - joint
      - 400 other sectors
+     - 5.302
+     - reference 9.0%, fixed point 23.25%
      - 5.389
      - reference 8.0%, fixed point 27.5%
 
 At its calibration point the reference fails fewer sectors than fixed point
 in both modes, so it meets the condition of the tests. Fixed point misses
-the target of 15% in both modes.
+the target of 15% in both modes, with either budget.
 
 Breakdown of the loss
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1047,8 +1075,10 @@ deviation over 400 resamples of the sectors, drawn with replacement and
 kept together over the grid points, and so is the spread of each shift from
 the reference, which pairs the sectors. The runs below used 200 sectors a
 mode (seeds F + 7i), which no figure uses, one process a mode, and took
-about 75 minutes. The offsets of variants 2 and 3 were swept at the first
-SNR, and the best of each ran at the others.
+about 75 minutes. They ran with the budget of 10 that ``FIRMWARE`` gave
+then, so each variant needs ``budget=10`` to repeat them now. The offsets
+of variants 2 and 3 were swept at the first SNR, and the best of each ran
+at the others.
 
 .. code-block:: text
 
@@ -1237,6 +1267,177 @@ than trading sectors with it. The 10% points of these sectors lie about
 0.03 dB (reader 0) and 0.01 dB (joint) above the points that the tests found
 on their own grid sectors, and the reader-0 reference flattens between
 8.36 and 8.40 dB, where the logistic curve fits it less well.
+
+Mending the loss
+^^^^^^^^^^^^^^^^
+
+The candidates ran in the model on the sectors of the breakdown, at 8.36 dB
+in reader-0 mode and 5.39 dB in joint mode, where the reference with a
+budget of 10 failed 18 of the 200 sectors in each mode. Each is given as a
+variant of ``accuracy_breakdown.py`` with the settings it changes. The
+first 16 or 48 sectors of each were run, and the baseline is fixed point
+on the same sectors. The last two columns count the sectors that failed
+with the candidate alone and with the baseline alone, over both modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - candidate
+     - variant settings
+     - change
+     - reader 0, failures (baseline)
+     - joint, failures (baseline)
+     - alone / baseline alone
+   * - budget of 7 in both models, fixed point
+     - ``budget=7``
+     - firmware (BUDGET)
+     - 1 of 48 (6)
+     - 1 of 48 (13)
+     - 0 / 17
+   * - the same, reference
+     - ``reference budget=7``
+     - firmware
+     - 0 of 48 (1)
+     - 0 of 48 (4)
+     -
+   * - a-priori weight doubled
+     - ``ashift=4`` (reader 0), ``ashift=5`` (joint)
+     - firmware (ASHIFT + 1)
+     - 15 of 16 (1)
+     - 16 of 16 (3)
+     - 27 / 0
+   * - a-priori weight halved
+     - ``ashift=2``, ``ashift=3``
+     - firmware (ASHIFT - 1)
+     - 4 of 16 (1)
+     - 6 of 16 (3)
+     - 6 / 0
+   * - extrinsic values times 6/8
+     - ``escale=6``
+     - decoder
+     - 5 of 48 (6)
+     - 15 of 48 (13)
+     - 5 / 4
+   * - extrinsic values times 10/8
+     - ``escale=10``
+     - decoder
+     - 3 of 16 (1)
+     - 3 of 16 (3)
+     - 2 / 0
+   * - OFFSET 3 in iterations 1 to 3 of an invocation, 2 from iteration 4
+     - ``offset=3 late=2 switch=4 hold=1``
+     - decoder
+     - 6 of 48 (6)
+     - 12 of 48 (13)
+     - 1 / 2
+   * - OFFSET 2, then 3 from iteration 5
+     - ``late=3 switch=5 hold=1``
+     - decoder
+     - 7 of 48 (6)
+     - 14 of 48 (13)
+     - 5 / 3
+   * - OFFSET 2 in passes 1 and 2, 1 from pass 3
+     - ``passes=2-2-1``
+     - parameter set
+     - 1 of 16 (1)
+     - 3 of 16 (3)
+     - 0 / 0
+
+The a-priori weight of fixed point is OSCALE 2^(ASHIFT - OSHIFT) times
+that of a consistent loop, 0.75 with the settings of the tests, against
+0.8 in the reference. Firmware can change it only in factors of two
+through ASHIFT, or together with the channel scale through OSCALE, and
+both steps lose. The extrinsic scale, Le = sat((ESCALE (P - Lc) + 4) >>> 3,
+31) with a 4-bit ESCALE, would be a change of the decoder's extrinsic
+write, and neither 6/8 nor 10/8 gained. An offset that changes within an
+invocation must rebuild R_old with the offset that formed R when it was
+written (``hold=1``). Rebuilding it with the current offset adds the
+difference of the two offsets to every message once, and with the same
+late offsets (``late=1 switch=6`` and ``offset=3 late=2 switch=4``) every
+one of the first 16 sectors failed in both modes. With the offset held, the
+late offsets gained nothing, so no change of the decoder is proposed.
+
+The budget gains in SNR, but little against the reference. With 6 passes
+and 40 iterations, a budget of 10 ends a hard sector after its fourth pass,
+and a budget of 7 lets it reach all six detector passes (5 x 7 + 5
+iterations). On the first 48 sweep sectors fixed point then failed 1 sector
+in each mode instead of 6 and 13, but the reference gained nearly as much
+in SNR. On the sectors of the tests its 10% point moved from 8.331 to
+8.240 dB (reader 0) and from 5.389 to 5.302 dB (joint), and fixed point
+failed 28.0% and 23.25% there, against 29.75% and 27.5% with a budget of
+10 (see Calibration). The spread of a rate near 25% over 400 sectors is
+about 2.2 points, so the gain against the reference is within the noise in
+reader-0 mode and about two spreads in joint mode. On the first 120 sweep
+sectors, run at three more SNRs with ``budget=7`` and placed as in the
+breakdown, the budget moved the 10% points as below, so the gap between
+the models stayed within its spread.
+
+.. code-block:: text
+
+    python dv/model/accuracy_breakdown.py --mode reader0 \
+        --snrs 8.27,8.30,8.33 --count 120 --first-seed 200000 --jobs 1 \
+        --out budget7.jsonl \
+        --variant "reference budget=7" --variant "fixed budget=7"
+    python dv/model/accuracy_report.py reader0.jsonl budget7.jsonl
+
+.. list-table:: 10% points on 120 sweep sectors (dB)
+   :header-rows: 1
+
+   * - mode
+     - reference, budget 10
+     - fixed point, budget 10
+     - reference, budget 7
+     - fixed point, budget 7
+     - gap, budget 10
+     - gap, budget 7
+   * - reader 0
+     - 8.343 +/- 0.016
+     - 8.414 +/- 0.017
+     - 8.243 +/- 0.021
+     - 8.312 +/- 0.017
+     - 0.071
+     - 0.069
+   * - joint (5.30, 5.33 and 5.36 dB)
+     - 5.379 +/- 0.013
+     - 5.449 +/- 0.016
+     - 5.292 +/- 0.019
+     - 5.354 +/- 0.018
+     - 0.070
+     - 0.062
+
+The reader-0 reference with a budget of 7 failed 7, 4 and 2 of the 120
+sectors at 8.27, 8.30 and 8.33 dB, so its 10% point is extrapolated below
+the grid. BUDGET is a field of the
+parameter set, so no RTL changes. ``FIRMWARE`` of ``mtmodel/accuracy.py``
+gives both models a budget of 7, because it lowers both 10% points by
+about 0.09 dB and loses nothing against the reference, and
+``reference_failures`` takes the caps and the budget of the registers.
+
+A budget of 7 also sends the slower sectors of the use-case-1 streams
+through a second pass. Over the 24 sectors of StreamLineRate (9.25 dB)
+the model averages 1.25 passes and 6.08 iterations with a budget of 7,
+against 1.000 and 5.79 with 10, and over those of JointStreamLineRate
+(6.25 dB) 1.417 passes and 6.83 iterations, against 1.125 and 7.0. Both
+are within the load of 2 passes and 8 iterations that the stream point is
+chosen for. The stream tests keep the stimulus's budget of 10 and were not
+run with 7.
+
+The decoder's quantization (Q, P, Lc and Le) was not changed, because the
+breakdown puts its share within the noise of these runs.
+
+Since nothing else reached the target, a check state kept from one
+invocation to the next was tried in both models alike (``keep=1``, with a
+budget of 10, on all 200 sectors). An invocation after the first then
+starts from the kept messages, with P = sat(Lc + the sum of the kept
+messages of the bit, 127) in fixed point and the same sum in the reference.
+The reference failed 18 sectors (18 before) in reader-0 mode and 20 (18) in
+joint mode, and fixed point 55 (58) and 46 (51), with 0 and 3 sectors
+failing with the kept state alone and 3 and 8 with the restart alone. The
+gain is within the noise and far from the target. The state would add
+160,000 bits to every slot (min1, min2, index and parity of 3,072 checks,
+and 421 circulants of signs), against 221,184 bits of its LLR array, and
+the decoder would need a pass that sums the messages into P, so it is not
+proposed.
 
 Noise estimate
 ^^^^^^^^^^^^^^

@@ -35,7 +35,7 @@ def parse_variant(text):
 
 def candidate(settings):
     """The model's decoder with the candidate settings of a variant, or None for decode itself."""
-    names = dict(late="late_offset", switch="switch", escale="escale", hold="hold_offset")
+    names = dict(late="late_offset", switch="switch", escale="escale", hold="hold_offset", keep="keep")
     chosen = {names[k]: v for k, v in settings.items() if k in names}
     return CandidateDecoder(**chosen) if chosen else None
 
@@ -48,7 +48,10 @@ def turbo_settings(settings, registers):
 
 def float_variant(kind, settings, channel, first, base, scale, code):
     loop = turbo_settings(settings, base.registers)
-    if kind == "reference":
+    keep = bool(settings.get("keep", 0))
+    if kind == "reference" and keep:
+        decoder = lambda x, budget, final, kept: float_decode(x, budget, code, messages=kept)  # noqa: E731
+    elif kind == "reference":
         decoder = lambda x, budget, final: float_decode(x, budget, code)  # noqa: E731
     elif kind == "min-sum":
         offset = settings["offset"]
@@ -58,7 +61,8 @@ def float_variant(kind, settings, channel, first, base, scale, code):
         decoder = QuantizedDecoder(lsb, settings["offset"], code, candidate(settings))
     else:
         raise ValueError(f"unknown variant {kind}")
-    results = float_turbo(channel, decoder, log_map=False, windows=True, llr_scale=scale, first=first, **loop)
+    results = float_turbo(channel, decoder, log_map=False, windows=True, llr_scale=scale, first=first, keep=keep,
+                          **loop)
     return [(not r.good, r.passes, r.iterations) for r in results]
 
 

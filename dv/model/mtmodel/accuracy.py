@@ -275,6 +275,8 @@ def fixed_sector(d, registers, code=None, decoder=None, pass_offsets=None):
     p = registers
     apriori = np.zeros(N, dtype=np.int64)
     used = 0
+    if getattr(decoder, "keep", False):
+        decoder.kept = None
     for pass_number in range(1, p.pass_limit + 1):
         offset = p.offset if pass_offsets is None else pass_offsets[min(pass_number, len(pass_offsets)) - 1]
         a = apriori * (1 << p.ashift)
@@ -300,11 +302,13 @@ class CandidateDecoder:
     that wrote it rather than the current one.
     """
 
-    def __init__(self, late_offset=None, switch=None, escale=8, hold_offset=False):
+    def __init__(self, late_offset=None, switch=None, escale=8, hold_offset=False, keep=False):
         self.late_offset = late_offset
         self.switch = switch
         self.escale = escale
         self.hold_offset = hold_offset
+        self.keep = keep
+        self.kept = None
 
     def offset_at(self, iteration, offset):
         if self.late_offset is None or iteration < self.switch:
@@ -317,6 +321,14 @@ class CandidateDecoder:
         posterior = lc.copy()
         states = [CheckState(len(code.column_order[r])) for r in range(len(code.column_order))]
         written_with = [offset] * len(states)
+
+        # a kept check state adds its messages to the posteriors, which start from Lc alone otherwise
+        if self.keep and self.kept is not None:
+            states, written_with = self.kept
+            for row, state in enumerate(states):
+                np.add.at(posterior, code.row_bits[row], state.messages(written_with[row]))
+            posterior = np.clip(posterior, -POST_MAX, POST_MAX)
+        self.kept = (states, written_with)
         converged = False
         counted = budget
 

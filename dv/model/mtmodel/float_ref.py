@@ -197,14 +197,24 @@ class FloatDecodeResult:
     posterior: np.ndarray
     hard: np.ndarray
     extrinsic: Optional[np.ndarray]
+    messages: Optional[list] = None
 
 
-def float_decode(lc, budget, code=None, offset=None):
-    """Layered sum-product, or layered offset min-sum with a real offset when one is given."""
+def float_decode(lc, budget, code=None, offset=None, messages=None):
+    """Layered sum-product, or layered offset min-sum with a real offset when one is given.
+
+    Check messages given from an earlier invocation are kept and added to the posteriors at the start.
+    """
     code = code or default_code()
     lc = np.asarray(lc, dtype=float)
     posterior = lc.copy()
-    messages = [np.zeros((len(code.column_order[r]), Z)) for r in range(len(code.column_order))]
+    if messages is None:
+        messages = [np.zeros((len(code.column_order[r]), Z)) for r in range(len(code.column_order))]
+    else:
+        messages = [m.copy() for m in messages]
+        for row in range(len(messages)):
+            np.add.at(posterior, code.row_bits[row], messages[row])
+        posterior = np.clip(posterior, -LLR_LIMIT * 4, LLR_LIMIT * 4)
     hard = (posterior < 0).astype(np.uint8)
     if code.unsatisfied(hard) == 0:
         return FloatDecodeResult(True, 0, posterior, hard, None)
@@ -224,7 +234,7 @@ def float_decode(lc, budget, code=None, offset=None):
             return FloatDecodeResult(True, iteration, posterior, hard, None)
 
     extrinsic = np.clip(posterior - lc, -LLR_LIMIT, LLR_LIMIT)
-    return FloatDecodeResult(False, budget, posterior, hard, extrinsic)
+    return FloatDecodeResult(False, budget, posterior, hard, extrinsic, messages)
 
 
 def _sum_product_magnitudes(q):
@@ -274,9 +284,13 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
 
 
 def float_turbo(channel, decoder, pass_cap=6, iter_cap=40, budget=10, log_map=True, windows=False, llr_scale=1.0,
-                first=None):
-    """The turbo loop of float_sectors on cached channel metrics, optionally with pass 1's LLRs given."""
+                first=None, keep=False):
+    """The turbo loop of float_sectors on cached channel metrics, optionally with pass 1's LLRs given.
+
+    With keep, decoder takes the check messages of the sector's last invocation as a fourth argument.
+    """
     count = channel.shape[0]
+    kept = [None] * count
     apriori = np.zeros((count, N))
     used = np.zeros(count, dtype=int)
     results = [None] * count
@@ -296,7 +310,11 @@ def float_turbo(channel, decoder, pass_cap=6, iter_cap=40, budget=10, log_map=Tr
             remaining = iter_cap - used[sector]
             this_budget = min(budget, remaining)
             final = pass_number == pass_cap or budget >= remaining
-            result = decoder(lc_all[row], this_budget, final)
+            if keep:
+                result = decoder(lc_all[row], this_budget, final, kept[sector])
+                kept[sector] = result.messages
+            else:
+                result = decoder(lc_all[row], this_budget, final)
             used[sector] += result.iterations
             if result.converged or final:
                 dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])

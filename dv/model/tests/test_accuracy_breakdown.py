@@ -149,3 +149,25 @@ def test_reference_runs_the_turbo_loop_of_the_registers(monkeypatch):
     settings = replace(settings, registers=replace(settings.registers, pass_cap=5, iter_cap=33, budget=7))
     accuracy.reference_failures(draw_sectors(MODE_READER0, 8.3, []), settings, 0.8)
     assert (seen["pass_cap"], seen["iter_cap"], seen["budget"]) == (5, 33, 7)
+
+
+def test_kept_messages_continue_the_float_decoder():
+    code = default_code()
+    rng = np.random.default_rng(72)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    sigma = 0.9
+    llr = 2.0 * ((1.0 - 2.0 * codeword) + rng.normal(0, sigma, N)) / sigma ** 2
+    first = float_decode(llr, 2, code)
+    assert not first.converged
+    again = float_decode(llr, 1, code, messages=first.messages)
+    assert np.allclose(again.posterior, float_decode(llr, 3, code).posterior, rtol=0, atol=1e-9)
+
+
+def test_kept_check_state_continues_the_fixed_point_decoder(channel_llrs):
+    decoder = CandidateDecoder(keep=True)
+    first = decoder(channel_llrs, 2, False, 2)
+    assert np.abs(first.posterior).max() < 127
+    again = decoder(channel_llrs, 1, False, 2)
+    straight = decode(channel_llrs, 3, False, 2)
+    assert np.array_equal(again.posterior, straight.posterior)
+    assert np.array_equal(again.extrinsic, straight.extrinsic)

@@ -228,6 +228,7 @@ def test_accuracy_setup():
         assert settings.registers.mode == settings.mode
         assert settings.registers.offset == FIRMWARE[settings.mode]["offset"]
         assert settings.registers.oscale == FIRMWARE[settings.mode]["oscale"]
+        assert settings.registers.budget == FIRMWARE[settings.mode]["budget"]
         for fit, fp in zip(settings.fits, settings.reference):
             # one noise variance a reader
             assert np.allclose(fp.variances, np.mean(fit.variances))
