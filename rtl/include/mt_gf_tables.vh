@@ -3,531 +3,88 @@
 // GF(2^8) with x^8 + x^4 + x^3 + x^2 + 1, alpha = 0x02
 // gf_exp(e) = alpha^e for e in 0..254, gf_exp(255) = 1
 // gf_log(x) = e with alpha^e = x for x != 0, gf_log(0) = 0
+// entry i of a table is in bits 8i+7 to 8i
+
+localparam [2047:0] GF_EXP_TABLE = {
+    64'h01_8E_47_AD_D8_6C_36_1B,
+    64'h83_CF_E9_FA_7D_B0_58_2C,
+    64'h16_0B_8B_CB_EB_FB_F3_F7,
+    64'hF5_F4_7A_3D_90_48_24_12,
+    64'h09_8A_45_AC_56_2B_9B_C3,
+    64'hEF_F9_F2_79_B2_59_A2_51,
+    64'hA6_53_A7_DD_E0_70_38_1C,
+    64'h0E_07_8D_C8_64_32_19_82,
+    64'h41_AE_57_A5_DC_6E_37_95,
+    64'hC4_62_31_96_4B_AB_DB_E3,
+    64'hFF_F1_F6_7B_B3_D7_E5_FC,
+    64'h7E_3F_91_C6_63_BF_D1_E6,
+    64'h73_B7_D5_E4_72_39_92_49,
+    64'hAA_55_A4_52_29_9A_4D_A8,
+    64'h54_2A_15_84_42_21_9E_4F,
+    64'hA9_DA_6D_B8_5C_2E_17_85,
+    64'hCC_66_33_97_C5_EC_76_3B,
+    64'h93_C7_ED_F8_7C_3E_1F_81,
+    64'hCE_67_BD_D0_68_34_1A_0D,
+    64'h88_44_22_11_86_43_AF_D9,
+    64'hE2_71_B6_5B_A3_DF_E1_FE,
+    64'h7F_B1_D6_6B_BB_D3_E7_FD,
+    64'hF0_78_3C_1E_0F_89_CA_65,
+    64'hBC_5E_2F_99_C2_61_BE_5F,
+    64'hA1_DE_6F_B9_D2_69_BA_5D,
+    64'hA0_50_28_14_0A_05_8C_46,
+    64'h23_9F_C1_EE_77_B5_D4_6A,
+    64'h35_94_4A_25_9C_4E_27_9D,
+    64'hC0_60_30_18_0C_06_03_8F,
+    64'hC9_EA_75_B4_5A_2D_98_4C,
+    64'h26_13_87_CD_E8_74_3A_1D,
+    64'h80_40_20_10_08_04_02_01
+};
+
+localparam [2047:0] GF_LOG_TABLE = {
+    64'hAF_58_50_A8_EA_F4_D6_74,
+    64'hE8_AD_E7_E6_E9_D5_AE_4F,
+    64'hD7_2C_75_7A_EB_16_F5_0B,
+    64'h51_A0_A9_9C_B0_5F_59_CB,
+    64'h5A_3E_CC_BB_B1_86_60_FB,
+    64'hAA_55_9D_29_52_3B_A1_6C,
+    64'hF6_6F_0C_7F_EC_49_17_C4,
+    64'h76_A4_7B_B7_D8_43_2D_1F,
+    64'hA2_41_6D_47_53_39_3C_84,
+    64'h9E_5D_2A_14_AB_D3_56_F2,
+    64'h61_BE_FC_DC_B2_97_87_90,
+    64'hCD_CF_BC_95_5B_D1_3F_37,
+    64'h2E_89_20_23_D9_92_44_11,
+    64'h7C_B4_B8_26_77_99_A5_E3,
+    64'h18_FE_C5_31_ED_DE_4A_67,
+    64'h0D_63_80_8C_F7_C0_70_07,
+    64'h57_A7_F3_73_AC_E5_D4_4E,
+    64'h2B_79_15_0A_9F_9B_5E_CA,
+    64'h3D_BA_85_FA_54_28_3A_6B,
+    64'h6E_7E_48_C3_A3_B6_42_1E,
+    64'h40_46_38_83_5C_13_D2_F1,
+    64'hBD_DB_96_8F_CE_94_D0_36,
+    64'h88_22_91_10_B3_25_98_E2,
+    64'hFD_30_DD_66_62_8B_BF_06,
+    64'hA6_72_E4_4D_78_09_9A_C9,
+    64'hB9_F9_27_6A_7D_C2_B5_1D,
+    64'h45_82_12_F0_DA_8E_93_35,
+    64'h21_0F_24_E1_2F_65_8A_05,
+    64'h71_4C_08_C8_F8_69_C1_1C,
+    64'h81_EF_8D_34_0E_E0_64_04,
+    64'h4B_C7_68_1B_EE_33_DF_03,
+    64'hC6_1A_32_02_19_01_00_00
+};
 
 function [7:0] gf_exp;
   input [7:0] e;
   begin
-    case (e)
-      8'd0: gf_exp = 8'h01;
-      8'd1: gf_exp = 8'h02;
-      8'd2: gf_exp = 8'h04;
-      8'd3: gf_exp = 8'h08;
-      8'd4: gf_exp = 8'h10;
-      8'd5: gf_exp = 8'h20;
-      8'd6: gf_exp = 8'h40;
-      8'd7: gf_exp = 8'h80;
-      8'd8: gf_exp = 8'h1D;
-      8'd9: gf_exp = 8'h3A;
-      8'd10: gf_exp = 8'h74;
-      8'd11: gf_exp = 8'hE8;
-      8'd12: gf_exp = 8'hCD;
-      8'd13: gf_exp = 8'h87;
-      8'd14: gf_exp = 8'h13;
-      8'd15: gf_exp = 8'h26;
-      8'd16: gf_exp = 8'h4C;
-      8'd17: gf_exp = 8'h98;
-      8'd18: gf_exp = 8'h2D;
-      8'd19: gf_exp = 8'h5A;
-      8'd20: gf_exp = 8'hB4;
-      8'd21: gf_exp = 8'h75;
-      8'd22: gf_exp = 8'hEA;
-      8'd23: gf_exp = 8'hC9;
-      8'd24: gf_exp = 8'h8F;
-      8'd25: gf_exp = 8'h03;
-      8'd26: gf_exp = 8'h06;
-      8'd27: gf_exp = 8'h0C;
-      8'd28: gf_exp = 8'h18;
-      8'd29: gf_exp = 8'h30;
-      8'd30: gf_exp = 8'h60;
-      8'd31: gf_exp = 8'hC0;
-      8'd32: gf_exp = 8'h9D;
-      8'd33: gf_exp = 8'h27;
-      8'd34: gf_exp = 8'h4E;
-      8'd35: gf_exp = 8'h9C;
-      8'd36: gf_exp = 8'h25;
-      8'd37: gf_exp = 8'h4A;
-      8'd38: gf_exp = 8'h94;
-      8'd39: gf_exp = 8'h35;
-      8'd40: gf_exp = 8'h6A;
-      8'd41: gf_exp = 8'hD4;
-      8'd42: gf_exp = 8'hB5;
-      8'd43: gf_exp = 8'h77;
-      8'd44: gf_exp = 8'hEE;
-      8'd45: gf_exp = 8'hC1;
-      8'd46: gf_exp = 8'h9F;
-      8'd47: gf_exp = 8'h23;
-      8'd48: gf_exp = 8'h46;
-      8'd49: gf_exp = 8'h8C;
-      8'd50: gf_exp = 8'h05;
-      8'd51: gf_exp = 8'h0A;
-      8'd52: gf_exp = 8'h14;
-      8'd53: gf_exp = 8'h28;
-      8'd54: gf_exp = 8'h50;
-      8'd55: gf_exp = 8'hA0;
-      8'd56: gf_exp = 8'h5D;
-      8'd57: gf_exp = 8'hBA;
-      8'd58: gf_exp = 8'h69;
-      8'd59: gf_exp = 8'hD2;
-      8'd60: gf_exp = 8'hB9;
-      8'd61: gf_exp = 8'h6F;
-      8'd62: gf_exp = 8'hDE;
-      8'd63: gf_exp = 8'hA1;
-      8'd64: gf_exp = 8'h5F;
-      8'd65: gf_exp = 8'hBE;
-      8'd66: gf_exp = 8'h61;
-      8'd67: gf_exp = 8'hC2;
-      8'd68: gf_exp = 8'h99;
-      8'd69: gf_exp = 8'h2F;
-      8'd70: gf_exp = 8'h5E;
-      8'd71: gf_exp = 8'hBC;
-      8'd72: gf_exp = 8'h65;
-      8'd73: gf_exp = 8'hCA;
-      8'd74: gf_exp = 8'h89;
-      8'd75: gf_exp = 8'h0F;
-      8'd76: gf_exp = 8'h1E;
-      8'd77: gf_exp = 8'h3C;
-      8'd78: gf_exp = 8'h78;
-      8'd79: gf_exp = 8'hF0;
-      8'd80: gf_exp = 8'hFD;
-      8'd81: gf_exp = 8'hE7;
-      8'd82: gf_exp = 8'hD3;
-      8'd83: gf_exp = 8'hBB;
-      8'd84: gf_exp = 8'h6B;
-      8'd85: gf_exp = 8'hD6;
-      8'd86: gf_exp = 8'hB1;
-      8'd87: gf_exp = 8'h7F;
-      8'd88: gf_exp = 8'hFE;
-      8'd89: gf_exp = 8'hE1;
-      8'd90: gf_exp = 8'hDF;
-      8'd91: gf_exp = 8'hA3;
-      8'd92: gf_exp = 8'h5B;
-      8'd93: gf_exp = 8'hB6;
-      8'd94: gf_exp = 8'h71;
-      8'd95: gf_exp = 8'hE2;
-      8'd96: gf_exp = 8'hD9;
-      8'd97: gf_exp = 8'hAF;
-      8'd98: gf_exp = 8'h43;
-      8'd99: gf_exp = 8'h86;
-      8'd100: gf_exp = 8'h11;
-      8'd101: gf_exp = 8'h22;
-      8'd102: gf_exp = 8'h44;
-      8'd103: gf_exp = 8'h88;
-      8'd104: gf_exp = 8'h0D;
-      8'd105: gf_exp = 8'h1A;
-      8'd106: gf_exp = 8'h34;
-      8'd107: gf_exp = 8'h68;
-      8'd108: gf_exp = 8'hD0;
-      8'd109: gf_exp = 8'hBD;
-      8'd110: gf_exp = 8'h67;
-      8'd111: gf_exp = 8'hCE;
-      8'd112: gf_exp = 8'h81;
-      8'd113: gf_exp = 8'h1F;
-      8'd114: gf_exp = 8'h3E;
-      8'd115: gf_exp = 8'h7C;
-      8'd116: gf_exp = 8'hF8;
-      8'd117: gf_exp = 8'hED;
-      8'd118: gf_exp = 8'hC7;
-      8'd119: gf_exp = 8'h93;
-      8'd120: gf_exp = 8'h3B;
-      8'd121: gf_exp = 8'h76;
-      8'd122: gf_exp = 8'hEC;
-      8'd123: gf_exp = 8'hC5;
-      8'd124: gf_exp = 8'h97;
-      8'd125: gf_exp = 8'h33;
-      8'd126: gf_exp = 8'h66;
-      8'd127: gf_exp = 8'hCC;
-      8'd128: gf_exp = 8'h85;
-      8'd129: gf_exp = 8'h17;
-      8'd130: gf_exp = 8'h2E;
-      8'd131: gf_exp = 8'h5C;
-      8'd132: gf_exp = 8'hB8;
-      8'd133: gf_exp = 8'h6D;
-      8'd134: gf_exp = 8'hDA;
-      8'd135: gf_exp = 8'hA9;
-      8'd136: gf_exp = 8'h4F;
-      8'd137: gf_exp = 8'h9E;
-      8'd138: gf_exp = 8'h21;
-      8'd139: gf_exp = 8'h42;
-      8'd140: gf_exp = 8'h84;
-      8'd141: gf_exp = 8'h15;
-      8'd142: gf_exp = 8'h2A;
-      8'd143: gf_exp = 8'h54;
-      8'd144: gf_exp = 8'hA8;
-      8'd145: gf_exp = 8'h4D;
-      8'd146: gf_exp = 8'h9A;
-      8'd147: gf_exp = 8'h29;
-      8'd148: gf_exp = 8'h52;
-      8'd149: gf_exp = 8'hA4;
-      8'd150: gf_exp = 8'h55;
-      8'd151: gf_exp = 8'hAA;
-      8'd152: gf_exp = 8'h49;
-      8'd153: gf_exp = 8'h92;
-      8'd154: gf_exp = 8'h39;
-      8'd155: gf_exp = 8'h72;
-      8'd156: gf_exp = 8'hE4;
-      8'd157: gf_exp = 8'hD5;
-      8'd158: gf_exp = 8'hB7;
-      8'd159: gf_exp = 8'h73;
-      8'd160: gf_exp = 8'hE6;
-      8'd161: gf_exp = 8'hD1;
-      8'd162: gf_exp = 8'hBF;
-      8'd163: gf_exp = 8'h63;
-      8'd164: gf_exp = 8'hC6;
-      8'd165: gf_exp = 8'h91;
-      8'd166: gf_exp = 8'h3F;
-      8'd167: gf_exp = 8'h7E;
-      8'd168: gf_exp = 8'hFC;
-      8'd169: gf_exp = 8'hE5;
-      8'd170: gf_exp = 8'hD7;
-      8'd171: gf_exp = 8'hB3;
-      8'd172: gf_exp = 8'h7B;
-      8'd173: gf_exp = 8'hF6;
-      8'd174: gf_exp = 8'hF1;
-      8'd175: gf_exp = 8'hFF;
-      8'd176: gf_exp = 8'hE3;
-      8'd177: gf_exp = 8'hDB;
-      8'd178: gf_exp = 8'hAB;
-      8'd179: gf_exp = 8'h4B;
-      8'd180: gf_exp = 8'h96;
-      8'd181: gf_exp = 8'h31;
-      8'd182: gf_exp = 8'h62;
-      8'd183: gf_exp = 8'hC4;
-      8'd184: gf_exp = 8'h95;
-      8'd185: gf_exp = 8'h37;
-      8'd186: gf_exp = 8'h6E;
-      8'd187: gf_exp = 8'hDC;
-      8'd188: gf_exp = 8'hA5;
-      8'd189: gf_exp = 8'h57;
-      8'd190: gf_exp = 8'hAE;
-      8'd191: gf_exp = 8'h41;
-      8'd192: gf_exp = 8'h82;
-      8'd193: gf_exp = 8'h19;
-      8'd194: gf_exp = 8'h32;
-      8'd195: gf_exp = 8'h64;
-      8'd196: gf_exp = 8'hC8;
-      8'd197: gf_exp = 8'h8D;
-      8'd198: gf_exp = 8'h07;
-      8'd199: gf_exp = 8'h0E;
-      8'd200: gf_exp = 8'h1C;
-      8'd201: gf_exp = 8'h38;
-      8'd202: gf_exp = 8'h70;
-      8'd203: gf_exp = 8'hE0;
-      8'd204: gf_exp = 8'hDD;
-      8'd205: gf_exp = 8'hA7;
-      8'd206: gf_exp = 8'h53;
-      8'd207: gf_exp = 8'hA6;
-      8'd208: gf_exp = 8'h51;
-      8'd209: gf_exp = 8'hA2;
-      8'd210: gf_exp = 8'h59;
-      8'd211: gf_exp = 8'hB2;
-      8'd212: gf_exp = 8'h79;
-      8'd213: gf_exp = 8'hF2;
-      8'd214: gf_exp = 8'hF9;
-      8'd215: gf_exp = 8'hEF;
-      8'd216: gf_exp = 8'hC3;
-      8'd217: gf_exp = 8'h9B;
-      8'd218: gf_exp = 8'h2B;
-      8'd219: gf_exp = 8'h56;
-      8'd220: gf_exp = 8'hAC;
-      8'd221: gf_exp = 8'h45;
-      8'd222: gf_exp = 8'h8A;
-      8'd223: gf_exp = 8'h09;
-      8'd224: gf_exp = 8'h12;
-      8'd225: gf_exp = 8'h24;
-      8'd226: gf_exp = 8'h48;
-      8'd227: gf_exp = 8'h90;
-      8'd228: gf_exp = 8'h3D;
-      8'd229: gf_exp = 8'h7A;
-      8'd230: gf_exp = 8'hF4;
-      8'd231: gf_exp = 8'hF5;
-      8'd232: gf_exp = 8'hF7;
-      8'd233: gf_exp = 8'hF3;
-      8'd234: gf_exp = 8'hFB;
-      8'd235: gf_exp = 8'hEB;
-      8'd236: gf_exp = 8'hCB;
-      8'd237: gf_exp = 8'h8B;
-      8'd238: gf_exp = 8'h0B;
-      8'd239: gf_exp = 8'h16;
-      8'd240: gf_exp = 8'h2C;
-      8'd241: gf_exp = 8'h58;
-      8'd242: gf_exp = 8'hB0;
-      8'd243: gf_exp = 8'h7D;
-      8'd244: gf_exp = 8'hFA;
-      8'd245: gf_exp = 8'hE9;
-      8'd246: gf_exp = 8'hCF;
-      8'd247: gf_exp = 8'h83;
-      8'd248: gf_exp = 8'h1B;
-      8'd249: gf_exp = 8'h36;
-      8'd250: gf_exp = 8'h6C;
-      8'd251: gf_exp = 8'hD8;
-      8'd252: gf_exp = 8'hAD;
-      8'd253: gf_exp = 8'h47;
-      8'd254: gf_exp = 8'h8E;
-      default: gf_exp = 8'h01;
-    endcase
+    gf_exp = GF_EXP_TABLE[{e, 3'b000}+:8];
   end
 endfunction
 
 function [7:0] gf_log;
   input [7:0] x;
   begin
-    case (x)
-      8'h01: gf_log = 8'd0;
-      8'h02: gf_log = 8'd1;
-      8'h03: gf_log = 8'd25;
-      8'h04: gf_log = 8'd2;
-      8'h05: gf_log = 8'd50;
-      8'h06: gf_log = 8'd26;
-      8'h07: gf_log = 8'd198;
-      8'h08: gf_log = 8'd3;
-      8'h09: gf_log = 8'd223;
-      8'h0A: gf_log = 8'd51;
-      8'h0B: gf_log = 8'd238;
-      8'h0C: gf_log = 8'd27;
-      8'h0D: gf_log = 8'd104;
-      8'h0E: gf_log = 8'd199;
-      8'h0F: gf_log = 8'd75;
-      8'h10: gf_log = 8'd4;
-      8'h11: gf_log = 8'd100;
-      8'h12: gf_log = 8'd224;
-      8'h13: gf_log = 8'd14;
-      8'h14: gf_log = 8'd52;
-      8'h15: gf_log = 8'd141;
-      8'h16: gf_log = 8'd239;
-      8'h17: gf_log = 8'd129;
-      8'h18: gf_log = 8'd28;
-      8'h19: gf_log = 8'd193;
-      8'h1A: gf_log = 8'd105;
-      8'h1B: gf_log = 8'd248;
-      8'h1C: gf_log = 8'd200;
-      8'h1D: gf_log = 8'd8;
-      8'h1E: gf_log = 8'd76;
-      8'h1F: gf_log = 8'd113;
-      8'h20: gf_log = 8'd5;
-      8'h21: gf_log = 8'd138;
-      8'h22: gf_log = 8'd101;
-      8'h23: gf_log = 8'd47;
-      8'h24: gf_log = 8'd225;
-      8'h25: gf_log = 8'd36;
-      8'h26: gf_log = 8'd15;
-      8'h27: gf_log = 8'd33;
-      8'h28: gf_log = 8'd53;
-      8'h29: gf_log = 8'd147;
-      8'h2A: gf_log = 8'd142;
-      8'h2B: gf_log = 8'd218;
-      8'h2C: gf_log = 8'd240;
-      8'h2D: gf_log = 8'd18;
-      8'h2E: gf_log = 8'd130;
-      8'h2F: gf_log = 8'd69;
-      8'h30: gf_log = 8'd29;
-      8'h31: gf_log = 8'd181;
-      8'h32: gf_log = 8'd194;
-      8'h33: gf_log = 8'd125;
-      8'h34: gf_log = 8'd106;
-      8'h35: gf_log = 8'd39;
-      8'h36: gf_log = 8'd249;
-      8'h37: gf_log = 8'd185;
-      8'h38: gf_log = 8'd201;
-      8'h39: gf_log = 8'd154;
-      8'h3A: gf_log = 8'd9;
-      8'h3B: gf_log = 8'd120;
-      8'h3C: gf_log = 8'd77;
-      8'h3D: gf_log = 8'd228;
-      8'h3E: gf_log = 8'd114;
-      8'h3F: gf_log = 8'd166;
-      8'h40: gf_log = 8'd6;
-      8'h41: gf_log = 8'd191;
-      8'h42: gf_log = 8'd139;
-      8'h43: gf_log = 8'd98;
-      8'h44: gf_log = 8'd102;
-      8'h45: gf_log = 8'd221;
-      8'h46: gf_log = 8'd48;
-      8'h47: gf_log = 8'd253;
-      8'h48: gf_log = 8'd226;
-      8'h49: gf_log = 8'd152;
-      8'h4A: gf_log = 8'd37;
-      8'h4B: gf_log = 8'd179;
-      8'h4C: gf_log = 8'd16;
-      8'h4D: gf_log = 8'd145;
-      8'h4E: gf_log = 8'd34;
-      8'h4F: gf_log = 8'd136;
-      8'h50: gf_log = 8'd54;
-      8'h51: gf_log = 8'd208;
-      8'h52: gf_log = 8'd148;
-      8'h53: gf_log = 8'd206;
-      8'h54: gf_log = 8'd143;
-      8'h55: gf_log = 8'd150;
-      8'h56: gf_log = 8'd219;
-      8'h57: gf_log = 8'd189;
-      8'h58: gf_log = 8'd241;
-      8'h59: gf_log = 8'd210;
-      8'h5A: gf_log = 8'd19;
-      8'h5B: gf_log = 8'd92;
-      8'h5C: gf_log = 8'd131;
-      8'h5D: gf_log = 8'd56;
-      8'h5E: gf_log = 8'd70;
-      8'h5F: gf_log = 8'd64;
-      8'h60: gf_log = 8'd30;
-      8'h61: gf_log = 8'd66;
-      8'h62: gf_log = 8'd182;
-      8'h63: gf_log = 8'd163;
-      8'h64: gf_log = 8'd195;
-      8'h65: gf_log = 8'd72;
-      8'h66: gf_log = 8'd126;
-      8'h67: gf_log = 8'd110;
-      8'h68: gf_log = 8'd107;
-      8'h69: gf_log = 8'd58;
-      8'h6A: gf_log = 8'd40;
-      8'h6B: gf_log = 8'd84;
-      8'h6C: gf_log = 8'd250;
-      8'h6D: gf_log = 8'd133;
-      8'h6E: gf_log = 8'd186;
-      8'h6F: gf_log = 8'd61;
-      8'h70: gf_log = 8'd202;
-      8'h71: gf_log = 8'd94;
-      8'h72: gf_log = 8'd155;
-      8'h73: gf_log = 8'd159;
-      8'h74: gf_log = 8'd10;
-      8'h75: gf_log = 8'd21;
-      8'h76: gf_log = 8'd121;
-      8'h77: gf_log = 8'd43;
-      8'h78: gf_log = 8'd78;
-      8'h79: gf_log = 8'd212;
-      8'h7A: gf_log = 8'd229;
-      8'h7B: gf_log = 8'd172;
-      8'h7C: gf_log = 8'd115;
-      8'h7D: gf_log = 8'd243;
-      8'h7E: gf_log = 8'd167;
-      8'h7F: gf_log = 8'd87;
-      8'h80: gf_log = 8'd7;
-      8'h81: gf_log = 8'd112;
-      8'h82: gf_log = 8'd192;
-      8'h83: gf_log = 8'd247;
-      8'h84: gf_log = 8'd140;
-      8'h85: gf_log = 8'd128;
-      8'h86: gf_log = 8'd99;
-      8'h87: gf_log = 8'd13;
-      8'h88: gf_log = 8'd103;
-      8'h89: gf_log = 8'd74;
-      8'h8A: gf_log = 8'd222;
-      8'h8B: gf_log = 8'd237;
-      8'h8C: gf_log = 8'd49;
-      8'h8D: gf_log = 8'd197;
-      8'h8E: gf_log = 8'd254;
-      8'h8F: gf_log = 8'd24;
-      8'h90: gf_log = 8'd227;
-      8'h91: gf_log = 8'd165;
-      8'h92: gf_log = 8'd153;
-      8'h93: gf_log = 8'd119;
-      8'h94: gf_log = 8'd38;
-      8'h95: gf_log = 8'd184;
-      8'h96: gf_log = 8'd180;
-      8'h97: gf_log = 8'd124;
-      8'h98: gf_log = 8'd17;
-      8'h99: gf_log = 8'd68;
-      8'h9A: gf_log = 8'd146;
-      8'h9B: gf_log = 8'd217;
-      8'h9C: gf_log = 8'd35;
-      8'h9D: gf_log = 8'd32;
-      8'h9E: gf_log = 8'd137;
-      8'h9F: gf_log = 8'd46;
-      8'hA0: gf_log = 8'd55;
-      8'hA1: gf_log = 8'd63;
-      8'hA2: gf_log = 8'd209;
-      8'hA3: gf_log = 8'd91;
-      8'hA4: gf_log = 8'd149;
-      8'hA5: gf_log = 8'd188;
-      8'hA6: gf_log = 8'd207;
-      8'hA7: gf_log = 8'd205;
-      8'hA8: gf_log = 8'd144;
-      8'hA9: gf_log = 8'd135;
-      8'hAA: gf_log = 8'd151;
-      8'hAB: gf_log = 8'd178;
-      8'hAC: gf_log = 8'd220;
-      8'hAD: gf_log = 8'd252;
-      8'hAE: gf_log = 8'd190;
-      8'hAF: gf_log = 8'd97;
-      8'hB0: gf_log = 8'd242;
-      8'hB1: gf_log = 8'd86;
-      8'hB2: gf_log = 8'd211;
-      8'hB3: gf_log = 8'd171;
-      8'hB4: gf_log = 8'd20;
-      8'hB5: gf_log = 8'd42;
-      8'hB6: gf_log = 8'd93;
-      8'hB7: gf_log = 8'd158;
-      8'hB8: gf_log = 8'd132;
-      8'hB9: gf_log = 8'd60;
-      8'hBA: gf_log = 8'd57;
-      8'hBB: gf_log = 8'd83;
-      8'hBC: gf_log = 8'd71;
-      8'hBD: gf_log = 8'd109;
-      8'hBE: gf_log = 8'd65;
-      8'hBF: gf_log = 8'd162;
-      8'hC0: gf_log = 8'd31;
-      8'hC1: gf_log = 8'd45;
-      8'hC2: gf_log = 8'd67;
-      8'hC3: gf_log = 8'd216;
-      8'hC4: gf_log = 8'd183;
-      8'hC5: gf_log = 8'd123;
-      8'hC6: gf_log = 8'd164;
-      8'hC7: gf_log = 8'd118;
-      8'hC8: gf_log = 8'd196;
-      8'hC9: gf_log = 8'd23;
-      8'hCA: gf_log = 8'd73;
-      8'hCB: gf_log = 8'd236;
-      8'hCC: gf_log = 8'd127;
-      8'hCD: gf_log = 8'd12;
-      8'hCE: gf_log = 8'd111;
-      8'hCF: gf_log = 8'd246;
-      8'hD0: gf_log = 8'd108;
-      8'hD1: gf_log = 8'd161;
-      8'hD2: gf_log = 8'd59;
-      8'hD3: gf_log = 8'd82;
-      8'hD4: gf_log = 8'd41;
-      8'hD5: gf_log = 8'd157;
-      8'hD6: gf_log = 8'd85;
-      8'hD7: gf_log = 8'd170;
-      8'hD8: gf_log = 8'd251;
-      8'hD9: gf_log = 8'd96;
-      8'hDA: gf_log = 8'd134;
-      8'hDB: gf_log = 8'd177;
-      8'hDC: gf_log = 8'd187;
-      8'hDD: gf_log = 8'd204;
-      8'hDE: gf_log = 8'd62;
-      8'hDF: gf_log = 8'd90;
-      8'hE0: gf_log = 8'd203;
-      8'hE1: gf_log = 8'd89;
-      8'hE2: gf_log = 8'd95;
-      8'hE3: gf_log = 8'd176;
-      8'hE4: gf_log = 8'd156;
-      8'hE5: gf_log = 8'd169;
-      8'hE6: gf_log = 8'd160;
-      8'hE7: gf_log = 8'd81;
-      8'hE8: gf_log = 8'd11;
-      8'hE9: gf_log = 8'd245;
-      8'hEA: gf_log = 8'd22;
-      8'hEB: gf_log = 8'd235;
-      8'hEC: gf_log = 8'd122;
-      8'hED: gf_log = 8'd117;
-      8'hEE: gf_log = 8'd44;
-      8'hEF: gf_log = 8'd215;
-      8'hF0: gf_log = 8'd79;
-      8'hF1: gf_log = 8'd174;
-      8'hF2: gf_log = 8'd213;
-      8'hF3: gf_log = 8'd233;
-      8'hF4: gf_log = 8'd230;
-      8'hF5: gf_log = 8'd231;
-      8'hF6: gf_log = 8'd173;
-      8'hF7: gf_log = 8'd232;
-      8'hF8: gf_log = 8'd116;
-      8'hF9: gf_log = 8'd214;
-      8'hFA: gf_log = 8'd244;
-      8'hFB: gf_log = 8'd234;
-      8'hFC: gf_log = 8'd168;
-      8'hFD: gf_log = 8'd80;
-      8'hFE: gf_log = 8'd88;
-      8'hFF: gf_log = 8'd175;
-      default: gf_log = 8'd0;
-    endcase
+    gf_log = GF_LOG_TABLE[{x, 3'b000}+:8];
   end
 endfunction
