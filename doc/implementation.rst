@@ -854,14 +854,14 @@ default die.
      - headroom by
      - commit
    * - mt_enc
-     - 45,940
+     - 45,915
      - 6,347
      - 20
-     - +22.6
-     - -0.4 / -
+     - +33.1
+     - +100.5 / 0
      - 949
      - spare
-     - 7d59a65
+     - d47cb8b
    * - mt_oec
      - 28,193
      - 4,465
@@ -870,7 +870,7 @@ default die.
      - -782.8 / -687,444.0
      - 989
      - spare
-     - eb5c1cb
+     - d47cb8b
    * - mt_out
      - 8,712
      - 2,379
@@ -897,7 +897,8 @@ default die.
      - -836.0 / -919,154.2
      - at least 208 (tight run +40.2 with 3,347,501 cells)
      - tight run
-     - 2319bee
+     - 2319bee, whose RTL differs from this tree's only in the form of
+       the field tables, case statements there and packed constants here
 
 The ideal-clock misses of mt_oec are wide nets that layout buffers: the
 decode of the write word into the 264 written flags of each context
@@ -922,14 +923,14 @@ period.
      - equivalence
      - commit
    * - mt_enc
-     - 45,940
+     - 45,915
      - 20
      - default
-     - +328.3 / +959.1
-     - +46.7 / +3.9
+     - +359.2 / +947.3
+     - +54.0 / +5.8
      - 0, 0
      - proved
-     - 7d59a65
+     - ca1f36a
    * - mt_oec
      - 28,193
      - 48
@@ -938,7 +939,7 @@ period.
      - +59.7 / +21.2
      - 0, 0
      - proved, macros at their pins
-     - eb5c1cb
+     - d47cb8b
    * - mt_out
      - 8,712
      - 0
@@ -959,8 +960,11 @@ period.
      - eb5c1cb
 
 mt_enc's first layout failed with 1,436 M4 faults at the pin edges of its
-register-file macros, which the pin-track script cleared. Its fast-corner
-hold slack, +3.9 ps, is thin.
+register-file macros, which the pin-track script cleared. At d47cb8b its
+fast-corner hold slack came out at -2.7 ps, and a hold margin of 10 ps in
+``syn/blocks/mt_enc.mk`` gave +5.8 ps in the layout above. mt_out and mt_reg
+do not read the field tables, so their layouts at eb5c1cb hold for this
+tree's RTL.
 
 Gate-level simulation
 ---------------------
