@@ -2305,14 +2305,16 @@ matches no point, or that holds a point that was hit, fails the run.
    * - ``rtl.info``
      - the points of the RTL in lcov form
 
-The constant functions of the RAM wrappers, of the syndrome check and of
-the encoder are excluded, because they run at elaboration only. So are the
+The constant functions of the RAM wrappers, of the syndrome check, of the
+rebuild engine's CRC and of the encoder are excluded, because they run at elaboration only. So are the
 default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
 The figures below come from ``make coverage`` on the results of ``.ci/run``
-on a fresh clone of 2612191, with every test passing, and the exclusions of
-this tree.
+on a fresh clone of d47cb8b, with every test passing, and the exclusions of
+this tree. The field tables of the outer code are packed constants read by
+index, so they hold no line or branch of their own, and the model tests
+check every entry.
 
 .. list-table::
    :header-rows: 1
@@ -2321,8 +2323,8 @@ this tree.
      - lines
      - branches
    * - common
-     - 100.0% (62/62)
-     - 97.6% (40/41)
+     - 100.0% (68/68)
+     - 93.2% (55/59)
    * - dec
      - 99.3% (609/613)
      - 99.1% (211/213)
@@ -2330,17 +2332,20 @@ this tree.
      - 96.8% (452/467)
      - 96.9% (185/191)
    * - enc
-     - 100.0% (222/222)
-     - 100.0% (96/96)
+     - 100.0% (387/387)
+     - 100.0% (177/177)
+   * - oec
+     - 100.0% (287/287)
+     - 100.0% (138/138)
    * - out
-     - 100.0% (231/231)
-     - 98.9% (91/92)
+     - 100.0% (325/325)
+     - 99.2% (125/126)
    * - rec
      - 100.0% (38/38)
      - 95.5% (21/22)
    * - reg
-     - 99.7% (377/378)
-     - 99.5% (182/183)
+     - 99.8% (508/509)
+     - 99.6% (228/229)
    * - sbuf
      - 100.0% (139/139)
      - 100.0% (86/86)
@@ -2348,14 +2353,14 @@ this tree.
      - 98.3% (396/403)
      - 96.0% (166/173)
    * - total
-     - 98.9% (2526/2553)
-     - 98.3% (1078/1097)
+     - 99.2% (3209/3236)
+     - 98.4% (1392/1414)
 
 The branch of ``mt_ram_sp``'s flop array that reads the last word for an
 address past a depth that is not a power of two was hit only by the flop
 builds of the sample buffer and encoder testbenches, which no longer run in
 CI.
 
-Every one of the 67 bins of the plan's 18 cover points was hit. Two cover
+Every one of the 129 bins of the plan's 29 cover points was hit. Two cover
 statements of the checkers were not reached: a full pending queue in the
 recovery unit and back-to-back start beats in the sample buffer.
