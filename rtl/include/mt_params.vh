@@ -115,7 +115,8 @@ localparam SEV_TAG_LSB = 4;
 localparam SEV_LEN_OK_LSB = 12;
 localparam SEV_KILLED_LSB = 13;
 localparam SEV_PSET_LSB = 14;
-localparam SEV_W = 14 + PSET_W;
+localparam SEV_VERSION_LSB = 14 + PSET_W;
+localparam SEV_W = 22 + PSET_W;
 
 // tag lookup, sched to reg
 localparam LKP_TAG_LSB = 0;
@@ -187,10 +188,18 @@ localparam CPL_UNSAT_LSB = 31;
 localparam CPL_IN_ORDER_LSB = 43;
 localparam CPL_HELD_LSB = 44;
 localparam CPL_DATA_LSB = 45;
-localparam CPL_W = 46;
+localparam CPL_VERSION_LSB = 46;
+localparam CPL_NORMAL_LSB = 54;
+localparam CPL_MODE_LSB = 55;
+localparam CPL_W = 57;
 
 // released, out to sched
-localparam REL_W = SLOT_W;
+localparam REL_SLOT_LSB = 0;
+localparam REL_TRAIN_LSB = 3;
+localparam REL_READERS_LSB = 4;
+localparam REL_MU_LSB = 6;
+localparam REL_EPOCH_LSB = 9;
+localparam REL_W = 25;
 
 // completion record, out to reg
 localparam REC_TAG_LSB = 0;
@@ -200,7 +209,9 @@ localparam REC_ITERS_LSB = 14;
 localparam REC_UNSAT_LSB = 20;
 localparam REC_HELD_LSB = 32;
 localparam REC_SLOT_LSB = 33;
-localparam REC_W = 36;
+localparam REC_TRAINED_LSB = 36;
+localparam REC_VERSION_LSB = 37;
+localparam REC_W = 45;
 
 // queued abort, reg to out
 localparam QAB_W = TAG_W;
@@ -312,5 +323,57 @@ localparam EGR_W = 9;
 localparam ENC_TUSER_PARITY = 0;
 localparam ENC_TUSER_LAST_PARITY = 1;
 localparam ENC_TUSER_W = 2;
+
+// noise-predictor adaptation
+localparam LMS_FRAC = 8;
+localparam LMS_MU_W = 3;
+localparam LMS_MU_RESET = 1;
+localparam LMS_PLACES = 3;
+localparam LMS_PLACES_W = 2;
+localparam LMS_VERSION_W = 16;
+localparam LMS_SHADOW_VERSION_W = 8;
+localparam LMS_EPOCH_W = 16;
+localparam LMS_LANES = 16;
+
+// adaptation setting, reg to out
+localparam LCF_EN_LSB = 0;
+localparam LCF_MU_LSB = 2;
+localparam LCF_EPOCH_LSB = 5;
+localparam LCF_W = 21;
+
+// training go, sched to lms
+localparam LGO_SLOT_LSB = 0;
+localparam LGO_READERS_LSB = 3;
+localparam LGO_MU_LSB = 5;
+localparam LGO_EPOCH_LSB = 8;
+localparam LGO_TAPS0_LSB = 24;
+localparam LGO_TAPS1_LSB = 54;
+localparam LGO_W = 84;
+
+// training done, lms to sched
+localparam LDN_W = SLOT_W;
+
+// sample read for training, lms to sbuf
+localparam LSR_SLOT_LSB = 0;
+localparam LSR_BLOCK_LSB = 3;
+localparam LSR_GROUP_LSB = 11;
+localparam LSR_W = 14;
+
+// published predictors, lms to reg
+localparam LPB_READERS_LSB = 0;
+localparam LPB_EPOCH_LSB = 2;
+localparam LPB_NP0_LSB = 18;
+localparam LPB_NP1_LSB = 98;
+localparam LPB_W = 178;
+
+// landing answer or control event, reg to lms
+localparam LAN_KIND_ANSWER = 1'b0;
+localparam LAN_KIND_CONTROL = 1'b1;
+localparam LAN_KIND_LSB = 0;
+localparam LAN_LANDED_LSB = 1;
+localparam LAN_SEED_LSB = 2;
+localparam LAN_NP0_LSB = 4;
+localparam LAN_NP1_LSB = 84;
+localparam LAN_W = 164;
 
 // verilator lint_on UNUSEDPARAM
