@@ -593,6 +593,140 @@ Reset closes every context, clears every bitmap, count, flag and sum, and
 abandons a rebuild in progress: its packet is cut off like any other and
 leaves no record.
 
+Noise-predictor adaptation
+--------------------------
+
+The block can adapt each reader's eight predictor sets in the active normal
+parameter set to the noise of the sectors that it decodes. It trains on
+sectors whose packet leaves whole with status GOOD, takes their decoded bits
+as the true bits, and writes the resulting update into the active predictor
+fields between sectors. Every sector is still detected with the predictors
+of its own shadow. The statistics, the update and the published coefficients
+are defined in the algorithm specification, Noise-predictor adaptation. With
+both enables of LMS_CTRL clear, which is their reset value, no sector trains
+and every result is that of the block without adaptation.
+
+Control
+~~~~~~~
+
+LMS_CTRL holds an enable for each reader (EN0, EN1) and the step exponent MU
+(0 to 7, a larger MU gives a smaller step). A write takes effect on the edge
+that ends its access phase. Every write of LMS_CTRL starts a new epoch,
+whatever its value and even when it changes nothing, and an update of a
+sector that was taken into training in an earlier epoch is dropped (see
+Updates).
+
+A write that sets EN_r from 0 to 1 loads reader r's adaptation state from
+reader r's predictor fields of the active normal set as they stand after
+that edge. Firmware therefore seeds the adaptation by clearing EN_r, writing
+the predictors into the staging normal set, applying it and setting EN_r
+again. A write that clears EN_r or leaves it set keeps reader r's state.
+
+While EN_r is set, APPLY of the normal set copies every field of the staging
+normal set to the active normal set except reader r's predictor fields (NP0
+to NP3 for reader 0, R1_NP0 to R1_NP3 for reader 1), which keep their
+adapted values. A change of target, offset or caps therefore never discards
+the adaptation. APPLY of the recovery set is unchanged, and the adaptation
+never writes a staging set or a recovery set.
+
+Training
+~~~~~~~~
+
+Whether a sector trains is decided on the edge that transfers the last beat
+of its packet. The sector trains when all of these hold on that edge:
+
+- the packet is a data packet that leaves whole with status GOOD (a packet
+  cut short by an ABORT leaves ABORTED and does not train);
+- the job is a normal job, bound at a start beat (a recovery job or a
+  rebuilt packet never trains);
+- the reader mode of the sector's shadow selects at least one reader whose
+  enable is set;
+- the training queue has a free place.
+
+Modes 0 and 3 select reader 0, mode 1 selects reader 1 and mode 2 selects
+both. Every selected reader whose enable is set is trained, on its own
+samples and erasure flags with the sector's decoded bits. EN0, EN1, MU and
+the epoch are taken as they stand before that edge, and they stay with the
+sector through its training.
+
+The training queue has three places, one for the sector in training and two
+for sectors waiting. A place is taken on the edge that decides the training
+and is freed after the sector's update has landed or been dropped. A GOOD
+sector that finds all three places taken does not train, and its slot is
+freed as usual. Sectors train one at a time in the order of their packets on
+``m_axis``.
+
+A slot whose sector trains stays busy until its training ends, and the input
+cannot be granted it before then. Its tag becomes free as for any other
+packet, within 8 cycles after the last beat, and the training never produces
+a packet or a record. The record of every packet shows whether its sector
+was taken into training (see Completion records).
+
+Updates
+~~~~~~~
+
+Each trained sector yields one update, which holds all eight published
+predictor sets of each reader that it trained. The update lands on one clock
+edge, on which the predictor fields of those readers in the active normal
+set take the published sets and VERSION increments by one, also when no
+coefficient changes. In joint mode with both enables set, the sets of both
+readers land on the same edge and VERSION increments once.
+
+An update is dropped when a write of LMS_CTRL takes effect on any edge from
+the edge that took its sector into training up to and including the edge on
+which it would land. A dropped update changes no register, and the
+adaptation state of its readers stays as it was, so the state always matches
+the active predictor fields. Each update is formed from the adaptation
+state as it stands after the update of the sector trained before it has
+landed or been dropped, so the result of a sequence of trained sectors
+depends only on which of their updates landed and on the seeds between
+them.
+
+A start beat accepted on the edge on which an update lands gets the old
+predictors and the old VERSION in its shadow, and one accepted on any later
+edge gets the new values, as for APPLY. The shadow holds the low eight bits
+of VERSION, which the sector's record reports.
+
+An update lands or is dropped at most 2,300 cycles after the later of two
+edges: the edge that transfers the last beat of its sector's packet, and the
+edge on which the update of the sector trained before it landed or was
+dropped. With three places, the update of a sector is therefore answered at
+most 6,900 cycles after its last beat, whatever the traffic.
+
+Status
+~~~~~~
+
+LMS_STATUS shows VERSION, the number of places taken (PLACES) and whether a
+sector is being trained or waits for training (TRAINING). VERSION counts the
+updates that have landed since reset and wraps through zero. A trained
+sector is counted in PLACES no later than its record enters the FIFO, and
+its place is freed only after its update has landed or been dropped, so once
+PLACES reads 0 after the last record with TRAINED set, every update has been
+answered and VERSION counts those that landed. TRAINING can lag PLACES by a
+few cycles. STATUS shows a slot in training as busy and not held.
+
+Abort
+~~~~~
+
+A sector that trains has no packet left to abort. An ABORT of its tag whose
+access phase ends in the window from the edge that transfers the last beat
+of the packet until the tag is free produces no packet, changes no counter
+and leaves the training as it is. Depending on whether the tag is already
+free, it sets IRQ_STATUS.ABORT_UNKNOWN or has no effect. The same holds for
+a packet of any other sector in that window, except one that is held after
+its packet, which follows the held row of Abort. An ABORT that cuts a GOOD
+packet short makes it ABORTED, so the sector does not train. When the last
+beat is already on offer, it leaves unchanged (see Abort) and the sector can
+train.
+
+Reset
+~~~~~
+
+Reset abandons every training without an update, empties the queue, clears
+the adaptation states, VERSION and the epoch, and gives LMS_CTRL its reset
+value. The predictor fields take their reset values with the rest of the
+parameter sets.
+
 Registers
 ---------
 
@@ -631,8 +765,8 @@ the bits that drove ``irq`` in the cycle before that edge.
      - STATUS
      - RO
      - 4:0 queued jobs, 15:8 slot busy bitmap (a slot not FREE, including
-       the slot granted to the input ahead of the next sector and held
-       slots), 23:16 held bitmap, 24 record available
+       the slot granted to the input ahead of the next sector, held slots
+       and slots in training), 23:16 held bitmap, 24 record available
    * - 0x008
      - IRQ_STATUS
      - RW1C
@@ -650,6 +784,15 @@ the bits that drove ``irq`` in the cycle before that edge.
      - CLOCK_CTRL
      - RW
      - 0 ENGINE_CLOCKS_ON, reset 0
+   * - 0x018
+     - LMS_CTRL
+     - RW
+     - 0 EN0, 1 EN1, 6:4 MU, reset EN0 = EN1 = 0 and MU as in the
+       algorithm specification, Noise-predictor adaptation
+   * - 0x01C
+     - LMS_STATUS
+     - RO
+     - 15:0 VERSION, 16 TRAINING, 18:17 PLACES (0 to 3)
    * - 0x040 to 0x05C
      - staging normal set
      - RW
@@ -713,7 +856,7 @@ the bits that drove ``irq`` in the cycle before that edge.
    * - 0x124
      - REC1
      - RO
-     - 11:0 unsatisfied checks
+     - 11:0 unsatisfied checks, 12 TRAINED, 23:16 VERSION
    * - 0x128
      - REC_POP
      - WO
@@ -786,8 +929,10 @@ addresses 0x010, 0x014, 0x12C and 0x200 to 0x27C were unmapped in release 1.0
 and now hold CAPS, CLOCK_CTRL, EW_READERS and the reader 1 blocks. The
 addresses 0x168, 0x16C and 0x300 to 0x34C, and bits 31:10 of JOB_PUSH and
 bits 7:6 of IRQ_STATUS and IRQ_ENABLE, were unmapped or reserved before the
-outer erasure code and now hold its registers and fields. Every other address
-that was unmapped stays unmapped.
+outer erasure code and now hold its registers and fields. The addresses
+0x018 and 0x01C, and bits 12 and 23:16 of REC1, were unmapped or reserved
+before the noise-predictor adaptation and now hold its registers and fields.
+Every other address that was unmapped stays unmapped.
 
 CLOCK_CTRL.ENGINE_CLOCKS_ON set to 1 keeps the clock of every detector engine
 running. At its reset value of 0 the clock of each engine is gated while the
@@ -894,14 +1039,22 @@ Completion records
 ~~~~~~~~~~~~~~~~~~
 
 Every packet that leaves ``m_axis`` pushes one record (tag, status, passes,
-iterations, unsatisfied count, held flag) into a 16-entry FIFO and sets
-IRQ_STATUS.RECORD, both on one edge at most 8 cycles after the edge that
+iterations, unsatisfied count, held flag, TRAINED, VERSION) into a 16-entry
+FIFO and sets IRQ_STATUS.RECORD, both on one edge at most 8 cycles after the edge that
 transfers the last beat of the packet. When the FIFO is full on
 that edge the record is dropped, IRQ_STATUS.RECORD_OVERFLOW is set and
 RECORD_DROPS is incremented. A REC_POP whose access phase ends on or before
 that edge makes room, so the record is kept. Data delivery never waits for
 firmware. REC0 and REC1 show the oldest record,
 and REC0.valid is clear when the FIFO is empty.
+
+TRAINED is set when the sector was taken into training on the edge that
+transferred the last beat of its packet. VERSION is the low eight bits of
+LMS_STATUS.VERSION held in the sector's shadow, which tells which updates
+the sector was detected with. The packets without a start-beat shadow (a
+recovery job, a rebuilt packet, and the status-only ABORTED packet of a job
+aborted in the queue) have TRAINED and VERSION zero. A sector bound at its
+start beat reports the VERSION of its shadow whatever its status.
 
 Counters
 ~~~~~~~~
@@ -929,7 +1082,9 @@ Meeting requests
    * - push and the start beat of its tag within 16 cycles
      - order free, see Jobs and tags
    * - abort and the binding of its tag
-     - order free, one ABORTED packet either way
+     - order free, one ABORTED packet either way. Its record has VERSION
+       zero when the job was aborted in the queue, and the VERSION taken at
+       the start beat otherwise
    * - abort and the completion, release or last beat of its sector
      - order free, the tag leaves once
    * - second ABORT of a tag and the kill or the ABORTED packet of the
@@ -989,3 +1144,27 @@ Meeting requests
      - as for APPLY, the job takes the window readers that stand before
        the edge that ends the RECOVER access phase, together with the
        reader mode and reader 1's parameters of the active recovery set
+   * - landing of an update and a start beat on one edge
+     - the sector's shadow gets the old predictors and the old VERSION
+   * - landing of an update and APPLY of the normal set on one edge
+     - both take effect. The update's readers are enabled, so APPLY leaves
+       their predictor fields, which take the update, and copies every
+       other field as usual
+   * - landing of an update and a write of LMS_CTRL on one edge
+     - the write takes effect and the update is dropped. A seed made by the
+       write takes the predictors without the update
+   * - a write of LMS_CTRL and the last beat of a packet on one edge
+     - the training decision, its readers and MU use the value before the
+       write, and the sector's update is dropped
+   * - the updates of the two readers of one sector in joint mode
+     - they land together on one edge, and VERSION increments once
+   * - write of LMS_CTRL while sectors train or wait for training
+     - their trainings run to the end, and their updates are dropped.
+       Sectors taken into training after the write use the new value
+   * - ABORT of a tag from the last beat of its packet until the tag is
+       free
+     - no packet and no counter change, the training is unaffected,
+       ABORT_UNKNOWN or nothing (see Noise-predictor adaptation, Abort)
+   * - reset during training
+     - the training is abandoned and no update lands (see
+       Noise-predictor adaptation, Reset)
