@@ -382,3 +382,149 @@ alpha^((255 - log x) mod 255). The powers of alpha and the inverse that a
 group or a rebuild command needs are looked up once for the group or command.
 The RTL holds the tables in ``rtl/include/mt_gf_tables.vh``, written by
 ``scripts/gen_gf_tables.py``.
+
+Noise-predictor adaptation
+--------------------------
+
+The adaptation refines each reader's eight predictor sets from the sectors
+that train. A sector yields exact sums of products of its noise terms for
+each set, and an update moves the reader's adaptation state along the
+gradient of the squared prediction error, taken at the state as it stands
+when the update is made. The block decides which sectors train, with which
+readers and step, and when an update lands (interface specification,
+Noise-predictor adaptation). Everything below is done for each trained
+reader r on its own, from that reader's samples, erasure flags and state
+and the target of reader r in the sector's shadow.
+
+Constants
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - value
+     - meaning
+   * - F
+     - 8
+     - fraction bits of the state below the 1/16 unit of a coefficient
+       (``LMS_FRAC``)
+   * - MU at reset
+     - 1
+     - reset value of LMS_CTRL.MU (``LMS_MU_RESET``)
+
+F is at least 1. Both values are localparams of ``rtl/include/mt_params.vh``,
+and the model takes the same values.
+
+Contributing bits
+~~~~~~~~~~~~~~~~~
+
+The bits a_k (k = 0 to 33,791) are the final hard decisions of information
+blocks 0 to 131, in channel order as in Code, which form the sector's
+dataword, and x_k = 1 - 2 a_k. r_k and E_k are reader r's received sample
+of bit k and its erasure flag. Bit k contributes when k >= 4 and E_k,
+E_{k-1} and E_{k-2} are all clear. The samples of the parity blocks are not
+used.
+
+For a contributing bit, e_0, e_1, e_2 and the set j are formed as in Branch
+metric for the branch of the decoded bits a_k to a_{k-4}, with the taps h_0
+to h_4 of reader r's target. None of the three samples is erased, so no term
+is set to zero, and e_0 lies in [-192, 191], e_1 in [-160, 159] and e_2 in
+[-128, 127].
+
+Statistics
+~~~~~~~~~~
+
+For each set j, the sums below run over the contributing bits whose set is
+j. They are exact integers.
+
+- r1_j = sum of e_0 e_1
+- r2_j = sum of e_0 e_2
+- S11_j = sum of e_1 e_1
+- S12_j = sum of e_1 e_2
+- S22_j = sum of e_2 e_2
+
+There are at most 33,788 contributing bits, all of which may fall into one
+set. The widths follow from the largest magnitude of a product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sum
+     - largest product magnitude
+     - largest sum magnitude
+     - width
+   * - r1_j
+     - 192 x 160 = 30,720
+     - 1,037,967,360
+     - 31 bits, signed
+   * - r2_j
+     - 192 x 128 = 24,576
+     - 830,373,888
+     - 31 bits, signed
+   * - S11_j
+     - 160 x 160 = 25,600
+     - 864,972,800
+     - 30 bits, unsigned
+   * - S12_j
+     - 160 x 128 = 20,480
+     - 691,978,240
+     - 31 bits, signed
+   * - S22_j
+     - 128 x 128 = 16,384
+     - 553,582,592
+     - 30 bits, unsigned
+
+T_j = S11_j + S22_j is at most 1,418,555,392, an unsigned 31-bit value.
+
+State
+~~~~~
+
+The state of a reader holds q1_j and q2_j for each set j. q is a signed
+integer in units of 2^-(4 + F), so q / 2^F is a coefficient in the 1/16
+units of p1 and p2. Every q lies in [-16 * 2^F, 15 * 2^F], the range of a
+5-bit coefficient with F more fraction bits, and is 5 + F bits wide.
+
+Enabling reader r loads q1_j = p1_j * 2^F and q2_j = p2_j * 2^F for every
+set j, from reader r's predictors of the active normal set. Reset clears the
+state.
+
+Update
+~~~~~~
+
+The update of a reader changes each set j separately, from the sector's
+statistics and the state as it stands when the update is made, which is
+the state after the update of the sector trained before it has landed or
+been dropped, and after any seed since. MU is the value sampled when the sector entered training.
+When T_j is zero, q1_j and q2_j are unchanged. Otherwise:
+
+- L = floor(log2 T_j), the position of the leading one of T_j (0 to 30)
+- s = L + MU
+- t_1 = r1_j * 2^(4 + F) - (S11_j q1_j + S12_j q2_j)
+- t_2 = r2_j * 2^(4 + F) - (S12_j q1_j + S22_j q2_j)
+- d_i = (t_i + 2^(s-1)) >>> s for s >= 1, and d_i = t_i for s = 0
+- q_i' = q_i + d_i, clamped to [-16 * 2^F, 15 * 2^F]
+
+Both t_1 and t_2 use the old q1_j and q2_j. t_i / 2^(4 + F) is half the
+negative gradient of the sector's sum of squared prediction errors of set j
+with respect to the coefficient, and the step divides it by the power of two
+2^s, which lies within a factor of two of T_j * 2^MU, so no divider is
+needed and the loop gain hardly depends on the noise power. t_i is exact,
+and |t_i| < 2^(36 + F) because |r| < 2^30 and S11 + |S12| and
+|S12| + S22 are below 2^31, so t_i is a signed value of 37 + F bits.
+
+The new state q' is kept only when the update lands. When it is dropped,
+the state stays as it was.
+
+Published coefficients
+~~~~~~~~~~~~~~~~~~~~~~
+
+The update publishes, for every set j of the reader,
+
+- P1_j = (q1_j' + 2^(F-1)) >>> F
+- P2_j = (q2_j' + 2^(F-1)) >>> F
+
+each in [-16, 15] because q' is, so no saturation is needed. They are
+written as p1 and p2 of set j of reader r's predictor fields of the active
+normal set, all eight sets at once, including sets that the update left
+unchanged.
