@@ -23,6 +23,8 @@ localparams).
                │                               mt_oec (group contexts, sums)
     APB ──► mt_reg ──► mt_sched (slot table, dispatch, kill) ◄──► det, decoder, out, rec
              └──► mt_oec (open, rebuild, kill)
+    mt_sched ──(training go)──► mt_lms (statistics, update) ──► mt_reg (landing)
+                                 └──(sample and decision reads)──► mt_sbuf
     s_axis_enc ──► mt_enc (group parity) ──► m_axis_enc
 
 Units
@@ -55,6 +57,9 @@ Units
        collection, rebuild, check and rebuilt packets
    * - mt_enc
      - write-path encoder, with the write groups of the outer code
+   * - mt_lms
+     - noise-predictor adaptation: training queue, statistics, adaptation
+       state, update and publish
    * - mt_top
      - connections only
 
@@ -170,16 +175,17 @@ Slot table
 ----------
 
 mt_sched owns one entry per slot: state (FREE, FILLING, WAIT_DET, IN_DET,
-WAIT_DEC, IN_DEC, DONE, HELD), tag, sequence number, pass, iterations used,
-killed bit, in-order and hold flags, recovery flag and the parameter shadow.
-Exactly one unit owns a slot at a time, and a slot returns to FREE only
-after every unit that worked on it has answered. A recovery job takes the
+WAIT_DEC, IN_DEC, DONE, HELD, TRAIN), tag, sequence number, pass, iterations
+used, killed bit, in-order and hold flags, recovery flag and the parameter
+shadow. Exactly one unit owns a slot at a time, and a slot returns to FREE
+only after every unit that worked on it has answered. A recovery job takes the
 next sequence number when RECOVER is accepted, for the oldest-first choice at
 the detector and decoder, without using it up. It never counts as live for
-in-order delivery, and its completion carries the sequence number current
-when it completes, so mt_out orders it by completion time. A killed slot that is
+in-order delivery, and its completion carries the sequence number current when
+it completes, so mt_out orders it by completion time. A killed slot that is
 waiting completes as ABORTED at once, and any answer for a killed slot
-completes it as ABORTED.
+completes it as ABORTED. A slot in TRAIN has no packet left and ignores
+kills (see Noise-predictor adaptation).
 
 Slot arrays
 -----------
@@ -592,6 +598,235 @@ reaches its packet engine and ends the packet as it would a sector's, while
 beat, and then signals ``mt_oec`` that the rebuild has left, which ends the
 rebuild. Only one rebuild is in progress at a time, so each side keeps one
 kill and one completion at most.
+
+Noise-predictor adaptation
+--------------------------
+
+The adaptation adds one unit, ``mt_lms``, and changes ``mt_sbuf``,
+``mt_sched``, ``mt_out`` and ``mt_reg``. ``mt_out`` decides at the last beat
+of a packet whether its sector trains, and hands the slot to training
+through the scheduler's release path. ``mt_sched`` keeps the slot out of
+FREE and sends a go to ``mt_lms``, which reads the sector's samples and hard
+decisions from the slot arrays, forms the statistics, makes the update and
+publishes it to ``mt_reg``. ``mt_reg`` lands it in the active normal set or
+drops it and answers, and ``mt_lms`` then commits its state and frees the
+slot. The arithmetic is that of the algorithm specification, Noise-predictor
+adaptation. New RTL is in ``rtl/ctl/mt_lms*.v`` with its own file list,
+``rtl/mt_lms.f``, which ``rtl/mt_top.f`` includes.
+
+.. code-block:: text
+
+    mt_out    ──(released, train)──► mt_sched ──(training go)──► mt_lms
+    mt_sched  ◄──(done)───────────────────────────────────────── mt_lms
+    mt_out    ◄──(place free)─────────────────────────────────── mt_lms
+    mt_sbuf   ◄──(sample and hard-decision reads)─────────────── mt_lms
+    mt_reg    ◄──(update)─────────────────────────────────────── mt_lms
+    mt_reg    ──(answers, seeds)───────────────────────────────► mt_lms
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - part in the adaptation
+   * - mt_lms (new)
+     - training queue of three places, read sequencer over the slot's
+       information blocks, one datapath per reader at 16 bits a cycle, the
+       sums of the eight sets, the adaptation state of both readers, the
+       update, the publish and the commit
+   * - mt_sbuf
+     - the shadow's version latched at the start beat with the active normal
+       set, and a read port on the sample array and one on the
+       hard-decision array for ``mt_lms``, at the lowest priority
+   * - mt_sched
+     - the training state of a slot, the go to ``mt_lms`` and the done, and
+       the version, job kind and mode in every completion
+   * - mt_out
+     - the training decision, the count of places taken, TRAINED and the
+       version in the record, and the training fields of the release
+   * - mt_reg
+     - LMS_CTRL, the epoch, LMS_STATUS and the version, the APPLY exception,
+       the landing port of the active normal set's predictor fields, and the
+       answers and seeds to ``mt_lms``
+
+Channels and signals
+~~~~~~~~~~~~~~~~~~~~
+
+Every channel below is elastic and leaves its sender through ``mt_eb``, and
+every signal is registered in its sender. The field layouts are in the block
+"noise-predictor adaptation" of ``rtl/include/mt_params.vh``. A predictor
+field is 80 bits, set j at bits 10j + 9 to 10j, packed as in the parameter
+set bus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel or signal
+     - from, to
+     - fields
+   * - sector event
+     - sbuf, sched
+     - gains the version (``cfg_lms_version``, VERSION[7:0] of
+       ``mt_reg``) taken at the start beat with the active normal set
+   * - completion
+     - sched, out
+     - gains the version of the shadow, a normal-job flag and the reader
+       mode of the shadow. A recovery job has version 0 and the flag clear
+   * - released
+     - out, sched
+     - slot, and a train flag with the readers to train, MU and epoch
+   * - record
+     - out, reg
+     - gains TRAINED and the version
+   * - ``cfg_lms``
+     - reg, out
+     - registered enables, MU and epoch
+   * - ``lms_place_free``
+     - lms, out
+     - registered pulse of one cycle for every done
+   * - ``out_lms_places``
+     - out, reg
+     - registered count of places taken, 0 to 3
+   * - ``lms_training``
+     - lms, reg
+     - registered, set while ``mt_lms`` holds a sector
+   * - training go
+     - sched, lms
+     - slot, readers to train, MU, epoch, the target of each reader from
+       the shadow
+   * - training done
+     - lms, sched
+     - slot
+   * - sample read, response
+     - lms, sbuf
+     - slot, block and lane group, answered in request order by the stored
+       448-bit word of both readers
+   * - hard-decision read, response
+     - lms, sbuf
+     - slot and block, answered in request order by the 256-bit word
+   * - publish
+     - lms, reg
+     - readers, epoch, the published predictor field of each reader
+   * - answer
+     - reg, lms
+     - kind (answer or control), landed, readers to seed, the active
+       predictor field of each reader for a seed
+
+The go carries the readers to train, which ``mt_out`` forms from the
+shadow's mode and the sampled enables, rather than the mode and the enables
+themselves. ``mt_lms`` then needs no mode decode, and the decision and the
+training cannot disagree about the readers.
+
+Training decision
+~~~~~~~~~~~~~~~~~
+
+``mt_out`` decides on the edge that transfers a packet's last beat. The
+sector trains when the packet is a data packet whose status is still GOOD at
+that beat, the completion's normal flag is set, at least one reader is both
+selected by the completion's mode and enabled in ``cfg_lms``, and the count
+of places taken, as registered before the edge, is below three. The decision
+uses the packet's final status, which ``mt_out`` knows because it cuts
+packets itself, so a GOOD completion whose packet an ABORT cut never trains.
+On that edge the count goes up, the record takes TRAINED, and the release
+carries train, the readers, and MU and epoch from ``cfg_lms``. The count
+goes down on the edge after a ``lms_place_free`` pulse arrives, and a rise
+and a fall on one edge leave it unchanged. Sampling the enables, MU and
+epoch at the last beat, rather than when training starts, makes them
+independent of how long earlier trainings waited for the arrays.
+
+Slot state
+~~~~~~~~~~
+
+The slot table gains the state TRAIN, and its state field grows to four
+bits. A release with train set moves the slot from DONE to TRAIN, clears its
+killed bit and queues the go, and a release without it frees the slot as
+before. A slot in TRAIN ignores a kill, never completes and returns to FREE
+on the done from ``mt_lms``. The killed bit therefore has no effect once the
+packet has left, and an ABORT that reaches the slot in the window before its
+tag is free produces no packet. The slot-table proof covers the new state,
+with a property that a slot in TRAIN produces no completion, and a checker
+holds that a slot leaves TRAIN only on a done for it. STATUS shows a slot in
+TRAIN as busy and not held.
+
+Training unit
+~~~~~~~~~~~~~
+
+``mt_lms`` keeps the gos in a queue of three places and trains one sector at
+a time. Because ``mt_out`` never lets more than three sectors into training,
+and a place of ``mt_lms`` is freed before the count of ``mt_out`` falls, a
+go always finds a place. ``lms_training`` is set while the queue holds a go.
+
+The read sequencer walks blocks 0 to 131 of the slot. It requests the eight
+sample words of a block in lane-group order, one every two cycles, and one
+hard-decision word per block, and keeps enough requests in flight that a
+short wait at a port does not starve the datapath. Every stored sample word
+holds both readers, so one read serves both datapaths.
+
+Each reader's datapath takes 16 bits a cycle in channel order and carries
+the last four decisions and the last two samples and flags across words and
+blocks. In separate pipeline stages it forms e_0, e_1, e_2, the set and the
+contributing flag of each bit, the five products, the sum of each product
+over the lanes of each set, and the accumulation into the 40 sums of the
+reader.
+
+After the last bit the update runs over the sets of each trained reader a
+few coefficients a cycle: the leading one of S11 + S22, the two t values
+from the stored state, the rounding shift and the clamp. No divider is used.
+The new state is held aside, and the published coefficients are packed into
+the predictor fields and sent with the readers and the epoch of the sector.
+On the answer, ``mt_lms`` writes the new state of the update's readers if
+landed and discards it otherwise, and then sends the done and the place
+pulse. A seed on the answer channel loads the state of the named readers
+from the predictor fields it carries. Because the next update is formed only
+after the previous one's answer, and answers and seeds arrive in edge order,
+every update is taken at the state as it stands, with no delay in the loop,
+and the state never runs ahead of the active predictors.
+
+Landing
+~~~~~~~
+
+``mt_reg`` adds one to the epoch on every write of LMS_CTRL and drives
+``cfg_lms`` from the register and the epoch. A publish whose epoch is the
+current one, on an edge without a write of LMS_CTRL, writes the predictor
+fields of its readers in the active normal set, increments VERSION and is
+answered as landed. Any other publish changes nothing and is answered as
+dropped, so a stale update is dropped in both units. A write that sets an
+enable from 0 to 1 sends a seed with that reader's active predictor field as
+it stands after the edge. An answer and a seed of one edge are sent in that
+order, and the channel's buffer of two entries holds both, which is enough
+because ``mt_lms`` has one publish outstanding at most and never stops the
+channel (a checker asserts that its stop stays low). APPLY of the normal set
+skips the predictor fields of each reader whose enable is set. A start beat
+sees ``cfg_lms_version`` and the active set as registered before the edge,
+so a sector whose start beat meets a landing gets the old predictors and
+version. A checker holds that the active predictor fields change only on a
+landing edge or an APPLY.
+
+Rate and training time
+~~~~~~~~~~~~~~~~~~~~~~
+
+At 16 bits a cycle a sector's 33,792 information bits stream in 2,112
+cycles. The remaining 188 cycles of the 2,300-cycle bound cover the go, the
+first reads, the pipeline, the update, the publish, the landing and the
+answer, and the waits at the array ports.
+
+The sample array serves the detector first and the input next, and
+``mt_lms`` takes a bank that both leave free. The detector takes up to all
+eight banks for one cycle in each of its 156 accesses a pass of about 2,480
+cycles, with about 20 of them in a row at the start of a pass, and the input
+writes one word per four beats. ``mt_lms`` needs one word in two cycles, so
+it keeps its requests far enough ahead to ride out a burst of the detector
+and catches up in the free cycles. On the hard-decision array it needs one
+word in 16 cycles, behind the decoder's writes and the output's reads.
+
+Three trainings back to back take at most 6,900 cycles, less than the
+7,373-cycle sector time, so at line rate the queue drains between sectors
+and takes in the packets that bunch after a long invocation. A slot in
+training is held at most that long after its packet has left. In in-order
+mode, more than three GOOD packets can leave within one training time after
+a hard sector, and the fourth then finds the queue full and does not train.
 
 Memories
 --------
