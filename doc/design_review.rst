@@ -395,3 +395,93 @@ the units.
      - top-level OecMismatch, OecCollection, WriteGroupRegister and
        CounterWrap, the register unit tests of the bitmap latch
      - passes
+
+Noise-predictor adaptation
+--------------------------
+
+These cases concern the adaptation of the noise predictors. The reviewer
+worked the adaptation loop numerically as a delayed LMS, ran an event model
+of the scheduler with one-, two- and three-pass sectors against the training
+queue, and traced abort, enable, step and record timing across the units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - L1
+     - From all-zero predictors at line rate, the update of sector 0 lands
+       near cycle 22,300, after sectors 1 to 3 have started, so an update
+       whose gradient is taken at the predictors its sector was detected
+       with uses predictors two to four updates old. A loop with a delay of
+       three keeps the error under 1 LSB only for gains of 0.075 to 0.285
+       and is unstable near 0.4, while one power-of-two step must serve sets
+       whose curvatures differ by 2:1 or more and noise levels that change
+       in the tracking test.
+     - high, convergence and tracking targets missed
+     - A sector yields the exact sums r1, r2, S11, S12 and S22 of each set.
+       mt_lms takes the gradient at its state as it stands when it makes the
+       update, normalized per set by a power of two from the leading one of
+       S11 + S22, and forms the next update only after the previous one's
+       answer. The loop has no delay, and its gain hardly depends on the
+       noise power.
+     - model test_lms (statistics against a NumPy computation from samples
+       and bits, update and publish), the model's convergence and tracking
+       study, top-level LmsConvergence and LmsTracking from zero predictors
+       at line rate in reader-0 and joint modes (long set)
+     -
+   * - L2
+     - Completion mode. Sector A needs three passes, B two and C one. C, A
+       and B leave within about 2,000 cycles of each other, and with one
+       sector training at 8 bits a cycle and one waiting, B finds the queue
+       full and does not train. An event model of the scheduler left a GOOD
+       sector untrained in 81 of 200 runs of 24 sectors.
+     - high, line-rate target missed
+     - mt_lms takes 16 bits a cycle (2,112 cycles a sector), and the queue
+       has three places. The same event model left no GOOD sector untrained
+       in 200 runs.
+     - top-level LmsStream and LmsJointStream (long set), which check that
+       every GOOD sector trains, and LmsQueueFull, a GOOD sector released
+       with the queue full
+     -
+   * - L3
+     - Sector S with tag T leaves GOOD and trains. An ABORT of T in the
+       window before T is free reaches mt_sched, sets the slot's killed bit
+       and sends a kill that mt_out drops. The slot then enters training,
+       and the done of mt_lms, taken as an answer for a killed slot,
+       completes S again as ABORTED, a second packet with tag T. A packet
+       cut by an ABORT after its completion said GOOD would also train if
+       the decision used the completion's status.
+     - high, duplicate packet and training on a cut packet
+     - mt_out decides from the packet's final status. Entering TRAIN clears
+       the killed bit, and a slot in TRAIN ignores kills and never
+       completes, so an ABORT for a slot whose packet has left produces no
+       packet. The interface specification states that firmware sees
+       ABORT_UNKNOWN or nothing, and the slot-table proof covers TRAIN.
+     - top-level LmsAbortAfterLast and LmsAbortCut, the slot-table proof
+       with the training state (``make formal``)
+     -
+   * - L4
+     - MU sampled when training starts depends on how long the previous
+       training waited for the arrays. An update that lands only if its
+       reader is enabled at landing has two outcomes for an enable toggled
+       during training, and a quick disable and enable can reseed between
+       the state update of mt_lms and the landing in mt_reg, parting the
+       state from the active predictors. A dropped completion record loses
+       TRAINED and the version.
+     - medium, model cannot follow the block
+     - The enables, MU and epoch are sampled at the last-beat edge and
+       travel with the sector. Every write of LMS_CTRL starts an epoch, and
+       mt_reg drops an update of an older epoch and answers it as dropped.
+       mt_lms commits its state only on a landed answer, and answers and
+       seeds reach it in edge order on one channel. The adaptation tests
+       pop records so that none is dropped.
+     - top-level LmsControlWrites and LmsMeetings (writes of LMS_CTRL during
+       training and on the landing edge), bit for bit against the model in
+       LmsReader0 and LmsJoint
+     -
