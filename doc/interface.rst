@@ -673,8 +673,8 @@ coefficient changes. In joint mode with both enables set, the sets of both
 readers land on the same edge and VERSION increments once.
 
 An update is dropped when a write of LMS_CTRL takes effect on any edge from
-the edge that took its sector into training up to and including the edge on
-which it would land. A dropped update changes no register, and the
+the edge that transfers the last beat of its sector's packet up to and
+including the edge on which it would land. A dropped update changes no register, and the
 adaptation state of its readers stays as it was, so the state always matches
 the active predictor fields. Each update is formed from the adaptation
 state as it stands after the update of the sector trained before it has
@@ -713,8 +713,8 @@ access phase ends in the window from the edge that transfers the last beat
 of the packet until the tag is free produces no packet, changes no counter
 and leaves the training as it is. Depending on whether the tag is already
 free, it sets IRQ_STATUS.ABORT_UNKNOWN or has no effect. The same holds for
-a packet of any other sector in that window, except one that is held after
-its packet, which follows the held row of Abort. An ABORT that cuts a GOOD
+any other sector whose packet has left, except a sector that is held after
+its packet, for which the held row of Abort applies. An ABORT that cuts a GOOD
 packet short makes it ABORTED, so the sector does not train. When the last
 beat is already on offer, it leaves unchanged (see Abort) and the sector can
 train.
