@@ -802,7 +802,9 @@ skips the predictor fields of each reader whose enable is set. A start beat
 sees ``cfg_lms_version`` and the active set as registered before the edge,
 so a sector whose start beat meets a landing gets the old predictors and
 version. A checker holds that the active predictor fields change only on a
-landing edge or an APPLY.
+landing edge or an APPLY. The 16-bit epoch wraps only after 65,536 writes,
+which take far longer than any training, so a stale update never matches
+the current epoch.
 
 Rate and training time
 ~~~~~~~~~~~~~~~~~~~~~~
