@@ -3,6 +3,7 @@
 rtl/ctl/mt_reg_tags.v
 rtl/ctl/mt_reg_rec.v
 rtl/ctl/mt_reg_oec.v
+rtl/ctl/mt_reg_lms.v
 rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
 rtl/ctl/mt_sched_go.v

@@ -49,7 +49,17 @@ module mt_reg #(
     oec_rbd_busy,
     oec_rbd_ctx,
     oec_member_drop,
-    oec_group_broken
+    oec_group_broken,
+    cfg_lms,
+    cfg_lms_version,
+    out_lms_places,
+    lms_training,
+    lms_pub_valid,
+    lms_pub_stop,
+    lms_pub_data,
+    reg_lan_valid,
+    reg_lan_stop,
+    reg_lan_data
 );
 
   `include "mt_params.vh"
@@ -147,7 +157,9 @@ module mt_reg #(
   localparam NUM_COUNTERS = 12;
   localparam COUNTER_INDEX_W = 4;
   localparam QUEUE_COUNT_W = 5;
-  localparam RECORD_FIELDS_W = REC_HELD_LSB + 1;
+  localparam RECORD_TRAINED_BIT = REC_HELD_LSB + 1;
+  localparam RECORD_VERSION_LSB = REC_HELD_LSB + 2;
+  localparam RECORD_FIELDS_W = RECORD_VERSION_LSB + LMS_SHADOW_VERSION_W;
   localparam PARAM_SET_W = PARAM_REGS * 32;
 
   input wire clk;
@@ -211,7 +223,19 @@ module mt_reg #(
   input wire oec_member_drop;
   input wire oec_group_broken;
 
+  output wire [LCF_W-1:0] cfg_lms;
+  output wire [LMS_SHADOW_VERSION_W-1:0] cfg_lms_version;
+  input wire [LMS_PLACES_W-1:0] out_lms_places;
+  input wire lms_training;
+  input wire lms_pub_valid;
+  output wire lms_pub_stop;
+  input wire [LPB_W-1:0] lms_pub_data;
+  output wire reg_lan_valid;
+  input wire reg_lan_stop;
+  output wire [LAN_W-1:0] reg_lan_data;
+
   integer i;
+  integer k;
 
   // reset values and writable fields of the parameter registers
   function [31:0] param_reset;
@@ -277,6 +301,35 @@ module mt_reg #(
     end
   endfunction
 
+  // predictor register k of a reader from its field in the parameter bus layout
+  function [31:0] np_word;
+    input [NP_W-1:0] np;
+    input integer word;
+    integer n;
+    begin
+      np_word = 32'd0;
+      for (n = 0; n < 2; n = n + 1) begin
+        np_word[16*n+:COEF_W] = np[2*COEF_W*(2*word+n)+:COEF_W];
+        np_word[16*n+8+:COEF_W] = np[2*COEF_W*(2*word+n)+COEF_W+:COEF_W];
+      end
+    end
+  endfunction
+
+  // predictor registers of a reader
+  function is_np0;
+    input [PARAM_INDEX_W-1:0] index;
+    begin
+      is_np0 = index >= PR_NP0 && index <= PR_NP0 + 4'd3;
+    end
+  endfunction
+
+  function is_np1;
+    input [PARAM_INDEX_W-1:0] index;
+    begin
+      is_np1 = index >= PR_R1_NP0 && index <= PR_R1_NP0 + 4'd3;
+    end
+  endfunction
+
   // apb phases
   wire apb_setup = psel && !penable;
   wire apb_access = psel && penable && pready;
@@ -310,6 +363,8 @@ module mt_reg #(
   wire oec_readable;
   wire oec_writable;
   wire oec_write_reject;
+  wire lms_readable;
+  wire lms_writable;
 
   wire hit_id = paddr == ADDR_ID;
   wire hit_status = paddr == ADDR_STATUS;
@@ -335,7 +390,7 @@ module mt_reg #(
   wire hit_readable = hit_id || hit_status || hit_irq_status || hit_irq_enable || hit_caps ||
       hit_stage_normal || hit_stage_recovery || hit_active_normal || hit_active_recovery ||
       hit_ew0 || hit_ew1 || hit_ew_ctrl || hit_ew_readers || hit_rec0 || hit_rec1 ||
-      hit_counter || hit_clock_ctrl || oec_readable;
+      hit_counter || hit_clock_ctrl || oec_readable || lms_readable;
 
   reg [WRITE_KINDS-1:0] write_hit;
   always @* begin
@@ -358,7 +413,7 @@ module mt_reg #(
     write_hit[WR_EW_READERS] = hit_ew_readers;
     write_hit[WR_CLOCK_CTRL] = hit_clock_ctrl;
   end
-  wire hit_writable = |write_hit || oec_writable;
+  wire hit_writable = |write_hit || oec_writable || lms_writable;
 
   // registers
   reg [31:0] stage_normal_q[0:PARAM_REGS-1];
@@ -562,6 +617,42 @@ module mt_reg #(
       .oec_rbd_ctx(oec_rbd_ctx)
   );
 
+  // noise-predictor adaptation registers and landing
+  wire [31:0] lms_read_data;
+  wire [READERS-1:0] apply_keep;
+  wire land;
+  wire [READERS-1:0] land_readers;
+  wire [NP_W-1:0] land_np0;
+  wire [NP_W-1:0] land_np1;
+
+  mt_reg_lms u_lms (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .setup_write(apb_setup && pwrite),
+      .hit_readable(lms_readable),
+      .hit_writable(lms_writable),
+      .read_data(lms_read_data),
+      .active_np0(cfg_pset_normal[PS_NP_LSB+:NP_W]),
+      .active_np1(cfg_pset_normal[PS_NP1_LSB+:NP_W]),
+      .apply_keep(apply_keep),
+      .land(land),
+      .land_readers(land_readers),
+      .land_np0(land_np0),
+      .land_np1(land_np1),
+      .cfg_lms(cfg_lms),
+      .cfg_lms_version(cfg_lms_version),
+      .out_lms_places(out_lms_places),
+      .lms_training(lms_training),
+      .lms_pub_valid(lms_pub_valid),
+      .lms_pub_stop(lms_pub_stop),
+      .lms_pub_data(lms_pub_data),
+      .reg_lan_valid(reg_lan_valid),
+      .reg_lan_stop(reg_lan_stop),
+      .reg_lan_data(reg_lan_data)
+  );
+
   // records and counters
   wire record_push;
   wire record_drop;
@@ -603,9 +694,23 @@ module mt_reg #(
       if (write_go[WR_STAGE_RECOVERY]) begin
         stage_recovery_q[write_index_q] <= pwdata & param_mask(write_index_q);
       end
+      // APPLY leaves the predictors of an adapting reader alone
       if (write_apply && pwdata[0]) begin
         for (i = 0; i < PARAM_REGS; i = i + 1) begin
-          active_normal_q[i] <= stage_normal_q[i];
+          if (!(is_np0(i[PARAM_INDEX_W-1:0]) && apply_keep[0] ||
+                is_np1(i[PARAM_INDEX_W-1:0]) && apply_keep[1])) begin
+            active_normal_q[i] <= stage_normal_q[i];
+          end
+        end
+      end
+      if (land) begin
+        for (k = 0; k < 4; k = k + 1) begin
+          if (land_readers[0]) begin
+            active_normal_q[PR_NP0+k[PARAM_INDEX_W-1:0]] <= np_word(land_np0, k);
+          end
+          if (land_readers[1]) begin
+            active_normal_q[PR_R1_NP0+k[PARAM_INDEX_W-1:0]] <= np_word(land_np1, k);
+          end
         end
       end
       if (write_apply && pwdata[1]) begin
@@ -738,12 +843,17 @@ module mt_reg #(
     end
     if (hit_rec1 && !record_empty) begin
       read_data[UNSAT_W-1:0] = record_head[REC_UNSAT_LSB+:UNSAT_W];
+      read_data[12] = record_head[RECORD_TRAINED_BIT];
+      read_data[16+:LMS_SHADOW_VERSION_W] = record_head[RECORD_VERSION_LSB+:LMS_SHADOW_VERSION_W];
     end
     if (hit_counter) begin
       read_data = counter_value;
     end
     if (oec_readable) begin
       read_data = oec_read_data;
+    end
+    if (lms_readable) begin
+      read_data = lms_read_data;
     end
   end
 

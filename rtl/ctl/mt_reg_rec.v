@@ -22,7 +22,9 @@ module mt_reg_rec (
 
   localparam RECORD_INDEX_W = 4;
   localparam RECORD_COUNT_W = 5;
-  localparam RECORD_FIELDS_W = REC_HELD_LSB + 1;
+  localparam RECORD_TRAINED_BIT = REC_HELD_LSB + 1;
+  localparam RECORD_VERSION_LSB = REC_HELD_LSB + 2;
+  localparam RECORD_FIELDS_W = RECORD_VERSION_LSB + LMS_SHADOW_VERSION_W;
   localparam NUM_COUNTERS = 12;
   localparam COUNTER_INDEX_W = 4;
 
@@ -79,11 +81,15 @@ module mt_reg_rec (
   assign record_push  = rec_take && (!record_full || record_pop);
   assign record_drop  = rec_take && !record_push;
 
-  // the held flag is the one the tag bookkeeping kept
+  // the held flag is the one the tag bookkeeping kept, and the slot is left out
   reg [RECORD_FIELDS_W-1:0] rec_fields;
   always @* begin
-    rec_fields = rec_data[RECORD_FIELDS_W-1:0];
+    rec_fields = {RECORD_FIELDS_W{1'b0}};
+    rec_fields[REC_HELD_LSB-1:0] = rec_data[REC_HELD_LSB-1:0];
     rec_fields[REC_HELD_LSB] = rec_keep_held;
+    rec_fields[RECORD_TRAINED_BIT] = rec_data[REC_TRAINED_LSB];
+    rec_fields[RECORD_VERSION_LSB+:LMS_SHADOW_VERSION_W] =
+        rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W];
   end
 
   // record fifo
