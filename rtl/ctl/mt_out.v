@@ -46,7 +46,10 @@ module mt_out #(
     oec_rbt_data,
     out_rdone,
     reg_rkill_valid,
-    reg_rkill_tag
+    reg_rkill_tag,
+    cfg_lms,
+    lms_place_free,
+    out_lms_places
 );
 
   `include "mt_params.vh"
@@ -129,7 +132,23 @@ module mt_out #(
   input wire reg_rkill_valid;
   input wire [TAG_W-1:0] reg_rkill_tag;
 
+  input wire [LCF_W-1:0] cfg_lms;
+  input wire lms_place_free;
+  output wire [LMS_PLACES_W-1:0] out_lms_places;
+
   integer i;
+
+  // readers of a reader mode
+  function [READERS-1:0] mode_readers;
+    input [MODE_W-1:0] mode;
+    begin
+      case (mode)
+        MODE_READER1: mode_readers = 2'b10;
+        MODE_JOINT:   mode_readers = 2'b11;
+        default:      mode_readers = 2'b01;
+      endcase
+    end
+  endfunction
 
   function [OUT_TUSER_W-1:0] sideband;
     input [TAG_W-1:0] tag;
@@ -171,6 +190,16 @@ module mt_out #(
   reg [OEC_GROUP_W-1:0] cur_group_q;
   reg [OEC_INDEX_W-1:0] cur_member_index_q;
   reg start_late_q;
+  reg [LMS_SHADOW_VERSION_W-1:0] cur_version_q;
+  reg cur_normal_q;
+  reg [MODE_W-1:0] cur_mode_q;
+
+  // training decision of the packet, taken at its last beat
+  reg train_q;
+  reg [READERS-1:0] train_readers_q;
+  reg [LMS_MU_W-1:0] train_mu_q;
+  reg [LMS_EPOCH_W-1:0] train_epoch_q;
+  reg [LMS_PLACES_W-1:0] places_q;
 
   // hard-decision words read ahead
   reg [HD_WORD_W-1:0] hd_q[0:HD_DEPTH-1];
@@ -223,6 +252,9 @@ module mt_out #(
   wire [UNSAT_W-1:0] pick_unsat;
   wire pick_held;
   wire pick_data;
+  wire [LMS_SHADOW_VERSION_W-1:0] pick_version;
+  wire pick_normal;
+  wire [MODE_W-1:0] pick_mode;
   wire head_rebuilt;
   wire [TAG_W-1:0] head_tag;
   wire [STATUS_W-1:0] head_status;
@@ -260,6 +292,9 @@ module mt_out #(
       .pick_unsat(pick_unsat),
       .pick_held(pick_held),
       .pick_data(pick_data),
+      .pick_version(pick_version),
+      .pick_normal(pick_normal),
+      .pick_mode(pick_mode),
       .head_rebuilt(head_rebuilt),
       .head_tag(head_tag),
       .head_status(head_status),
@@ -364,6 +399,18 @@ module mt_out #(
     rec_data[REC_UNSAT_LSB+:UNSAT_W] = last_unsat_q;
     rec_data[REC_HELD_LSB] = cur_held_q;
     rec_data[REC_SLOT_LSB+:SLOT_W] = cur_slotless_q ? SLOT_NONE : cur_slot_q;
+    rec_data[REC_TRAINED_LSB] = train_q;
+    rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W] = cur_version_q;
+  end
+
+  reg [REL_W-1:0] rel_data;
+  always @* begin
+    rel_data = {REL_W{1'b0}};
+    rel_data[REL_SLOT_LSB+:SLOT_W] = cur_slot_q;
+    rel_data[REL_TRAIN_LSB] = train_q;
+    rel_data[REL_READERS_LSB+:READERS] = train_readers_q;
+    rel_data[REL_MU_LSB+:LMS_MU_W] = train_mu_q;
+    rel_data[REL_EPOCH_LSB+:LMS_EPOCH_W] = train_epoch_q;
   end
 
   mt_eb #(
@@ -386,11 +433,41 @@ module mt_out #(
       .rst_n(rst_n),
       .in_valid(finish && !cur_slotless_q),
       .in_stop(rel_in_stop),
-      .in_data(cur_slot_q),
+      .in_data(rel_data),
       .out_valid(out_rel_valid),
       .out_stop(out_rel_stop),
       .out_data(out_rel_data)
   );
+
+  // A sector trains when its packet's last beat leaves as a GOOD data beat of a
+  // normal job, with an enabled reader of its mode and a free place. The
+  // decision reads the beat as sent, so a packet cut by an ABORT never trains.
+  wire last_transfer = m_transfer && m_last_q;
+  wire last_good = m_user_q[OU_STATUS_LSB+:STATUS_W] == ST_GOOD && !m_user_q[OU_STATUS_ONLY_LSB];
+  wire [READERS-1:0] train_readers = mode_readers(cur_mode_q) & cfg_lms[LCF_EN_LSB+:READERS];
+  wire train = last_transfer && last_good && cur_normal_q && |train_readers &&
+      places_q < LMS_PLACES;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_q <= 1'b0;
+      train_readers_q <= {READERS{1'b0}};
+      train_mu_q <= {LMS_MU_W{1'b0}};
+      train_epoch_q <= {LMS_EPOCH_W{1'b0}};
+      places_q <= {LMS_PLACES_W{1'b0}};
+    end else begin
+      if (last_transfer) begin
+        train_q <= train;
+        train_readers_q <= train_readers;
+        train_mu_q <= cfg_lms[LCF_MU_LSB+:LMS_MU_W];
+        train_epoch_q <= cfg_lms[LCF_EPOCH_LSB+:LMS_EPOCH_W];
+      end
+      places_q <= places_q + {{(LMS_PLACES_W - 1) {1'b0}}, train} -
+          {{(LMS_PLACES_W - 1) {1'b0}}, lms_place_free};
+    end
+  end
+
+  assign out_lms_places = places_q;
 
   // engine
   always @(posedge clk or negedge rst_n) begin
@@ -416,6 +493,9 @@ module mt_out #(
       cur_group_q <= {OEC_GROUP_W{1'b0}};
       cur_member_index_q <= {OEC_INDEX_W{1'b0}};
       start_late_q <= 1'b0;
+      cur_version_q <= {LMS_SHADOW_VERSION_W{1'b0}};
+      cur_normal_q <= 1'b0;
+      cur_mode_q <= {MODE_W{1'b0}};
     end else begin
       pending_q <= pending_q + {{(HD_COUNT_W - 1) {1'b0}}, req_push} -
           {{(HD_COUNT_W - 1) {1'b0}}, sbf_hrd_rsp_valid};
@@ -434,6 +514,9 @@ module mt_out #(
         cur_cut_q <= 1'b0;
         cur_rebuilt_q <= head_rebuilt;
         cur_collect_q <= 1'b0;
+        cur_version_q <= {LMS_SHADOW_VERSION_W{1'b0}};
+        cur_normal_q <= 1'b0;
+        cur_mode_q <= {MODE_W{1'b0}};
       end
       if (start_slot) begin
         eng_q <= ENG_SEND;
@@ -449,6 +532,9 @@ module mt_out #(
         cur_cut_q <= 1'b0;
         cur_rebuilt_q <= 1'b0;
         cur_collect_q <= 1'b0;
+        cur_version_q <= pick_version;
+        cur_normal_q <= pick_normal;
+        cur_mode_q <= pick_mode;
       end
 
       // The member entry is taken in the cycle after the start, to keep it off

@@ -32,6 +32,9 @@ module mt_out_table #(
     pick_unsat,
     pick_held,
     pick_data,
+    pick_version,
+    pick_normal,
+    pick_mode,
     head_rebuilt,
     head_tag,
     head_status,
@@ -81,6 +84,9 @@ module mt_out_table #(
   output reg [UNSAT_W-1:0] pick_unsat;
   output reg pick_held;
   output reg pick_data;
+  output reg [LMS_SHADOW_VERSION_W-1:0] pick_version;
+  output reg pick_normal;
+  output reg [MODE_W-1:0] pick_mode;
   output wire head_rebuilt;
   output wire [TAG_W-1:0] head_tag;
   output wire [STATUS_W-1:0] head_status;
@@ -106,6 +112,9 @@ module mt_out_table #(
   reg [NUM_SLOTS-1:0] ent_in_order_q;
   reg [NUM_SLOTS-1:0] ent_held_q;
   reg [NUM_SLOTS-1:0] ent_data_q;
+  reg [NUM_SLOTS-1:0] ent_normal_q;
+  reg [LMS_SHADOW_VERSION_W-1:0] ent_version_q[0:NUM_SLOTS-1];
+  reg [MODE_W-1:0] ent_mode_q[0:NUM_SLOTS-1];
   reg [TAG_W-1:0] ent_tag_q[0:NUM_SLOTS-1];
   reg [SEQ_W-1:0] ent_seq_q[0:NUM_SLOTS-1];
   reg [STATUS_W-1:0] ent_status_q[0:NUM_SLOTS-1];
@@ -204,6 +213,9 @@ module mt_out_table #(
     pick_unsat = {UNSAT_W{1'b0}};
     pick_held = 1'b0;
     pick_data = 1'b0;
+    pick_version = {LMS_SHADOW_VERSION_W{1'b0}};
+    pick_normal = 1'b0;
+    pick_mode = {MODE_W{1'b0}};
     if (pick_index < NUM_SLOTS) begin
       pick_ready = ent_valid_q[pick_index] && !ent_active_q[pick_index];
       entry_killed = ent_killed_q[pick_index];
@@ -214,6 +226,9 @@ module mt_out_table #(
       pick_unsat = ent_unsat_q[pick_index];
       pick_held = ent_held_q[pick_index];
       pick_data = ent_data_q[pick_index];
+      pick_version = ent_version_q[pick_index];
+      pick_normal = ent_normal_q[pick_index];
+      pick_mode = ent_mode_q[pick_index];
     end
   end
 
@@ -240,7 +255,10 @@ module mt_out_table #(
       ent_in_order_q <= {NUM_SLOTS{1'b0}};
       ent_held_q <= {NUM_SLOTS{1'b0}};
       ent_data_q <= {NUM_SLOTS{1'b0}};
+      ent_normal_q <= {NUM_SLOTS{1'b0}};
       for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        ent_version_q[i] <= {LMS_SHADOW_VERSION_W{1'b0}};
+        ent_mode_q[i] <= {MODE_W{1'b0}};
         ent_tag_q[i] <= {TAG_W{1'b0}};
         ent_seq_q[i] <= {SEQ_W{1'b0}};
         ent_status_q[i] <= {STATUS_W{1'b0}};
@@ -280,6 +298,9 @@ module mt_out_table #(
         ent_in_order_q[cpl_index] <= sch_cpl_data[CPL_IN_ORDER_LSB];
         ent_held_q[cpl_index] <= sch_cpl_data[CPL_HELD_LSB];
         ent_data_q[cpl_index] <= sch_cpl_data[CPL_DATA_LSB];
+        ent_normal_q[cpl_index] <= sch_cpl_data[CPL_NORMAL_LSB];
+        ent_version_q[cpl_index] <= sch_cpl_data[CPL_VERSION_LSB+:LMS_SHADOW_VERSION_W];
+        ent_mode_q[cpl_index] <= sch_cpl_data[CPL_MODE_LSB+:MODE_W];
         ent_qab_ahead_q[cpl_index] <= qab_count_q - {{(QAB_COUNT_W - 1) {1'b0}}, start_qab};
       end
     end
