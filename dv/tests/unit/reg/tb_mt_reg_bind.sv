@@ -54,3 +54,23 @@ bind mt_reg_tags mt_reg_tags_chk u_tags_chk (
     .rec_keep_held(rec_keep_held),
     .watch_tag(8'd0)
 );
+
+bind mt_reg mt_reg_lms_chk u_lms_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pslverr(pslverr),
+    .cfg_pset_normal(cfg_pset_normal),
+    .cfg_lms(cfg_lms),
+    .cfg_lms_version(cfg_lms_version),
+    .lms_pub_valid(lms_pub_valid),
+    .lms_pub_stop(lms_pub_stop),
+    .lms_pub_data(lms_pub_data),
+    .reg_lan_valid(reg_lan_valid),
+    .reg_lan_stop(reg_lan_stop),
+    .reg_lan_data(reg_lan_data)
+);

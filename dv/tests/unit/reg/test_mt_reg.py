@@ -113,6 +113,7 @@ class RegEnv:
         self.cmds = []
         self.qabs = []
         self.rcmds = []
+        self.lans = []
         self.contexts = [Context() for _ in range(4)]
 
     def error(self, text):
@@ -138,7 +139,8 @@ class RegEnv:
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "sch_lkp_valid",
                      "sch_lkp_data", "reg_cmd_stop", "reg_qab_stop", "reg_rcmd_stop", "out_rec_valid",
                      "out_rec_data", "sch_busy_map", "sch_held_map", "enc_error", "oec_ctx_state",
-                     "oec_rbd_busy", "oec_rbd_ctx", "oec_member_drop", "oec_group_broken"):
+                     "oec_rbd_busy", "oec_rbd_ctx", "oec_member_drop", "oec_group_broken", "out_lms_places",
+                     "lms_training", "lms_pub_valid", "lms_pub_data", "reg_lan_stop"):
             getattr(dut, name).value = 0
         await Timer(2, unit="ns")
         dut.rst_n.value = 0
@@ -183,6 +185,8 @@ class RegEnv:
                 self.qabs.append((edge, int(dut.reg_qab_data.value)))
             if int(dut.reg_rcmd_valid.value):
                 self.rcmds.append((edge, int(dut.reg_rcmd_data.value)))
+            if int(dut.reg_lan_valid.value):
+                self.lans.append((edge, int(dut.reg_lan_data.value)))
 
     async def apb(self, addr, write=False, data=0):
         """One access; returns read data, PSLVERR and the edge that ends the setup phase."""
@@ -251,7 +255,7 @@ class RegEnv:
         for _ in range(3):
             await RisingEdge(dut.clk)
 
-    async def record(self, tag, status, passes=0, iters=0, unsat=0, held=0, slot=SLOT_NONE):
+    async def record(self, tag, status, passes=0, iters=0, unsat=0, held=0, slot=SLOT_NONE, trained=0, version=0):
         """One completion record from the output unit, taken on the next edge."""
         dut = self.dut
         await RisingEdge(dut.clk)
@@ -259,7 +263,8 @@ class RegEnv:
         dut.out_rec_data.value = (tag << P["REC_TAG_LSB"] | status << P["REC_STATUS_LSB"]
                                   | passes << P["REC_PASSES_LSB"] | iters << P["REC_ITERS_LSB"]
                                   | unsat << P["REC_UNSAT_LSB"] | held << P["REC_HELD_LSB"]
-                                  | slot << P["REC_SLOT_LSB"])
+                                  | slot << P["REC_SLOT_LSB"] | trained << P["REC_TRAINED_LSB"]
+                                  | version << P["REC_VERSION_LSB"])
         await RisingEdge(dut.clk)
         record_edge = self.edge()
         dut.out_rec_valid.value = 0
