@@ -8,7 +8,7 @@ module mt_out_chk #(
     input wire rst_n,
 
     input wire cpl_valid,
-    input wire [45:0] cpl_data,
+    input wire [56:0] cpl_data,
     input wire qab_valid,
     input wire qab_stop,
     input wire [7:0] qab_tag,
@@ -21,7 +21,7 @@ module mt_out_chk #(
     input wire [2:0] rel_slot,
     input wire rec_valid,
     input wire rec_stop,
-    input wire [35:0] rec_data,
+    input wire [44:0] rec_data,
     input wire m_valid,
     input wire m_ready,
     input wire m_last,
@@ -520,6 +520,179 @@ module mt_out_chk #(
 
   a_start_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q < START_BOUND);
+
+endmodule
+
+module mt_out_lms_chk #(
+    parameter int NUM_SLOTS = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire cpl_valid,
+    input wire [56:0] cpl_data,
+    input wire start_slot,
+    input wire start_qab,
+    input wire [2:0] start_index,
+    input wire m_valid,
+    input wire m_ready,
+    input wire m_last,
+    input wire [35:0] m_user,
+    input wire rec_valid,
+    input wire rec_stop,
+    input wire [44:0] rec_data,
+    input wire rel_valid,
+    input wire rel_stop,
+    input wire [24:0] rel_data,
+
+    input wire [20:0] cfg_lms,
+    input wire place_free,
+    input wire [1:0] places,
+    input wire train
+);
+
+  `include "mt_params.vh"
+
+  localparam int DEPTH = 4;
+
+  function automatic logic [READERS-1:0] mode_readers(input logic [MODE_W-1:0] mode);
+    case (mode)
+      MODE_READER1: return 2'b10;
+      MODE_JOINT: return 2'b11;
+      default: return 2'b01;
+    endcase
+  endfunction
+
+  // shadow fields by slot, and those of the packet on the stream
+  logic [NUM_SLOTS-1:0] normal_q;
+  logic [MODE_W-1:0] mode_q[NUM_SLOTS];
+  logic [LMS_SHADOW_VERSION_W-1:0] version_q[NUM_SLOTS];
+  logic packet_normal_q;
+  logic packet_slotted_q;
+  logic [SLOT_W-1:0] packet_slot_q;
+  logic [MODE_W-1:0] packet_mode_q;
+  logic [LMS_SHADOW_VERSION_W-1:0] packet_version_q;
+  logic [LMS_PLACES_W:0] places_q;
+
+  wire last_xfer = m_valid && m_ready && m_last;
+  wire last_good = m_user[OU_STATUS_LSB+:STATUS_W] == ST_GOOD && !m_user[OU_STATUS_ONLY_LSB];
+  wire [READERS-1:0] readers = mode_readers(packet_mode_q) & cfg_lms[LCF_EN_LSB+:READERS];
+  wire decide = last_xfer && last_good && packet_normal_q && |readers && places_q < LMS_PLACES;
+  wire [SLOT_W-1:0] cpl_slot = cpl_data[CPL_SLOT_LSB+:SLOT_W];
+
+  // decisions of packets whose record or release has not left, in packet order
+  typedef struct packed {
+    logic train;
+    logic [READERS-1:0] readers;
+    logic [LMS_MU_W-1:0] mu;
+    logic [LMS_EPOCH_W-1:0] epoch;
+    logic [SLOT_W-1:0] slot;
+    logic [LMS_SHADOW_VERSION_W-1:0] version;
+  } decision_t;
+
+  decision_t rec_q[DEPTH];
+  decision_t rel_q[DEPTH];
+  logic [1:0] rec_head_q, rec_tail_q, rel_head_q, rel_tail_q;
+  logic [2:0] rec_count_q, rel_count_q;
+
+  decision_t made;
+  always_comb begin
+    made.train = decide;
+    made.readers = readers;
+    made.mu = cfg_lms[LCF_MU_LSB+:LMS_MU_W];
+    made.epoch = cfg_lms[LCF_EPOCH_LSB+:LMS_EPOCH_W];
+    made.slot = packet_slot_q;
+    made.version = packet_version_q;
+  end
+
+  wire rec_xfer = rec_valid && !rec_stop;
+  wire rel_xfer = rel_valid && !rel_stop;
+  wire rel_push = last_xfer && packet_slotted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_q <= '0;
+      packet_normal_q <= 1'b0;
+      packet_slotted_q <= 1'b0;
+      packet_slot_q <= '0;
+      packet_mode_q <= '0;
+      packet_version_q <= '0;
+      places_q <= '0;
+      rec_head_q <= '0;
+      rec_tail_q <= '0;
+      rel_head_q <= '0;
+      rel_tail_q <= '0;
+      rec_count_q <= '0;
+      rel_count_q <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        mode_q[s] <= '0;
+        version_q[s] <= '0;
+      end
+    end else begin
+      if (cpl_valid && cpl_slot < NUM_SLOTS) begin
+        normal_q[cpl_slot] <= cpl_data[CPL_NORMAL_LSB];
+        mode_q[cpl_slot] <= cpl_data[CPL_MODE_LSB+:MODE_W];
+        version_q[cpl_slot] <= cpl_data[CPL_VERSION_LSB+:LMS_SHADOW_VERSION_W];
+      end
+      if (start_slot && start_index < NUM_SLOTS) begin
+        packet_normal_q <= normal_q[start_index];
+        packet_slotted_q <= 1'b1;
+        packet_slot_q <= start_index;
+        packet_mode_q <= mode_q[start_index];
+        packet_version_q <= version_q[start_index];
+      end
+      if (start_qab) begin
+        packet_normal_q <= 1'b0;
+        packet_slotted_q <= 1'b0;
+        packet_mode_q <= '0;
+        packet_version_q <= '0;
+      end
+      places_q <= places_q + decide - place_free;
+      if (last_xfer) begin
+        rec_q[rec_tail_q] <= made;
+        rec_tail_q <= rec_tail_q + 1'b1;
+      end
+      if (rec_xfer) begin
+        rec_head_q <= rec_head_q + 1'b1;
+      end
+      rec_count_q <= rec_count_q + last_xfer - rec_xfer;
+      if (rel_push) begin
+        rel_q[rel_tail_q] <= made;
+        rel_tail_q <= rel_tail_q + 1'b1;
+      end
+      if (rel_xfer) begin
+        rel_head_q <= rel_head_q + 1'b1;
+      end
+      rel_count_q <= rel_count_q + rel_push - rel_xfer;
+    end
+  end
+
+  // the decision and the count of places taken
+  a_train :
+  assert property (@(posedge clk) disable iff (!rst_n) train == decide);
+  a_places :
+  assert property (@(posedge clk) disable iff (!rst_n) places == places_q[LMS_PLACES_W-1:0]);
+  a_places_max :
+  assert property (@(posedge clk) disable iff (!rst_n) places_q <= LMS_PLACES);
+  a_free_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !place_free || places_q != '0);
+
+  // record and release of every packet carry its decision
+  a_rec_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_xfer || rec_count_q != '0);
+  a_rec_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rec_xfer || rec_data[REC_TRAINED_LSB] == rec_q[rec_head_q].train &&
+    rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W] == rec_q[rec_head_q].version);
+  a_rel_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_xfer || rel_count_q != '0);
+  a_rel_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rel_xfer || rel_data[REL_SLOT_LSB+:SLOT_W] == rel_q[rel_head_q].slot &&
+    rel_data[REL_TRAIN_LSB] == rel_q[rel_head_q].train &&
+    (!rel_q[rel_head_q].train || rel_data[REL_READERS_LSB+:READERS] == rel_q[rel_head_q].readers &&
+    rel_data[REL_MU_LSB+:LMS_MU_W] == rel_q[rel_head_q].mu &&
+    rel_data[REL_EPOCH_LSB+:LMS_EPOCH_W] == rel_q[rel_head_q].epoch));
 
 endmodule
 

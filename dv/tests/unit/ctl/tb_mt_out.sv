@@ -46,7 +46,10 @@ module tb_mt_out #(
     oec_rbt_data,
     out_rdone,
     reg_rkill_valid,
-    reg_rkill_tag
+    reg_rkill_tag,
+    cfg_lms,
+    lms_place_free,
+    out_lms_places
 );
 
   `include "mt_params.vh"
@@ -95,6 +98,9 @@ module tb_mt_out #(
   output wire out_rdone;
   input wire reg_rkill_valid;
   input wire [TAG_W-1:0] reg_rkill_tag;
+  input wire [LCF_W-1:0] cfg_lms;
+  input wire lms_place_free;
+  output wire [LMS_PLACES_W-1:0] out_lms_places;
 
   mt_out #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -142,7 +148,10 @@ module tb_mt_out #(
       .oec_rbt_data(oec_rbt_data),
       .out_rdone(out_rdone),
       .reg_rkill_valid(reg_rkill_valid),
-      .reg_rkill_tag(reg_rkill_tag)
+      .reg_rkill_tag(reg_rkill_tag),
+      .cfg_lms(cfg_lms),
+      .lms_place_free(lms_place_free),
+      .out_lms_places(out_lms_places)
   );
 
   mt_chan_chk #(

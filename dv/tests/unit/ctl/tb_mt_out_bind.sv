@@ -14,7 +14,7 @@ bind mt_out mt_out_chk #(
     .live_seq(sch_live_seq),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data),
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W]),
     .rec_valid(out_rec_valid),
     .rec_stop(out_rec_stop),
     .rec_data(out_rec_data),
@@ -42,4 +42,30 @@ bind mt_out mt_out_chk #(
     .engine_idle(eng_q == ENG_IDLE),
     .engine_send(eng_q == ENG_SEND),
     .m_hold(m_hold)
+);
+
+bind mt_out mt_out_lms_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_out_lms_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_data(sch_cpl_data),
+    .start_slot(start_slot),
+    .start_qab(start_qab),
+    .start_index(pick_slot),
+    .m_valid(m_axis_tvalid),
+    .m_ready(m_axis_tready),
+    .m_last(m_axis_tlast),
+    .m_user(m_axis_tuser),
+    .rec_valid(out_rec_valid),
+    .rec_stop(out_rec_stop),
+    .rec_data(out_rec_data),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_data(out_rel_data),
+    .cfg_lms(cfg_lms),
+    .place_free(lms_place_free),
+    .places(out_lms_places),
+    .train(train)
 );

@@ -12,7 +12,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from ctl_env import P, Sink, Source, bits, hd_word
+from ctl_env import MODE_JOINT, MODE_READER0, MODE_READER1, P, Sink, Source, bits, hd_word
 
 GOOD, FAILED, MISCORRECTED, ABORTED, FORMAT_ERROR, RECOVERED, MISMATCH = range(7)
 OUT_BEATS = 264
@@ -85,6 +85,18 @@ class OutEnv:
         self.slot_tag = {}
         self.kill_pulse = None
         self.rebuilds = collections.deque()
+        # adaptation: the setting driven, the shadow fields by tag, and mt_lms played by the test
+        self.cfg = 0
+        self.shadow = {}
+        self.free_delay = (20, 80)
+        self.hold_frees = False
+        self.training = collections.deque()
+        self.free_countdown = None
+        self.free_driven = 0
+        self.places = 0
+        self.meetings = 0
+        self.meet_armed = False
+        self.meet_now = False
         self.clear_log()
 
     def clear_log(self):
@@ -94,6 +106,7 @@ class OutEnv:
         self.first_cycle = None
         self.cols = []
         self.records = []
+        self.lms_records = []
         self.releases = []
         self.rdones = []
         self.rbt_taken = []
@@ -101,6 +114,8 @@ class OutEnv:
         self.offered = 0
         self.kill_offered = {}
         self.tvalid_cycles = []
+        self.release_values = []
+        self.decisions = []
 
     # clock, reset and the cycle loop
 
@@ -109,7 +124,7 @@ class OutEnv:
         dut.clk.value = Immediate(0)
         dut.rst_n.value = Immediate(1)
         for name in ["m_axis_tready", "sch_live_valid", "sch_live_seq", "reg_member_map",
-                     "reg_rkill_valid", "reg_rkill_tag"]:
+                     "reg_rkill_valid", "reg_rkill_tag", "cfg_lms", "lms_place_free"]:
             getattr(dut, name).value = 0
         for port in self.sources + self.sinks:
             port.reset()
@@ -128,6 +143,9 @@ class OutEnv:
             port.reset()
         self.rebuilds.clear()
         self.hrd_pipe.clear()
+        self.training.clear()
+        self.free_countdown = None
+        self.places = 0
         self.beats = []
         self.users = []
         self.dut.rst_n.value = 1
@@ -163,7 +181,16 @@ class OutEnv:
                 self._stand_ins()
                 for port in self.sources + self.sinks:
                     port.drive()
-                dut.m_axis_tready.value = int(self.rng.random() < self.tready_chance)
+                ready = self.rng.random() < self.tready_chance
+                if self.meet_armed:
+                    # hold the last beat of the packet until the cycle of the meeting
+                    ready = self.meet_now or len(self.beats) != OUT_BEATS - 1
+                dut.m_axis_tready.value = int(ready)
+                self._lms_stand_in()
+            else:
+                self.free_driven = 0
+                dut.lms_place_free.value = 0
+            dut.cfg_lms.value = self.cfg
             dut.reg_member_map.value = sum(m << (22 * s) for s, m in enumerate(self.members))
             if self.kill_pulse is not None:
                 dut.reg_rkill_valid.value = 1
@@ -177,6 +204,7 @@ class OutEnv:
                 continue
             for port in self.sources + self.sinks:
                 port.sample()
+            self._check_places()
             if self.kill_pulse is not None:
                 self.kill_offered[self.kill_pulse] = self.offered + int(dut.m_axis_tvalid.value)
                 self.kill_pulse = None
@@ -197,8 +225,13 @@ class OutEnv:
             self.records.append(dict(tag=bits(value, 0, 8), status=bits(value, 8, 3), passes=bits(value, 11, 3),
                                      iters=bits(value, 14, 6), unsat=bits(value, 20, 12),
                                      held=bits(value, 32, 1), slot=bits(value, 33, 3)))
+            self.lms_records.append(dict(trained=bits(value, P["REC_TRAINED_LSB"], 1),
+                                         version=bits(value, P["REC_VERSION_LSB"], 8)))
         if self.rel.taken is not None:
-            self.releases.append(self.rel.taken)
+            self.releases.append(bits(self.rel.taken, 0, 3))
+            self.release_values.append(self.rel.taken)
+            if bits(self.rel.taken, P["REL_TRAIN_LSB"], 1):
+                self.training.append(bits(self.rel.taken, 0, 3))
         if self.rbt.xfer:
             self.rbt_taken.append(self.rbt.queue[0])
 
@@ -216,6 +249,49 @@ class OutEnv:
                 data, last = rebuild.beats.popleft()
                 self.rbt.queue.append(data | last << 128)
                 rebuild.last_sent = rebuild.last_sent or bool(last)
+
+    def _lms_stand_in(self):
+        """mt_lms: one sector in training at a time, each ending in one place_free pulse."""
+        self.free_driven = 0
+        if self.meet_now:
+            # a free pulse on the edge that takes a held last beat
+            self.meet_now = False
+            if self.training:
+                self.training.popleft()
+                self.free_driven = 1
+        elif self.free_countdown is None and self.training and not self.hold_frees:
+            self.free_countdown = self.rng.randint(*self.free_delay)
+        if self.free_countdown is not None:
+            self.free_countdown -= 1
+            if self.free_countdown <= 0:
+                self.free_countdown = None
+                self.training.popleft()
+                self.free_driven = 1
+        self.dut.lms_place_free.value = self.free_driven
+
+    def _check_places(self):
+        """PLACES as the contract counts it: up on a decision, down on the edge that samples a free pulse."""
+        dut = self.dut
+        if int(dut.out_lms_places.value) != self.places:
+            self.error(f"out_lms_places {int(dut.out_lms_places.value)}, expected {self.places}")
+        decide = 0
+        if int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value) and int(dut.m_axis_tlast.value):
+            user = int(dut.m_axis_tuser.value)
+            tag, status, status_only = bits(user, 0, 8), bits(user, 8, 3), bits(user, 11, 1)
+            normal, mode, version = self.shadow.get(tag, (0, 0, 0))
+            cfg = int(dut.cfg_lms.value)
+            readers = {1: 0b10, 2: 0b11}.get(mode, 0b01) & bits(cfg, P["LCF_EN_LSB"], 2)
+            decide = int(status == GOOD and not status_only and normal and readers != 0 and self.places < 3)
+            self.decisions.append(dict(tag=tag, train=decide, readers=readers, mu=bits(cfg, P["LCF_MU_LSB"], 3),
+                                       epoch=bits(cfg, P["LCF_EPOCH_LSB"], 16), version=version))
+        if decide and self.free_driven:
+            self.meetings += 1
+        if self.meet_armed and int(dut.m_axis_tvalid.value) and int(dut.m_axis_tlast.value) and \
+                not int(dut.m_axis_tready.value):
+            self.meet_now = True
+        self.places += decide - self.free_driven
+        if not 0 <= self.places <= 3:
+            self.error(f"PLACES model at {self.places}: the stand-in freed a place that was never taken")
 
     def _sample_output(self):
         dut = self.dut
@@ -243,13 +319,16 @@ class OutEnv:
 
     # stimulus
 
-    def complete(self, slot, tag, seq, status, passes=2, iters=9, unsat=0, in_order=False, held=False):
+    def complete(self, slot, tag, seq, status, passes=2, iters=9, unsat=0, in_order=False, held=False, normal=0,
+                 mode=0, version=0):
         self.slot_tag[slot] = tag
+        self.shadow[tag] = (normal, mode, version)
         data = status in (GOOD, FAILED, MISCORRECTED)
         value = (slot | tag << P["CPL_TAG_LSB"] | seq << P["CPL_SEQ_LSB"] | status << P["CPL_STATUS_LSB"]
                  | passes << P["CPL_PASSES_LSB"] | iters << P["CPL_ITERS_LSB"] | unsat << P["CPL_UNSAT_LSB"]
                  | int(in_order) << P["CPL_IN_ORDER_LSB"] | int(held) << P["CPL_HELD_LSB"]
-                 | int(data) << P["CPL_DATA_LSB"])
+                 | int(data) << P["CPL_DATA_LSB"] | normal << P["CPL_NORMAL_LSB"] | mode << P["CPL_MODE_LSB"]
+                 | version << P["CPL_VERSION_LSB"])
         self.cpl.queue.append(value)
 
     def release(self, slot):
@@ -262,6 +341,7 @@ class OutEnv:
     def rebuild(self, tag, status=RECOVERED, status_only=0, beats=None):
         """mt_oec hands a rebuilt completion and then streams its beats."""
         self.rcp.queue.append(tag | status << 8 | status_only << 11)
+        self.shadow[tag] = (0, 0, 0)
         rebuild = Rebuild(tag=tag, status=status, status_only=status_only)
         if not status_only:
             count = OUT_BEATS if beats is None else beats
@@ -756,4 +836,205 @@ async def test_reset_rebuilt(dut):
     await settle(env)
     env.check_record(env.records[-1], 132, MISMATCH)
     env.check_drained()
+    env.finish()
+
+
+def lms_cfg(enable, mu=0, epoch=0):
+    return enable << P["LCF_EN_LSB"] | mu << P["LCF_MU_LSB"] | epoch << P["LCF_EPOCH_LSB"]
+
+
+def check_training(env, slotless=()):
+    """Records and releases against the decisions taken at the last beats, in packet order."""
+    if len(env.lms_records) != len(env.decisions):
+        env.error(f"{len(env.lms_records)} records for {len(env.decisions)} packets")
+    for record, decision in zip(env.lms_records, env.decisions):
+        if record != dict(trained=decision["train"], version=decision["version"]):
+            env.error(f"tag {decision['tag']}: record {record}, expected {decision}")
+    slotted = [d for d in env.decisions if d["tag"] not in slotless]
+    if len(env.release_values) != len(slotted):
+        env.error(f"{len(env.release_values)} releases for {len(slotted)} slotted packets")
+    for value, decision in zip(env.release_values, slotted):
+        train = bits(value, P["REL_TRAIN_LSB"], 1)
+        got = dict(train=train)
+        want = dict(train=decision["train"])
+        if train:
+            got.update(readers=bits(value, P["REL_READERS_LSB"], 2), mu=bits(value, P["REL_MU_LSB"], 3),
+                       epoch=bits(value, P["REL_EPOCH_LSB"], 16))
+            want.update(readers=decision["readers"], mu=decision["mu"], epoch=decision["epoch"])
+        if got != want:
+            env.error(f"tag {decision['tag']}: release {got}, expected {want}")
+
+
+async def drain_training(env, limit=4000):
+    await env.until(lambda: not env.training and env.free_countdown is None, limit=limit, what="trainings done")
+    await env.cycles(2)
+
+
+@cocotb.test()
+async def test_training_decision(dut):
+    """Every combination of status, job kind, reader mode and enables, one at a time with room in the queue."""
+    env = await start_env(dut)
+    env.free_delay = (1, 3)
+    tag = 0x40
+    seq = 0
+    for status in (GOOD, FAILED, MISCORRECTED, ABORTED, FORMAT_ERROR):
+        for normal in (0, 1):
+            for mode in range(4):
+                for enable in range(4):
+                    env.cfg = lms_cfg(enable, mu=(tag % 8), epoch=tag * 97 & 0xFFFF)
+                    slot = seq % SLOTS
+                    if slot in env.slot_tag:
+                        await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+                        env.releases.remove(slot)
+                    env.complete(slot, tag, seq, status, normal=normal, mode=mode, version=tag ^ 0xA5)
+                    await env.until(lambda: len(env.packets) > seq, what=f"packet {tag}")
+                    tag = tag + 1 & 0xFF
+                    seq += 1
+                    await drain_training(env)
+    await settle(env)
+    check_training(env)
+    trained = sum(d["train"] for d in env.decisions)
+    if trained != 9:
+        env.error(f"{trained} sectors trained, expected 9 (GOOD normal jobs with an enabled reader of the mode)")
+    env.finish()
+
+
+@cocotb.test()
+async def test_training_queue_full(dut):
+    """With three places taken a GOOD sector does not train and its slot is released as before; a freed place
+    is taken again by the next one."""
+    env = await start_env(dut)
+    env.cfg = lms_cfg(1, mu=3, epoch=0x1234)
+    env.hold_frees = True
+    for number in range(5):
+        env.complete(number, 0x60 + number, number, GOOD, normal=1, mode=MODE_READER0, version=number)
+    await env.until(lambda: len(env.release_values) == 5, what="five releases")
+    await env.cycles(4)
+    if int(dut.out_lms_places.value) != 3:
+        env.error(f"PLACES {int(dut.out_lms_places.value)} with the queue full")
+    env.hold_frees = False
+    await drain_training(env)
+    env.complete(5, 0x65, 5, GOOD, normal=1, mode=MODE_JOINT, version=5)
+    await settle(env)
+    await drain_training(env)
+    check_training(env)
+    if [d["train"] for d in env.decisions] != [1, 1, 1, 0, 0, 1]:
+        env.error(f"decisions {[d['train'] for d in env.decisions]}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_abort_after_last_beat(dut):
+    """A kill for a slot whose packet has left changes nothing: no second packet, the record and the training
+    stand. A kill that cuts a GOOD packet makes it ABORTED, which never trains."""
+    env = await start_env(dut)
+    env.cfg = lms_cfg(3, mu=2, epoch=7)
+    env.free_delay = (5, 10)
+    for delay in range(0, 12):
+        count = len(env.packets)
+        slot = delay % SLOTS
+        if slot in env.slot_tag:
+            await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+            env.releases.remove(slot)
+        tag = 0x80 + delay
+        env.complete(slot, tag, delay, GOOD, normal=1, mode=MODE_JOINT, version=delay)
+        await env.until(lambda: len(env.packets) > count, what=f"packet {tag}")
+        await env.cycles(delay)
+        env.kill_out.queue.append(slot)
+        await settle(env)
+        if len(env.packets) != count + 1:
+            env.error(f"kill {delay} cycles after the last beat of {tag}: {len(env.packets) - count} packets")
+        env.check_sector(env.packets[-1], tag, GOOD)
+        await drain_training(env)
+
+    # a kill that cuts the packet
+    env.complete(0, 0x9F, 12, GOOD, normal=1, mode=MODE_READER0)
+    await env.until(lambda: len(env.beats) >= 30, what="30 beats")
+    env.kill_out.queue.append(0)
+    await settle(env)
+    env.check_sector(env.packets[-1], 0x9F, GOOD, cut=len(env.packets[-1].beats) - 1)
+    await drain_training(env)
+    check_training(env)
+    if [d["train"] for d in env.decisions] != [1] * 12 + [0]:
+        env.error(f"decisions {[d['train'] for d in env.decisions]}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_training_slotless(dut):
+    """Slotless aborts and rebuilt packets carry version 0 and never train."""
+    env = await start_env(dut)
+    env.cfg = lms_cfg(3, mu=1, epoch=1)
+    env.shadow[0x21] = (0, 0, 0)
+    env.qab.queue.append(0x21)
+    await run_rebuild(env, 0x22, MISMATCH)
+    await run_rebuild(env, 0x23, RECOVERED)
+    env.complete(1, 0x24, 0, GOOD, normal=1, mode=MODE_READER1, version=0x77)
+    await settle(env)
+    await drain_training(env)
+    check_training(env, slotless=(0x21, 0x22, 0x23))
+    if [(d["tag"], d["train"]) for d in env.decisions] != [(0x21, 0), (0x22, 0), (0x23, 0), (0x24, 1)]:
+        env.error(f"decisions {env.decisions}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_training_random(dut):
+    """Random statuses, kinds, modes, enables changing at any cycle, a stopped output and trainings of random
+    length, against the decision rule at every last beat."""
+    env = await start_env(dut)
+    rng = random.Random(int(os.environ.get("MT_SEED", "1")) * 31 + 7)
+    env.tready_chance = 0.7
+    env.free_delay = (1, 400)
+
+    async def change_cfg():
+        while True:
+            await env.cycles(rng.randint(1, 300))
+            env.cfg = lms_cfg(rng.randrange(4), rng.randrange(8), rng.getrandbits(16))
+
+    cocotb.start_soon(change_cfg())
+    for seq in range(60):
+        slot = seq % SLOTS
+        if slot in env.slot_tag:
+            await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+            env.releases.remove(slot)
+        status = rng.choice((GOOD, GOOD, GOOD, GOOD, FAILED, MISCORRECTED, ABORTED))
+        env.complete(slot, 0x40 + seq, seq, status, normal=int(rng.random() < 0.8), mode=rng.randrange(4),
+                     version=rng.getrandbits(8), unsat=3 if status == FAILED else 0)
+        if rng.random() < 0.1:
+            env.kill_out.queue.append(slot)
+        await env.cycles(rng.randint(0, 300))
+    await settle(env)
+    await drain_training(env, limit=40000)
+    check_training(env)
+    dut._log.info(f"{[d['tag'] for d in env.decisions if d['train']]} of {len(env.decisions)} trained, "
+                  f"{env.meetings} decisions on the edge of a free pulse")
+    env.finish()
+
+
+@cocotb.test()
+async def test_training_meets_free(dut):
+    """A decision and a free pulse on one edge leave PLACES unchanged."""
+    env = await start_env(dut)
+    env.cfg = lms_cfg(1, mu=5, epoch=0x0F0F)
+    env.hold_frees = True
+    env.tready_chance = 0.5
+    for number in range(2):
+        env.complete(number, 0x30 + number, number, GOOD, normal=1, mode=MODE_READER0)
+    await env.until(lambda: len(env.release_values) == 2, what="two releases")
+    env.meet_armed = True
+    for number in range(2, 5):
+        env.complete(number, 0x30 + number, number, GOOD, normal=1, mode=MODE_READER0)
+        await env.until(lambda: len(env.release_values) == number + 1, what=f"release {number}")
+    env.meet_armed = False
+    if env.meetings != 3:
+        env.error(f"{env.meetings} decisions met a free pulse, expected 3")
+    for number in range(5, 7):
+        env.complete(number % SLOTS, 0x30 + number, number, GOOD, normal=1, mode=MODE_READER0)
+        await env.until(lambda: len(env.release_values) == number + 1, what=f"release {number}")
+    env.hold_frees = False
+    await drain_training(env)
+    check_training(env)
+    if [d["train"] for d in env.decisions] != [1, 1, 1, 1, 1, 1, 0]:
+        env.error(f"decisions {[d['train'] for d in env.decisions]}")
     env.finish()
