@@ -52,4 +52,5 @@ rtl/ctl/mt_rec.v
 rtl/ctl/mt_oec_sums.v
 rtl/ctl/mt_oec_rbd.v
 rtl/ctl/mt_oec.v
+rtl/ctl/mt_lms.v
 rtl/top/mt_top.v

@@ -327,7 +327,7 @@ bind mt_sched mt_ctl_chk #(
     .cpl_slot(sch_cpl_data[CPL_SLOT_LSB+:SLOT_W]),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data)
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W])
 );
 
 bind mt_out mt_out_chk #(
@@ -346,7 +346,7 @@ bind mt_out mt_out_chk #(
     .live_seq(sch_live_seq),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data),
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W]),
     .rec_valid(out_rec_valid),
     .rec_stop(out_rec_stop),
     .rec_data(out_rec_data),
@@ -512,4 +512,130 @@ bind mt_top mt_chan_chk #(
     .valid(rec_srd_rsp_valid),
     .stop (rec_srd_rsp_stop),
     .data (rec_srd_rsp_data)
+);
+
+bind mt_out mt_out_lms_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_out_lms_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_data(sch_cpl_data),
+    .start_slot(start_slot),
+    .start_qab(start_qab),
+    .start_index(pick_slot),
+    .m_valid(m_axis_tvalid),
+    .m_ready(m_axis_tready),
+    .m_last(m_axis_tlast),
+    .m_user(m_axis_tuser),
+    .rec_valid(out_rec_valid),
+    .rec_stop(out_rec_stop),
+    .rec_data(out_rec_data),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_data(out_rel_data),
+    .cfg_lms(cfg_lms),
+    .place_free(lms_place_free),
+    .places(out_lms_places),
+    .train(train)
+);
+
+bind mt_reg mt_reg_lms_chk u_lms_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pslverr(pslverr),
+    .cfg_pset_normal(cfg_pset_normal),
+    .cfg_lms(cfg_lms),
+    .cfg_lms_version(cfg_lms_version),
+    .lms_pub_valid(lms_pub_valid),
+    .lms_pub_stop(lms_pub_stop),
+    .lms_pub_data(lms_pub_data),
+    .reg_lan_valid(reg_lan_valid),
+    .reg_lan_stop(reg_lan_stop),
+    .reg_lan_data(reg_lan_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LGO_W)
+) u_chk_sch_lms_go (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sch_lms_go_valid),
+    .stop (sch_lms_go_stop),
+    .data (sch_lms_go_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LDN_W)
+) u_chk_lms_done (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(lms_done_valid),
+    .stop (lms_done_stop),
+    .data (lms_done_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LSR_W)
+) u_chk_lms_smp_req (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(lms_smp_req_valid),
+    .stop (lms_smp_req_stop),
+    .data (lms_smp_req_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(SMP_WORD_W)
+) u_chk_sbf_lsmp_rsp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_lsmp_rsp_valid),
+    .stop (sbf_lsmp_rsp_stop),
+    .data (sbf_lsmp_rsp_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(HD_REQ_W)
+) u_chk_lms_hd_req (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(lms_hd_req_valid),
+    .stop (lms_hd_req_stop),
+    .data (lms_hd_req_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(HD_WORD_W)
+) u_chk_sbf_lhd_rsp (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_lhd_rsp_valid),
+    .stop (sbf_lhd_rsp_stop),
+    .data (sbf_lhd_rsp_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LPB_W)
+) u_chk_lms_pub (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(lms_pub_valid),
+    .stop (lms_pub_stop),
+    .data (lms_pub_data)
+);
+
+bind mt_top mt_chan_chk #(
+    .WIDTH(LAN_W)
+) u_chk_reg_lan (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(reg_lan_valid),
+    .stop (reg_lan_stop),
+    .data (reg_lan_data)
 );

@@ -218,6 +218,37 @@ module mt_top #(
 
   // status and configuration buses
   wire [PSET_W-1:0] cfg_pset_normal;
+
+  // noise-predictor adaptation
+  wire [LCF_W-1:0] cfg_lms;
+  wire [LMS_SHADOW_VERSION_W-1:0] cfg_lms_version;
+  wire [LMS_PLACES_W-1:0] out_lms_places;
+  wire lms_training;
+  wire lms_place_free;
+  wire sch_lms_go_valid;
+  wire sch_lms_go_stop;
+  wire [LGO_W-1:0] sch_lms_go_data;
+  wire lms_done_valid;
+  wire lms_done_stop;
+  wire [LDN_W-1:0] lms_done_data;
+  wire lms_smp_req_valid;
+  wire lms_smp_req_stop;
+  wire [LSR_W-1:0] lms_smp_req_data;
+  wire sbf_lsmp_rsp_valid;
+  wire sbf_lsmp_rsp_stop;
+  wire [SMP_WORD_W-1:0] sbf_lsmp_rsp_data;
+  wire lms_hd_req_valid;
+  wire lms_hd_req_stop;
+  wire [HD_REQ_W-1:0] lms_hd_req_data;
+  wire sbf_lhd_rsp_valid;
+  wire sbf_lhd_rsp_stop;
+  wire [HD_WORD_W-1:0] sbf_lhd_rsp_data;
+  wire lms_pub_valid;
+  wire lms_pub_stop;
+  wire [LPB_W-1:0] lms_pub_data;
+  wire reg_lan_valid;
+  wire reg_lan_stop;
+  wire [LAN_W-1:0] reg_lan_data;
   wire cfg_engine_clocks_on;
   wire [EGR_W-1:0] cfg_enc_group;
   wire cfg_enc_group_write;
@@ -283,7 +314,17 @@ module mt_top #(
       .oec_rbd_busy(oec_rbd_busy),
       .oec_rbd_ctx(oec_rbd_ctx),
       .oec_member_drop(oec_member_drop),
-      .oec_group_broken(oec_group_broken)
+      .oec_group_broken(oec_group_broken),
+      .cfg_lms(cfg_lms),
+      .cfg_lms_version(cfg_lms_version),
+      .out_lms_places(out_lms_places),
+      .lms_training(lms_training),
+      .lms_pub_valid(lms_pub_valid),
+      .lms_pub_stop(lms_pub_stop),
+      .lms_pub_data(lms_pub_data),
+      .reg_lan_valid(reg_lan_valid),
+      .reg_lan_stop(reg_lan_stop),
+      .reg_lan_data(reg_lan_data)
   );
 
   mt_sched #(
@@ -339,7 +380,13 @@ module mt_top #(
       .sch_busy_map(sch_busy_map),
       .sch_held_map(sch_held_map),
       .sch_live_valid(sch_live_valid),
-      .sch_live_seq(sch_live_seq)
+      .sch_live_seq(sch_live_seq),
+      .sch_lms_go_valid(sch_lms_go_valid),
+      .sch_lms_go_stop(sch_lms_go_stop),
+      .sch_lms_go_data(sch_lms_go_data),
+      .lms_done_valid(lms_done_valid),
+      .lms_done_stop(lms_done_stop),
+      .lms_done_data(lms_done_data)
   );
 
   mt_sbuf #(
@@ -354,6 +401,7 @@ module mt_top #(
       .s_axis_tid(s_axis_tid),
       .s_axis_tlast(s_axis_tlast),
       .cfg_pset_normal(cfg_pset_normal),
+      .cfg_lms_version(cfg_lms_version),
       .sch_grant_valid(sch_grant_valid),
       .sch_grant_stop(sch_grant_stop),
       .sch_grant_data(sch_grant_data),
@@ -395,7 +443,19 @@ module mt_top #(
       .out_hrd_req_data(out_hrd_req_data),
       .sbf_hrd_rsp_valid(sbf_hrd_rsp_valid),
       .sbf_hrd_rsp_stop(sbf_hrd_rsp_stop),
-      .sbf_hrd_rsp_data(sbf_hrd_rsp_data)
+      .sbf_hrd_rsp_data(sbf_hrd_rsp_data),
+      .lms_smp_req_valid(lms_smp_req_valid),
+      .lms_smp_req_stop(lms_smp_req_stop),
+      .lms_smp_req_data(lms_smp_req_data),
+      .sbf_lsmp_rsp_valid(sbf_lsmp_rsp_valid),
+      .sbf_lsmp_rsp_stop(sbf_lsmp_rsp_stop),
+      .sbf_lsmp_rsp_data(sbf_lsmp_rsp_data),
+      .lms_hd_req_valid(lms_hd_req_valid),
+      .lms_hd_req_stop(lms_hd_req_stop),
+      .lms_hd_req_data(lms_hd_req_data),
+      .sbf_lhd_rsp_valid(sbf_lhd_rsp_valid),
+      .sbf_lhd_rsp_stop(sbf_lhd_rsp_stop),
+      .sbf_lhd_rsp_data(sbf_lhd_rsp_data)
   );
 
   mt_rec u_rec (
@@ -524,12 +584,46 @@ module mt_top #(
       .out_rdone(out_rdone),
       .reg_rkill_valid(reg_rkill_valid),
       .reg_rkill_tag(reg_rkill_tag),
+      .cfg_lms(cfg_lms),
+      .lms_place_free(lms_place_free),
+      .out_lms_places(out_lms_places),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tkeep(m_axis_tkeep),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser)
+  );
+
+  mt_lms u_lms (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .sch_lms_go_valid(sch_lms_go_valid),
+      .sch_lms_go_stop(sch_lms_go_stop),
+      .sch_lms_go_data(sch_lms_go_data),
+      .lms_done_valid(lms_done_valid),
+      .lms_done_stop(lms_done_stop),
+      .lms_done_data(lms_done_data),
+      .lms_place_free(lms_place_free),
+      .lms_training(lms_training),
+      .lms_smp_req_valid(lms_smp_req_valid),
+      .lms_smp_req_stop(lms_smp_req_stop),
+      .lms_smp_req_data(lms_smp_req_data),
+      .sbf_lsmp_rsp_valid(sbf_lsmp_rsp_valid),
+      .sbf_lsmp_rsp_stop(sbf_lsmp_rsp_stop),
+      .sbf_lsmp_rsp_data(sbf_lsmp_rsp_data),
+      .lms_hd_req_valid(lms_hd_req_valid),
+      .lms_hd_req_stop(lms_hd_req_stop),
+      .lms_hd_req_data(lms_hd_req_data),
+      .sbf_lhd_rsp_valid(sbf_lhd_rsp_valid),
+      .sbf_lhd_rsp_stop(sbf_lhd_rsp_stop),
+      .sbf_lhd_rsp_data(sbf_lhd_rsp_data),
+      .lms_pub_valid(lms_pub_valid),
+      .lms_pub_stop(lms_pub_stop),
+      .lms_pub_data(lms_pub_data),
+      .reg_lan_valid(reg_lan_valid),
+      .reg_lan_stop(reg_lan_stop),
+      .reg_lan_data(reg_lan_data)
   );
 
   mt_oec u_oec (
