@@ -456,11 +456,12 @@ module mt_out #(
       train_epoch_q <= {LMS_EPOCH_W{1'b0}};
       places_q <= {LMS_PLACES_W{1'b0}};
     end else begin
+      // a release without training carries the slot alone, as before
       if (last_transfer) begin
         train_q <= train;
-        train_readers_q <= train_readers;
-        train_mu_q <= cfg_lms[LCF_MU_LSB+:LMS_MU_W];
-        train_epoch_q <= cfg_lms[LCF_EPOCH_LSB+:LMS_EPOCH_W];
+        train_readers_q <= train ? train_readers : {READERS{1'b0}};
+        train_mu_q <= train ? cfg_lms[LCF_MU_LSB+:LMS_MU_W] : {LMS_MU_W{1'b0}};
+        train_epoch_q <= train ? cfg_lms[LCF_EPOCH_LSB+:LMS_EPOCH_W] : {LMS_EPOCH_W{1'b0}};
       end
       places_q <= places_q + {{(LMS_PLACES_W - 1) {1'b0}}, train} -
           {{(LMS_PLACES_W - 1) {1'b0}}, lms_place_free};
