@@ -23,6 +23,8 @@ IRQ_STATUS = 0x008
 IRQ_ENABLE = 0x00C
 CAPS = 0x010
 CLOCK_CTRL = 0x014
+LMS_CTRL = 0x018
+LMS_STATUS = 0x01C
 STAGE_NORMAL = 0x040
 STAGE_RECOVERY = 0x060
 ACTIVE_NORMAL = 0x080
@@ -278,7 +280,9 @@ class CtlEnv:
         self.ddone = Source(self, "det_ddone")
         self.cdone = Source(self, "dec_cdone")
         self.hrd_rsp = Source(self, "sbf_hrd_rsp")
-        self.sources = [self.sev, self.ddone, self.cdone, self.hrd_rsp]
+        self.lms_done = Source(self, "lms_done")
+        self.lms_pub = Source(self, "lms_pub")
+        self.sources = [self.sev, self.ddone, self.cdone, self.hrd_rsp, self.lms_done, self.lms_pub]
         self.grant = Sink(self, "sch_grant", 0.2)
         self.dgo = Sink(self, "rec_dgo", 0.2)
         self.cgo = Sink(self, "sch_cgo", 0.2)
@@ -286,8 +290,15 @@ class CtlEnv:
         self.kill_det = Sink(self, "sch_kill_det", 0.2)
         self.kill_dec = Sink(self, "sch_kill_dec", 0.2)
         self.hrd_req = Sink(self, "out_hrd_req", 0.1)
+        self.lms_go = Sink(self, "sch_lms_go", 0.2)
+        # mt_lms never stops its answers
+        self.lan = Sink(self, "reg_lan", 0.0)
         self.sinks = [self.grant, self.dgo, self.cgo, self.kill_sbf, self.kill_det, self.kill_dec,
-                      self.hrd_req]
+                      self.hrd_req, self.lms_go, self.lan]
+        # mt_lms: the goes taken, and the training in progress
+        self.lms_latency = (20, 200)
+        self.lms_gos = []
+        self.lans = []
 
         # register model
         self.stage_regs = list(RESET_REGS)
@@ -308,6 +319,7 @@ class CtlEnv:
         self.slot_sector = {}
         self.packets = []
         self.records = []
+        self.lms_records = []
         self.hold_tags = set()
         self.events = collections.Counter()
         self.apb_busy = False
@@ -332,6 +344,9 @@ class CtlEnv:
         self.tready = False
         self.start_now = None
         self.slot_sector = {}
+        self.lms_job = None
+        self.lms_queue = collections.deque()
+        self.lms_free = False
 
     # clock, reset and the cycle loop
 
@@ -344,7 +359,7 @@ class CtlEnv:
         dut.clk.value = Immediate(0)
         dut.rst_n.value = Immediate(1)
         for name in ["psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "enc_error",
-                     "m_axis_tready"]:
+                     "m_axis_tready", "lms_place_free", "lms_training"]:
             getattr(dut, name).value = 0
         for source in self.sources:
             source.reset()
@@ -391,6 +406,8 @@ class CtlEnv:
                 self._soft_reset()
                 dut.m_axis_tready.value = 0
                 self.tready = False
+                dut.lms_place_free.value = 0
+                dut.lms_training.value = 0
             else:
                 self._apply_transfers()
                 self._stand_ins()
@@ -454,6 +471,16 @@ class CtlEnv:
             if job is not None and job["slot"] == self.kill_dec.taken and not job["killed"]:
                 job["killed"] = True
                 job["due"] = min(job["due"], self.cycle + self.rng.randint(1, 3))
+        if self.lms_go.taken is not None:
+            go = self.lms_go.taken
+            entry = dict(slot=bits(go, P["LGO_SLOT_LSB"], P["SLOT_W"]), readers=bits(go, P["LGO_READERS_LSB"], 2),
+                         mu=bits(go, P["LGO_MU_LSB"], 3), epoch=bits(go, P["LGO_EPOCH_LSB"], 16),
+                         taps0=bits(go, P["LGO_TAPS0_LSB"], 30), taps1=bits(go, P["LGO_TAPS1_LSB"], 30),
+                         cycle=self.cycle)
+            self.lms_gos.append(entry)
+            self.lms_queue.append(dict(entry))
+        if self.lan.taken is not None:
+            self.lans.append((self.cycle, self.lan.taken))
         if self.hrd_req.taken is not None:
             request = self.hrd_req.taken
             slot = bits(request, P["HD_SLOT_LSB"], P["SLOT_W"])
@@ -517,6 +544,21 @@ class CtlEnv:
         # hard-decision reads
         while self.hrd_pipe and self.hrd_pipe[0][0] <= self.cycle:
             self.hrd_rsp.queue.append(self.hrd_pipe.popleft()[1])
+
+        # mt_lms: one training at a time, its done, then one registered place_free pulse
+        self.dut.lms_place_free.value = int(self.lms_free)
+        self.lms_free = False
+        if self.lms_done.xfer:
+            self.lms_free = True
+            self.lms_job = None
+        if self.lms_job is None and self.lms_queue:
+            self.lms_job = self.lms_queue.popleft()
+            self.lms_job["due"] = self.cycle + self.rng.randint(*self.lms_latency)
+        job = self.lms_job
+        if job is not None and not job.get("done") and self.cycle >= job["due"]:
+            job["done"] = True
+            self.lms_done.queue.append(job["slot"])
+        self.dut.lms_training.value = int(self.lms_job is not None or bool(self.lms_queue))
 
     def _take_dgo(self, payload):
         slot = bits(payload, P["DGO_SLOT_LSB"], P["SLOT_W"])
@@ -606,8 +648,9 @@ class CtlEnv:
         self.granted = None
         self.filling = sector
         self.slot_sector[sector.slot] = sector
+        sector.version = int(self.dut.cfg_lms_version.value)
         payload = (P["SEV_KIND_START"] | sector.slot << P["SEV_SLOT_LSB"] | sector.tag << P["SEV_TAG_LSB"]
-                   | cfg << P["SEV_PSET_LSB"])
+                   | cfg << P["SEV_PSET_LSB"] | sector.version << P["SEV_VERSION_LSB"])
         self.sev.queue.append(payload)
 
     def _sample_output(self):
@@ -812,6 +855,7 @@ class CtlEnv:
             await self.write(REC_POP, 0)
             self.records.append(dict(tag=bits(rec0, 0, 8), status=bits(rec0, 8, 3), passes=bits(rec0, 12, 3),
                                      iters=bits(rec0, 16, 6), held=bits(rec0, 24, 1), unsat=bits(rec1, 0, 12)))
+            self.lms_records.append(dict(tag=bits(rec0, 0, 8), trained=bits(rec1, 12, 1), version=bits(rec1, 16, 8)))
 
     async def record_poller(self):
         while True:
@@ -827,6 +871,7 @@ class CtlEnv:
             await RisingEdge(dut.clk)
             await ReadOnly()
             busy = (self.pending or self.filling is not None or self.det_job or self.dec_job or self.hrd_pipe
+                    or self.lms_job is not None or self.lms_queue
                     or any(s.queue for s in self.sources) or int(dut.m_axis_tvalid.value)
                     or (int(dut.sch_busy_map.value) & ~int(dut.sch_held_map.value)))
             quiet = 0 if busy else quiet + 1

@@ -62,7 +62,24 @@ module tb_mt_ctl #(
     m_axis_tdata,
     m_axis_tkeep,
     m_axis_tlast,
-    m_axis_tuser
+    m_axis_tuser,
+    cfg_lms,
+    cfg_lms_version,
+    out_lms_places,
+    lms_training,
+    lms_place_free,
+    sch_lms_go_valid,
+    sch_lms_go_stop,
+    sch_lms_go_data,
+    lms_done_valid,
+    lms_done_stop,
+    lms_done_data,
+    lms_pub_valid,
+    lms_pub_stop,
+    lms_pub_data,
+    reg_lan_valid,
+    reg_lan_stop,
+    reg_lan_data
 );
 
   `include "mt_params.vh"
@@ -127,6 +144,23 @@ module tb_mt_ctl #(
   output wire [15:0] m_axis_tkeep;
   output wire m_axis_tlast;
   output wire [OUT_TUSER_W-1:0] m_axis_tuser;
+  output wire [LCF_W-1:0] cfg_lms;
+  output wire [LMS_SHADOW_VERSION_W-1:0] cfg_lms_version;
+  output wire [LMS_PLACES_W-1:0] out_lms_places;
+  input wire lms_training;
+  input wire lms_place_free;
+  output wire sch_lms_go_valid;
+  input wire sch_lms_go_stop;
+  output wire [LGO_W-1:0] sch_lms_go_data;
+  input wire lms_done_valid;
+  output wire lms_done_stop;
+  input wire [LDN_W-1:0] lms_done_data;
+  input wire lms_pub_valid;
+  output wire lms_pub_stop;
+  input wire [LPB_W-1:0] lms_pub_data;
+  output wire reg_lan_valid;
+  input wire reg_lan_stop;
+  output wire [LAN_W-1:0] reg_lan_data;
 
   wire sch_live_valid;
   wire [SEQ_W-1:0] sch_live_seq;
@@ -241,7 +275,17 @@ module tb_mt_ctl #(
       .oec_rbd_busy(1'b0),
       .oec_rbd_ctx({OEC_CTX_W{1'b0}}),
       .oec_member_drop(1'b0),
-      .oec_group_broken(1'b0)
+      .oec_group_broken(1'b0),
+      .cfg_lms(cfg_lms),
+      .cfg_lms_version(cfg_lms_version),
+      .out_lms_places(out_lms_places),
+      .lms_training(lms_training),
+      .lms_pub_valid(lms_pub_valid),
+      .lms_pub_stop(lms_pub_stop),
+      .lms_pub_data(lms_pub_data),
+      .reg_lan_valid(reg_lan_valid),
+      .reg_lan_stop(reg_lan_stop),
+      .reg_lan_data(reg_lan_data)
   );
 
   // the recovery unit without sample traffic: recovery jobs and detector goes
@@ -327,7 +371,13 @@ module tb_mt_ctl #(
       .sch_busy_map(sch_busy_map),
       .sch_held_map(sch_held_map),
       .sch_live_valid(sch_live_valid),
-      .sch_live_seq(sch_live_seq)
+      .sch_live_seq(sch_live_seq),
+      .sch_lms_go_valid(sch_lms_go_valid),
+      .sch_lms_go_stop(sch_lms_go_stop),
+      .sch_lms_go_data(sch_lms_go_data),
+      .lms_done_valid(lms_done_valid),
+      .lms_done_stop(lms_done_stop),
+      .lms_done_data(lms_done_data)
   );
 
   mt_out #(
@@ -376,7 +426,40 @@ module tb_mt_ctl #(
       .oec_rbt_data({RBT_W{1'b0}}),
       .out_rdone(out_rdone),
       .reg_rkill_valid(1'b0),
-      .reg_rkill_tag({TAG_W{1'b0}})
+      .reg_rkill_tag({TAG_W{1'b0}}),
+      .cfg_lms(cfg_lms),
+      .lms_place_free(lms_place_free),
+      .out_lms_places(out_lms_places)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(LGO_W)
+  ) u_chk_sch_lms_go (
+      .clk  (clk),
+      .rst_n(rst_n_sync),
+      .valid(sch_lms_go_valid),
+      .stop (sch_lms_go_stop),
+      .data (sch_lms_go_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(LDN_W)
+  ) u_chk_lms_done (
+      .clk  (clk),
+      .rst_n(rst_n_sync),
+      .valid(lms_done_valid),
+      .stop (lms_done_stop),
+      .data (lms_done_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(LAN_W)
+  ) u_chk_reg_lan (
+      .clk  (clk),
+      .rst_n(rst_n_sync),
+      .valid(reg_lan_valid),
+      .stop (reg_lan_stop),
+      .data (reg_lan_data)
   );
 
   mt_chan_chk #(

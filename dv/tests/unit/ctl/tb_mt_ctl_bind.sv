@@ -53,7 +53,7 @@ bind mt_sched mt_ctl_chk #(
     .cpl_slot(sch_cpl_data[CPL_SLOT_LSB+:SLOT_W]),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data)
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W])
 );
 
 bind mt_out mt_out_chk #(
@@ -72,7 +72,7 @@ bind mt_out mt_out_chk #(
     .live_seq(sch_live_seq),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data),
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W]),
     .rec_valid(out_rec_valid),
     .rec_stop(out_rec_stop),
     .rec_data(out_rec_data),
@@ -126,4 +126,50 @@ bind mt_reg_tags mt_reg_tags_chk u_tags_chk (
     .rec_slotted(rec_slot != SLOT_NONE),
     .rec_keep_held(rec_keep_held),
     .watch_tag(8'd0)
+);
+
+bind mt_out mt_out_lms_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_out_lms_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_data(sch_cpl_data),
+    .start_slot(start_slot),
+    .start_qab(start_qab),
+    .start_index(pick_slot),
+    .m_valid(m_axis_tvalid),
+    .m_ready(m_axis_tready),
+    .m_last(m_axis_tlast),
+    .m_user(m_axis_tuser),
+    .rec_valid(out_rec_valid),
+    .rec_stop(out_rec_stop),
+    .rec_data(out_rec_data),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_data(out_rel_data),
+    .cfg_lms(cfg_lms),
+    .place_free(lms_place_free),
+    .places(out_lms_places),
+    .train(train)
+);
+
+bind mt_reg mt_reg_lms_chk u_lms_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pslverr(pslverr),
+    .cfg_pset_normal(cfg_pset_normal),
+    .cfg_lms(cfg_lms),
+    .cfg_lms_version(cfg_lms_version),
+    .lms_pub_valid(lms_pub_valid),
+    .lms_pub_stop(lms_pub_stop),
+    .lms_pub_data(lms_pub_data),
+    .reg_lan_valid(reg_lan_valid),
+    .reg_lan_stop(reg_lan_stop),
+    .reg_lan_data(reg_lan_data)
 );

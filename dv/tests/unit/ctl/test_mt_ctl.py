@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY, ACTIVE_RECOVERY_R1, APPLY, CAPS,
-                     CLOCK_CTRL,
+                     CLOCK_CTRL, LMS_CTRL, LMS_STATUS,
                      COUNT_CLEAR, COUNTERS, EW0, EW1, EW_CTRL, EW_READERS, FAILED, FORMAT_ERROR, GOOD, ID,
                      IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR, IRQ_JOB_REJECT, IRQ_RECORD,
                      IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG, JOB_PUSH, MISCORRECTED, ABORTED,
@@ -104,7 +104,7 @@ async def test_registers(dut):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of write-only {addr:#x}: data {rdata:#x} slverr {slverr}")
-    for addr in (0x018, 0x03C, 0x0C4, 0x0E0, 0x130, 0x170, 0x178, 0x180, 0x350, 0xFFC, 0x001, 0x042, 0x102):
+    for addr in (0x020, 0x03C, 0x0C4, 0x0E0, 0x130, 0x170, 0x178, 0x180, 0x350, 0xFFC, 0x001, 0x042, 0x102):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -1440,7 +1440,7 @@ async def test_reader_registers(dut):
         if not await env.write(addr, 0x12345678):
             env.error(f"write to read-only {addr:#x} without PSLVERR")
         await expect_reg(env, addr, before_value)
-    for addr in (0x018, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x350, 0x201, 0x222):
+    for addr in (0x020, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x350, 0x201, 0x222):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -1578,7 +1578,74 @@ async def test_clock_ctrl(dut):
     await env.write(APPLY, 3)
     await expect_reg(env, CLOCK_CTRL, 0, "CLOCK_CTRL cleared, after APPLY")
     await expect_reg(env, CAPS, 0x00000002, "CAPS beside CLOCK_CTRL")
-    rdata, slverr = await env.read(0x018)
+    # LMS_CTRL follows CLOCK_CTRL, and the address after LMS_STATUS is unmapped
+    await expect_reg(env, LMS_CTRL, P["LMS_MU_RESET"] << 4, "LMS_CTRL beside CLOCK_CTRL")
+    rdata, slverr = await env.read(0x020)
     if not slverr or rdata:
-        env.error(f"read of unmapped 0x018: data {rdata:#x} slverr {slverr}")
+        env.error(f"read of unmapped 0x020: data {rdata:#x} slverr {slverr}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_training(dut):
+    """With reader 0 enabled, GOOD sectors of normal jobs train: the record says so, the go carries the slot,
+    readers, MU, epoch and the shadow's targets, the slot stays busy until its done, and an ABORT of a trained
+    tag after its last beat sends no second packet."""
+    env = await start_env(dut)
+    env.lms_latency = (300, 500)
+    await env.write(LMS_CTRL, 0x31)
+    plan = [(140, [("conv", 3, True)]), (141, [("fail", 123)] * 6), (142, [("conv", 1, True)])]
+    for tag, script in plan:
+        await env.push(tag)
+        env.add_sector(Sector(tag=tag, script=script, fill=10))
+
+    # the slot of a sector in training stays busy and is not held
+    busy_seen = []
+
+    async def watch_training():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            job = env.lms_job
+            if job is not None and not job.get("done"):
+                busy = int(dut.sch_busy_map.value)
+                held = int(dut.sch_held_map.value)
+                busy_seen.append(bool(busy >> job["slot"] & 1) and not held >> job["slot"] & 1)
+
+    watcher = cocotb.start_soon(watch_training())
+    await env.settle()
+
+    # an ABORT as soon as the last beat of a trained sector has left
+    await env.push(143)
+    env.add_sector(Sector(tag=143, fill=10))
+    await env.until(lambda: env.packets_of(143), what="packet of tag 143")
+    await env.write(ABORT, 143)
+    await env.settle()
+    watcher.cancel()
+    await env.drain_records()
+
+    env.check_all()
+    env.check_records()
+    # no update lands here, so every shadow holds VERSION 0, and the queue never fills
+    trained = [(r["tag"], r["trained"], r["version"]) for r in env.lms_records]
+    want = [(p.tag, int(p.status == GOOD), 0) for p in env.packets]
+    if trained != want:
+        env.error(f"records (tag, TRAINED, VERSION) {trained}, expected {want}")
+    trained_tags = [r["tag"] for r in env.lms_records if r["trained"]]
+    if len(env.lms_gos) != len(trained_tags):
+        env.error(f"{len(env.lms_gos)} goes for {len(trained_tags)} trained sectors")
+    for go, tag in zip(env.lms_gos, trained_tags):
+        sector = env.sectors[tag]
+        bus = sector.pset.bus()
+        want = dict(slot=sector.slot, readers=1, mu=3, epoch=1, taps0=bits(bus, P["PS_TAPS_LSB"], 30),
+                    taps1=bits(bus, P["PS_TAPS1_LSB"], 30))
+        got = {key: go[key] for key in want}
+        if got != want:
+            env.error(f"tag {tag}: go {got}, expected {want}")
+    if not busy_seen or not all(busy_seen):
+        env.error(f"slot in training not shown busy in {busy_seen.count(False)} of {len(busy_seen)} cycles")
+    status, _ = await env.read(LMS_STATUS)
+    if status != 0:
+        env.error(f"LMS_STATUS {status:#x} after every training ended")
+    await env.check_counters()
     env.finish()
