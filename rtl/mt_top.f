@@ -52,5 +52,8 @@ rtl/ctl/mt_rec.v
 rtl/ctl/mt_oec_sums.v
 rtl/ctl/mt_oec_rbd.v
 rtl/ctl/mt_oec.v
+rtl/ctl/mt_lms_fifo.v
+rtl/ctl/mt_lms_path.v
+rtl/ctl/mt_lms_upd.v
 rtl/ctl/mt_lms.v
 rtl/top/mt_top.v
