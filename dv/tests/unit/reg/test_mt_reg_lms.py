@@ -5,7 +5,7 @@ values follow the interface specification, Registers and Parameter registers."""
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from test_mt_reg import MASK32, P, REC0, REC1, REC_POP, ST_GOOD, RegEnv
 
@@ -442,4 +442,35 @@ async def test_random_adaptation(dut):
         if step % 30 == 29:
             await env.check_all(f"random step {step}")
             await env.check_lans(f"random step {step}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_lms_ctrl_after_reset(dut):
+    """An LMS_CTRL write whose setup phase was in reset ends with PSLVERR and starts no epoch."""
+    env = await start(dut)
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = LMS_CTRL
+    dut.pwdata.value = 0x73
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 1
+    dut.penable.value = 1
+    await ReadOnly()
+    slverr = int(dut.pslverr.value)
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    env.check(slverr == 1, f"LMS_CTRL write in the first cycle after reset: PSLVERR {slverr}")
+    await env.cycles(2)
+    await env.check_all("after a write in the first cycle after reset")
+    await env.check_lans("write in the first cycle after reset")
+    await env.ctrl(0x73)
+    await env.check_all("first write after reset")
+    await env.check_lans("first write after reset")
     env.finish()
