@@ -1,6 +1,6 @@
 # Completion table and packet engine of the output unit at three slots, with
 # a scheduler model in mt_out_formal.sv and the properties of the unit's
-# checker. The prove task is unbounded: k-induction over every property and
+# checkers. The prove task is unbounded: k-induction over every property and
 # every lemma of the harness at once, so the lemmas are proved with them.
 [tasks]
 prove

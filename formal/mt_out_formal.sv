@@ -7,7 +7,7 @@ module mt_out_formal #(
     input wire rst_n,
 
     input wire sch_cpl_valid,
-    input wire [45:0] sch_cpl_data,
+    input wire [56:0] sch_cpl_data,
     input wire reg_qab_valid,
     input wire [7:0] reg_qab_data,
     input wire sch_kill_out_valid,
@@ -20,6 +20,8 @@ module mt_out_formal #(
     input wire sbf_hrd_rsp_valid,
     input wire [255:0] sbf_hrd_rsp_data,
     input wire m_axis_tready,
+    input wire [20:0] cfg_lms,
+    input wire lms_place_free,
 
     // scheduler model: a sector is bound to a slot, or a recovery job
     input wire bind_valid,
@@ -49,6 +51,7 @@ module mt_out_formal #(
   wire oec_rcp_stop;
   wire oec_rbt_stop;
   wire out_rdone;
+  wire [1:0] out_lms_places;
 
   mt_out #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -96,7 +99,10 @@ module mt_out_formal #(
       .oec_rbt_data({RBT_W{1'b0}}),
       .out_rdone(out_rdone),
       .reg_rkill_valid(1'b0),
-      .reg_rkill_tag({TAG_W{1'b0}})
+      .reg_rkill_tag({TAG_W{1'b0}}),
+      .cfg_lms(cfg_lms),
+      .lms_place_free(lms_place_free),
+      .out_lms_places(out_lms_places)
   );
 
   wire [SLOT_W-1:0] cpl_slot = sch_cpl_data[CPL_SLOT_LSB+:SLOT_W];
@@ -214,7 +220,7 @@ module mt_out_formal #(
         if (sch_kill_out_valid && sch_kill_out_data == s) begin
           kill_ok_q[s] <= 1'b0;
         end
-        if (rel_xfer && out_rel_data == s) begin
+        if (rel_xfer && out_rel_data[REL_SLOT_LSB+:SLOT_W] == s) begin
           live_q[s] <= 1'b0;
           recovery_q[s] <= 1'b0;
           done_q[s] <= 1'b0;
@@ -238,6 +244,11 @@ module mt_out_formal #(
         assume (cpl_status <= ST_FORMAT_ERROR);
         assume (sch_cpl_data[CPL_DATA_LSB] == (cpl_status == ST_GOOD ||
                 cpl_status == ST_FAILED || cpl_status == ST_MISCORRECTED));
+        assume (sch_cpl_data[CPL_NORMAL_LSB] == !recovery_q[cpl_slot]);
+      end
+      // mt_lms frees only a place that was taken
+      if (lms_place_free) begin
+        assume (out_lms_places != '0);
       end
       if (sch_kill_out_valid) begin
         assume (sch_kill_out_data < NUM_SLOTS && (kill_ok_q[sch_kill_out_data] ||
@@ -329,8 +340,8 @@ module mt_out_formal #(
   // release buffer, engine and output register
   wire rel_main = u_out.u_rel_eb.main_valid_q;
   wire rel_skid = u_out.u_rel_eb.skid_valid_q;
-  wire [SLOT_W-1:0] rel_main_slot = u_out.u_rel_eb.main_data_q;
-  wire [SLOT_W-1:0] rel_skid_slot = u_out.u_rel_eb.skid_data_q;
+  wire [SLOT_W-1:0] rel_main_slot = u_out.u_rel_eb.main_data_q[REL_SLOT_LSB+:SLOT_W];
+  wire [SLOT_W-1:0] rel_skid_slot = u_out.u_rel_eb.skid_data_q[REL_SLOT_LSB+:SLOT_W];
   wire engine_send = u_out.eng_q == 2'd1;
   wire engine_last = u_out.eng_q == 2'd2;
 
@@ -420,6 +431,81 @@ module mt_out_formal #(
     end
   end
 
+  // training decisions: the checker's shadow fields, its queues of decisions
+  // and the records and releases on their way
+  wire ended = engine_last && !u_out.m_valid_q;
+  wire cur_rel = ended && !u_out.cur_slotless_q;
+  wire [REC_W-1:0] rec_main_data = u_out.u_rec_eb.main_data_q;
+  wire [REC_W-1:0] rec_skid_data = u_out.u_rec_eb.skid_data_q;
+  wire [REL_W-1:0] rel_main_data = u_out.u_rel_eb.main_data_q;
+  wire [REL_W-1:0] rel_skid_data = u_out.u_rel_eb.skid_data_q;
+  wire [1:0] lms_rec_head = u_out.u_lms_chk.rec_head_q;
+  wire [1:0] lms_rel_head = u_out.u_lms_chk.rel_head_q;
+  wire [1:0] lms_rec_skid = lms_rec_head + 2'(rec_main);
+  wire [1:0] lms_rec_cur = lms_rec_head + 2'(rec_main) + 2'(rec_skid);
+  wire [1:0] lms_rel_skid = lms_rel_head + 2'(rel_main);
+  wire [1:0] lms_rel_cur = lms_rel_head + 2'(rel_main) + 2'(rel_skid);
+
+  function automatic logic rel_match(input logic [REL_W-1:0] data, input logic [1:0] index);
+    rel_match = data[REL_SLOT_LSB+:SLOT_W] == u_out.u_lms_chk.rel_slot_q[index] &&
+        data[REL_TRAIN_LSB] == u_out.u_lms_chk.rel_train_q[index] &&
+        (!data[REL_TRAIN_LSB] ||
+         data[REL_READERS_LSB+:READERS] == u_out.u_lms_chk.rel_readers_q[index] &&
+         data[REL_MU_LSB+:LMS_MU_W] == u_out.u_lms_chk.rel_mu_q[index] &&
+         data[REL_EPOCH_LSB+:LMS_EPOCH_W] == u_out.u_lms_chk.rel_epoch_q[index]);
+  endfunction
+
+  always @(*) begin
+    if (rst_n) begin
+      l_lms_rec_count : assert (u_out.u_lms_chk.rec_count_q == 3'(rec_main) + 3'(rec_skid) + 3'(ended) &&
+                                u_out.u_lms_chk.rec_tail_q == 2'(lms_rec_head + u_out.u_lms_chk.rec_count_q));
+      l_lms_rel_count : assert (u_out.u_lms_chk.rel_count_q == 3'(rel_main) + 3'(rel_skid) + 3'(cur_rel) &&
+                                u_out.u_lms_chk.rel_tail_q == 2'(lms_rel_head + u_out.u_lms_chk.rel_count_q));
+      if (rec_main) begin
+        l_lms_rec_main : assert (rec_main_data[REC_TRAINED_LSB] == u_out.u_lms_chk.rec_train_q[lms_rec_head] &&
+                                 rec_main_data[REC_VERSION_LSB+:8] == u_out.u_lms_chk.rec_version_q[lms_rec_head]);
+      end
+      if (rec_skid) begin
+        l_lms_rec_skid : assert (rec_skid_data[REC_TRAINED_LSB] == u_out.u_lms_chk.rec_train_q[lms_rec_skid] &&
+                                 rec_skid_data[REC_VERSION_LSB+:8] == u_out.u_lms_chk.rec_version_q[lms_rec_skid]);
+      end
+      if (ended) begin
+        l_lms_rec_cur : assert (u_out.train_q == u_out.u_lms_chk.rec_train_q[lms_rec_cur] &&
+                                u_out.cur_version_q == u_out.u_lms_chk.rec_version_q[lms_rec_cur]);
+      end
+      if (rel_main) begin
+        l_lms_rel_main : assert (rel_match(rel_main_data, lms_rel_head));
+      end
+      if (rel_skid) begin
+        l_lms_rel_skid : assert (rel_match(rel_skid_data, lms_rel_skid));
+      end
+      if (cur_rel) begin
+        l_lms_rel_cur : assert (rel_match({u_out.train_epoch_q, u_out.train_mu_q, u_out.train_readers_q,
+                                           u_out.train_q, u_out.cur_slot_q}, lms_rel_cur));
+      end
+      if (engine_busy) begin
+        l_lms_packet : assert (u_out.u_lms_chk.packet_normal_q == u_out.cur_normal_q &&
+                               u_out.u_lms_chk.packet_mode_q == u_out.cur_mode_q &&
+                               u_out.u_lms_chk.packet_version_q == u_out.cur_version_q &&
+                               u_out.u_lms_chk.packet_slotted_q == !u_out.cur_slotless_q &&
+                               (u_out.cur_slotless_q || u_out.u_lms_chk.packet_slot_q == u_out.cur_slot_q));
+      end
+      if (u_out.cur_slotless_q) begin
+        l_lms_slotless : assert (!u_out.cur_normal_q && u_out.cur_version_q == '0);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lms_lemma
+    always @(*) begin
+      if (rst_n && u_out.u_table.ent_valid_q[s]) begin
+        l_lms_entry : assert (u_out.u_lms_chk.normal_q[s] == u_out.u_table.ent_normal_q[s] &&
+                              u_out.u_lms_chk.mode_q[s] == u_out.u_table.ent_mode_q[s] &&
+                              u_out.u_lms_chk.version_q[s] == u_out.u_table.ent_version_q[s]);
+      end
+    end
+  end
+
   // The outer code has no traffic here: no member, no rebuilt completion, no
   // kill, so its state stays at reset.
   always @(*) begin
@@ -472,7 +558,7 @@ bind mt_out mt_out_chk #(
     .live_seq(sch_live_seq),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data),
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W]),
     .rec_valid(out_rec_valid),
     .rec_stop(out_rec_stop),
     .rec_data(out_rec_data),
@@ -500,6 +586,32 @@ bind mt_out mt_out_chk #(
     .engine_idle(eng_q == ENG_IDLE),
     .engine_send(eng_q == ENG_SEND),
     .m_hold(m_hold)
+);
+
+bind mt_out mt_out_lms_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_lms_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cpl_valid(sch_cpl_valid),
+    .cpl_data(sch_cpl_data),
+    .start_slot(start_slot),
+    .start_qab(start_qab),
+    .start_index(pick_slot),
+    .m_valid(m_axis_tvalid),
+    .m_ready(m_axis_tready),
+    .m_last(m_axis_tlast),
+    .m_user(m_axis_tuser),
+    .rec_valid(out_rec_valid),
+    .rec_stop(out_rec_stop),
+    .rec_data(out_rec_data),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_data(out_rel_data),
+    .cfg_lms(cfg_lms),
+    .place_free(lms_place_free),
+    .places(out_lms_places),
+    .train(train)
 );
 
 `default_nettype wire

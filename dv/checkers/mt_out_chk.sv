@@ -581,29 +581,15 @@ module mt_out_lms_chk #(
   wire [SLOT_W-1:0] cpl_slot = cpl_data[CPL_SLOT_LSB+:SLOT_W];
 
   // decisions of packets whose record or release has not left, in packet order
-  typedef struct packed {
-    logic train;
-    logic [READERS-1:0] readers;
-    logic [LMS_MU_W-1:0] mu;
-    logic [LMS_EPOCH_W-1:0] epoch;
-    logic [SLOT_W-1:0] slot;
-    logic [LMS_SHADOW_VERSION_W-1:0] version;
-  } decision_t;
-
-  decision_t rec_q[DEPTH];
-  decision_t rel_q[DEPTH];
+  logic rec_train_q[DEPTH];
+  logic [LMS_SHADOW_VERSION_W-1:0] rec_version_q[DEPTH];
+  logic [SLOT_W-1:0] rel_slot_q[DEPTH];
+  logic rel_train_q[DEPTH];
+  logic [READERS-1:0] rel_readers_q[DEPTH];
+  logic [LMS_MU_W-1:0] rel_mu_q[DEPTH];
+  logic [LMS_EPOCH_W-1:0] rel_epoch_q[DEPTH];
   logic [1:0] rec_head_q, rec_tail_q, rel_head_q, rel_tail_q;
   logic [2:0] rec_count_q, rel_count_q;
-
-  decision_t made;
-  always_comb begin
-    made.train = decide;
-    made.readers = readers;
-    made.mu = cfg_lms[LCF_MU_LSB+:LMS_MU_W];
-    made.epoch = cfg_lms[LCF_EPOCH_LSB+:LMS_EPOCH_W];
-    made.slot = packet_slot_q;
-    made.version = packet_version_q;
-  end
 
   wire rec_xfer = rec_valid && !rec_stop;
   wire rel_xfer = rel_valid && !rel_stop;
@@ -649,7 +635,8 @@ module mt_out_lms_chk #(
       end
       places_q <= places_q + decide - place_free;
       if (last_xfer) begin
-        rec_q[rec_tail_q] <= made;
+        rec_train_q[rec_tail_q] <= decide;
+        rec_version_q[rec_tail_q] <= packet_version_q;
         rec_tail_q <= rec_tail_q + 1'b1;
       end
       if (rec_xfer) begin
@@ -657,7 +644,11 @@ module mt_out_lms_chk #(
       end
       rec_count_q <= rec_count_q + last_xfer - rec_xfer;
       if (rel_push) begin
-        rel_q[rel_tail_q] <= made;
+        rel_slot_q[rel_tail_q] <= packet_slot_q;
+        rel_train_q[rel_tail_q] <= decide;
+        rel_readers_q[rel_tail_q] <= readers;
+        rel_mu_q[rel_tail_q] <= cfg_lms[LCF_MU_LSB+:LMS_MU_W];
+        rel_epoch_q[rel_tail_q] <= cfg_lms[LCF_EPOCH_LSB+:LMS_EPOCH_W];
         rel_tail_q <= rel_tail_q + 1'b1;
       end
       if (rel_xfer) begin
@@ -666,6 +657,14 @@ module mt_out_lms_chk #(
       rel_count_q <= rel_count_q + rel_push - rel_xfer;
     end
   end
+
+  wire rec_head_train = rec_train_q[rec_head_q];
+  wire [LMS_SHADOW_VERSION_W-1:0] rec_head_version = rec_version_q[rec_head_q];
+  wire [SLOT_W-1:0] rel_head_slot = rel_slot_q[rel_head_q];
+  wire rel_head_train = rel_train_q[rel_head_q];
+  wire [READERS-1:0] rel_head_readers = rel_readers_q[rel_head_q];
+  wire [LMS_MU_W-1:0] rel_head_mu = rel_mu_q[rel_head_q];
+  wire [LMS_EPOCH_W-1:0] rel_head_epoch = rel_epoch_q[rel_head_q];
 
   // the decision and the count of places taken
   a_train :
@@ -682,17 +681,15 @@ module mt_out_lms_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !rec_xfer || rec_count_q != '0);
   a_rec_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !rec_xfer || rec_data[REC_TRAINED_LSB] == rec_q[rec_head_q].train &&
-    rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W] == rec_q[rec_head_q].version);
+    !rec_xfer || rec_data[REC_TRAINED_LSB] == rec_head_train &&
+    rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W] == rec_head_version);
   a_rel_owed :
   assert property (@(posedge clk) disable iff (!rst_n) !rel_xfer || rel_count_q != '0);
   a_rel_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !rel_xfer || rel_data[REL_SLOT_LSB+:SLOT_W] == rel_q[rel_head_q].slot &&
-    rel_data[REL_TRAIN_LSB] == rel_q[rel_head_q].train &&
-    (!rel_q[rel_head_q].train || rel_data[REL_READERS_LSB+:READERS] == rel_q[rel_head_q].readers &&
-    rel_data[REL_MU_LSB+:LMS_MU_W] == rel_q[rel_head_q].mu &&
-    rel_data[REL_EPOCH_LSB+:LMS_EPOCH_W] == rel_q[rel_head_q].epoch));
+    !rel_xfer || rel_data[REL_SLOT_LSB+:SLOT_W] == rel_head_slot && rel_data[REL_TRAIN_LSB] == rel_head_train &&
+    (!rel_head_train || rel_data[REL_READERS_LSB+:READERS] == rel_head_readers &&
+    rel_data[REL_MU_LSB+:LMS_MU_W] == rel_head_mu && rel_data[REL_EPOCH_LSB+:LMS_EPOCH_W] == rel_head_epoch));
 
 endmodule
 
