@@ -40,6 +40,7 @@ rtl/enc/mt_enc.v
 rtl/ctl/mt_reg_tags.v
 rtl/ctl/mt_reg_rec.v
 rtl/ctl/mt_reg_oec.v
+rtl/ctl/mt_reg_lms.v
 rtl/ctl/mt_reg.v
 rtl/ctl/mt_sched_slot.v
 rtl/ctl/mt_sched_go.v
@@ -51,4 +52,8 @@ rtl/ctl/mt_rec.v
 rtl/ctl/mt_oec_sums.v
 rtl/ctl/mt_oec_rbd.v
 rtl/ctl/mt_oec.v
+rtl/ctl/mt_lms_fifo.v
+rtl/ctl/mt_lms_path.v
+rtl/ctl/mt_lms_upd.v
+rtl/ctl/mt_lms.v
 rtl/top/mt_top.v
