@@ -139,6 +139,12 @@ module mt_lms (
   wire go_take;
   wire pop;
   wire [LMS_PLACES_W-1:0] count_next;
+  wire [LMS_PLACES*LGO_W-1:0] entries;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LGO_W-1:0] head_entry;
+  wire [LGO_W-1:0] fetch_entry;
+  wire [LGO_W-1:0] stream_entry;
+  // verilator lint_on UNUSEDSIGNAL
   wire [SLOT_W-1:0] head_slot;
   wire [READERS-1:0] head_readers;
   wire [LMS_MU_W-1:0] head_mu;
@@ -180,6 +186,22 @@ module mt_lms (
   wire commit;
 
   genvar reader;
+  genvar entry;
+
+  // a place past the last reads place 0, so no read is undefined
+  function [LGO_W-1:0] entry_at;
+    input [LMS_PLACES*LGO_W-1:0] words;
+    input [PLACE_W-1:0] place;
+    integer i;
+    begin
+      entry_at = words[0+:LGO_W];
+      for (i = 1; i < LMS_PLACES; i = i + 1) begin
+        if (place == i[PLACE_W-1:0]) begin
+          entry_at = words[i*LGO_W+:LGO_W];
+        end
+      end
+    end
+  endfunction
 
   function [PLACE_W-1:0] next_place;
     input [PLACE_W-1:0] place;
@@ -193,10 +215,19 @@ module mt_lms (
   assign go_take = sch_lms_go_valid && !sch_lms_go_stop;
   assign count_next = count_q + {{(LMS_PLACES_W - 1) {1'b0}}, go_take} - {{(LMS_PLACES_W - 1) {1'b0}}, pop};
 
-  assign head_slot = entry_q[head_q][LGO_SLOT_LSB+:SLOT_W];
-  assign head_readers = entry_q[head_q][LGO_READERS_LSB+:READERS];
-  assign head_mu = entry_q[head_q][LGO_MU_LSB+:LMS_MU_W];
-  assign head_epoch = entry_q[head_q][LGO_EPOCH_LSB+:LMS_EPOCH_W];
+  generate
+    for (entry = 0; entry < LMS_PLACES; entry = entry + 1) begin : g_entry
+      assign entries[entry*LGO_W+:LGO_W] = entry_q[entry];
+    end
+  endgenerate
+
+  assign head_entry = entry_at(entries, head_q);
+  assign fetch_entry = entry_at(entries, fetch_place_q);
+  assign stream_entry = entry_at(entries, stream_place_q);
+  assign head_slot = head_entry[LGO_SLOT_LSB+:SLOT_W];
+  assign head_readers = head_entry[LGO_READERS_LSB+:READERS];
+  assign head_mu = head_entry[LGO_MU_LSB+:LMS_MU_W];
+  assign head_epoch = head_entry[LGO_EPOCH_LSB+:LMS_EPOCH_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,7 +286,7 @@ module mt_lms (
       if (fetch_start) begin
         fetch_busy_q  <= 1'b1;
         fetch_place_q <= next_place(fetch_place_q);
-        fetch_slot_q  <= entry_q[fetch_place_q][LGO_SLOT_LSB+:SLOT_W];
+        fetch_slot_q  <= fetch_entry[LGO_SLOT_LSB+:SLOT_W];
         hd_block_q    <= {BLOCK_W{1'b0}};
         hd_issued_q   <= 1'b0;
         smp_block_q   <= {BLOCK_W{1'b0}};
@@ -363,9 +394,9 @@ module mt_lms (
         stream_block_q   <= {BLOCK_W{1'b0}};
         stream_group_q   <= {GROUP_W{1'b0}};
         stream_half_q    <= 1'b0;
-        stream_readers_q <= entry_q[stream_place_q][LGO_READERS_LSB+:READERS];
-        taps0_q          <= entry_q[stream_place_q][LGO_TAPS0_LSB+:TARGET_W];
-        taps1_q          <= entry_q[stream_place_q][LGO_TAPS1_LSB+:TARGET_W];
+        stream_readers_q <= stream_entry[LGO_READERS_LSB+:READERS];
+        taps0_q          <= stream_entry[LGO_TAPS0_LSB+:TARGET_W];
+        taps1_q          <= stream_entry[LGO_TAPS1_LSB+:TARGET_W];
       end else if (stream_step) begin
         stream_half_q <= !stream_half_q;
         if (stream_half_q) begin

@@ -29,6 +29,8 @@ module mt_lms_fifo #(
   reg [PTR_W-1:0] write_q;
   reg [PTR_W-1:0] read_q;
   reg [COUNT_W-1:0] count_q;
+  reg [WIDTH-1:0] head;
+  integer i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +58,17 @@ module mt_lms_fifo #(
     end
   end
 
-  assign head_data = word_q[read_q];
+  // a pointer past the last word reads word 0, so no read is undefined
+  always @(*) begin
+    head = word_q[0];
+    for (i = 1; i < DEPTH; i = i + 1) begin
+      if (read_q == i[PTR_W-1:0]) begin
+        head = word_q[i];
+      end
+    end
+  end
+
+  assign head_data = head;
   assign count = count_q;
 
 endmodule
