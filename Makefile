@@ -42,6 +42,10 @@ BUILDS += $(filter-out $(BUILDS),$(CLOCK_GATE_BUILDS))
 OEC_BUILDS := mt_oec__mt_oec__default__flops mt_oec__mt_oec__default__macros
 BUILDS += $(filter-out $(BUILDS),$(OEC_BUILDS))
 
+# the adaptation of the noise predictors on its own, also once the top holds it
+LMS_BUILDS := mt_lms__mt_lms__default__flops mt_lms__mt_lms__default__macros
+BUILDS += $(filter-out $(BUILDS),$(LMS_BUILDS))
+
 build_word = $(word $(2),$(subst __, ,$(1)))
 build_list = rtl/$(call build_word,$(1),1).f
 build_top = $(call build_word,$(1),2)
@@ -223,7 +227,7 @@ include syn/blocks.mk
 
 SYNTH_SDC := syn/constraints.sdc
 SYNTH_UNITS ?= mt_enc mt_sbuf mt_lseq mt_shf mt_cnu mt_synd mt_dec_queue mt_dec mt_det_engine mt_det mt_reg \
-	mt_sched mt_out mt_oec mt_rec mt_top
+	mt_sched mt_out mt_oec mt_lms mt_rec mt_top
 SYNTH_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE := $(CELL_DONT_USE)
 SYNTH_PLACED_CELLS := $(CLOCK_GATE_CELL)
