@@ -79,7 +79,6 @@ module mt_lms_path (
 
   // product stage
   reg valid_s2;
-  reg first_s2;
   reg [LMS_LANES*PRODUCT_W-1:0] product01_s2;
   reg [LMS_LANES*PRODUCT_W-1:0] product02_s2;
   reg [LMS_LANES*SQUARE_W-1:0] product11_s2;
@@ -89,7 +88,6 @@ module mt_lms_path (
 
   // group sums, four lanes each
   reg valid_s3;
-  reg first_s3;
   reg [NP_SETS*GROUPS*GROUP_W-1:0] group01_s3;
   reg [NP_SETS*GROUPS*GROUP_W-1:0] group02_s3;
   reg [NP_SETS*GROUPS*GROUP_SQUARE_W-1:0] group11_s3;
@@ -98,7 +96,6 @@ module mt_lms_path (
 
   // cycle sums per set
   reg valid_s4;
-  reg first_s4;
   reg [NP_SETS*CYCLE_W-1:0] cycle01_s4;
   reg [NP_SETS*CYCLE_W-1:0] cycle02_s4;
   reg [NP_SETS*CYCLE_SQUARE_W-1:0] cycle11_s4;
@@ -288,10 +285,8 @@ module mt_lms_path (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-      first_s2 <= 1'b0;
     end else begin
       valid_s2 <= valid_s1;
-      first_s2 <= first_s1;
     end
   end
 
@@ -387,14 +382,10 @@ module mt_lms_path (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
-      first_s3 <= 1'b0;
       valid_s4 <= 1'b0;
-      first_s4 <= 1'b0;
     end else begin
       valid_s3 <= valid_s2;
-      first_s3 <= first_s2;
       valid_s4 <= valid_s3;
-      first_s4 <= first_s3;
     end
   end
 
@@ -415,7 +406,10 @@ module mt_lms_path (
     end
   end
 
-  // sector sums, restarted by the first cycle of a sector
+  // Sector sums. They are cleared while the first cycle of a sector is in
+  // the noise stage, which keeps the restart off the adders. The stages
+  // behind it are empty then, because a sector starts only after the update
+  // has read the sums of the one before.
   generate
     for (set_index = 0; set_index < NP_SETS; set_index = set_index + 1) begin : g_sum
       wire [SUM_W-1:0] add01;
@@ -440,12 +434,12 @@ module mt_lms_path (
           sum_s11_q[set_index*SUM_SQUARE_W+:SUM_SQUARE_W] <= {SUM_SQUARE_W{1'b0}};
           sum_s12_q[set_index*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
           sum_s22_q[set_index*SUM_SQUARE_W+:SUM_SQUARE_W] <= {SUM_SQUARE_W{1'b0}};
-        end else if (valid_s4 && first_s4) begin
-          sum_r1_q[set_index*SUM_W+:SUM_W] <= add01;
-          sum_r2_q[set_index*SUM_W+:SUM_W] <= add02;
-          sum_s11_q[set_index*SUM_SQUARE_W+:SUM_SQUARE_W] <= add11;
-          sum_s12_q[set_index*SUM_W+:SUM_W] <= add12;
-          sum_s22_q[set_index*SUM_SQUARE_W+:SUM_SQUARE_W] <= add22;
+        end else if (first_s1) begin
+          sum_r1_q[set_index*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          sum_r2_q[set_index*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          sum_s11_q[set_index*SUM_SQUARE_W+:SUM_SQUARE_W] <= {SUM_SQUARE_W{1'b0}};
+          sum_s12_q[set_index*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          sum_s22_q[set_index*SUM_SQUARE_W+:SUM_SQUARE_W] <= {SUM_SQUARE_W{1'b0}};
         end else if (valid_s4) begin
           sum_r1_q[set_index*SUM_W+:SUM_W] <= sum_r1_q[set_index*SUM_W+:SUM_W] + add01;
           sum_r2_q[set_index*SUM_W+:SUM_W] <= sum_r2_q[set_index*SUM_W+:SUM_W] + add02;

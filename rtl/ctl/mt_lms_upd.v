@@ -45,6 +45,8 @@ module mt_lms_upd (
   localparam HIGH_PRODUCT_W = HIGH_W + Q_W;
   localparam PRODUCT_W = SUM_W + Q_W;
   localparam PAIR_W = PRODUCT_W + 1;
+  localparam HIGH_PAIR_W = HIGH_PRODUCT_W + 1;
+  localparam LOW_PAIR_W = LOW_PRODUCT_W + 1;
   localparam ERROR_W = PRODUCT_W + 2;
   localparam ROUNDED_W = ERROR_W + 1;
   localparam NEXT_W = ROUNDED_W + 1;
@@ -115,14 +117,14 @@ module mt_lms_upd (
   reg signed [LOW_PRODUCT_W-1:0] low22_s1;
   reg signed [HIGH_PRODUCT_W-1:0] high22_s1;
 
-  // products and leading one
+  // halves of S q and leading one
   reg signed [SUM_W-1:0] r1_s2;
   reg signed [SUM_W-1:0] r2_s2;
   reg [LEAD_W-1:0] lead_s2;
-  reg signed [PRODUCT_W-1:0] p11_s2;
-  reg signed [PRODUCT_W-1:0] p12a_s2;
-  reg signed [PRODUCT_W-1:0] p12b_s2;
-  reg signed [PRODUCT_W-1:0] p22_s2;
+  reg signed [HIGH_PAIR_W-1:0] high1_s2;
+  reg signed [LOW_PAIR_W-1:0] low1_s2;
+  reg signed [HIGH_PAIR_W-1:0] high2_s2;
+  reg signed [LOW_PAIR_W-1:0] low2_s2;
 
   // pairs and step
   reg signed [SUM_W-1:0] r1_s3;
@@ -323,20 +325,17 @@ module mt_lms_upd (
     end
   end
 
-  // whole products
+  // The halves are summed apart and joined a stage later, so that no stage
+  // carries across the full width of S q.
   always @(posedge clk) begin
     if (valid_q[1]) begin
-      r1_s2   <= r1_s1;
-      r2_s2   <= r2_s1;
-      lead_s2 <= leading_one(total_s1);
-      p11_s2  <= $signed({high11_s1, {LOW_W{1'b0}}}) +
-          $signed({{(PRODUCT_W - LOW_PRODUCT_W) {low11_s1[LOW_PRODUCT_W-1]}}, low11_s1});
-      p12a_s2 <= $signed({high12a_s1, {LOW_W{1'b0}}}) +
-          $signed({{(PRODUCT_W - LOW_PRODUCT_W) {low12a_s1[LOW_PRODUCT_W-1]}}, low12a_s1});
-      p12b_s2 <= $signed({high12b_s1, {LOW_W{1'b0}}}) +
-          $signed({{(PRODUCT_W - LOW_PRODUCT_W) {low12b_s1[LOW_PRODUCT_W-1]}}, low12b_s1});
-      p22_s2  <= $signed({high22_s1, {LOW_W{1'b0}}}) +
-          $signed({{(PRODUCT_W - LOW_PRODUCT_W) {low22_s1[LOW_PRODUCT_W-1]}}, low22_s1});
+      r1_s2    <= r1_s1;
+      r2_s2    <= r2_s1;
+      lead_s2  <= leading_one(total_s1);
+      high1_s2 <= $signed({high11_s1[HIGH_PRODUCT_W-1], high11_s1}) + $signed({high12a_s1[HIGH_PRODUCT_W-1], high12a_s1});
+      low1_s2  <= $signed({low11_s1[LOW_PRODUCT_W-1], low11_s1}) + $signed({low12a_s1[LOW_PRODUCT_W-1], low12a_s1});
+      high2_s2 <= $signed({high12b_s1[HIGH_PRODUCT_W-1], high12b_s1}) + $signed({high22_s1[HIGH_PRODUCT_W-1], high22_s1});
+      low2_s2  <= $signed({low12b_s1[LOW_PRODUCT_W-1], low12b_s1}) + $signed({low22_s1[LOW_PRODUCT_W-1], low22_s1});
     end
   end
 
@@ -346,8 +345,10 @@ module mt_lms_upd (
       r1_s3    <= r1_s2;
       r2_s3    <= r2_s2;
       step_s3  <= {1'b0, lead_s2} + {{(STEP_W - LMS_MU_W) {1'b0}}, mu_q};
-      pair1_s3 <= $signed({p11_s2[PRODUCT_W-1], p11_s2}) + $signed({p12a_s2[PRODUCT_W-1], p12a_s2});
-      pair2_s3 <= $signed({p12b_s2[PRODUCT_W-1], p12b_s2}) + $signed({p22_s2[PRODUCT_W-1], p22_s2});
+      pair1_s3 <= $signed({high1_s2, {LOW_W{1'b0}}}) +
+          $signed({{(PAIR_W - LOW_PAIR_W) {low1_s2[LOW_PAIR_W-1]}}, low1_s2});
+      pair2_s3 <= $signed({high2_s2, {LOW_W{1'b0}}}) +
+          $signed({{(PAIR_W - LOW_PAIR_W) {low2_s2[LOW_PAIR_W-1]}}, low2_s2});
     end
   end
 
