@@ -170,7 +170,7 @@ module mt_lms (
   wire [HALF_SAMPLES_W-1:0] half1;
 
   wire [READERS-1:0] sums_last;
-  wire read_reader;
+  wire sums_reader;
   wire [SET_W-1:0] read_set;
   wire [READERS*SUM_W-1:0] path_r1;
   wire [READERS*SUM_W-1:0] path_r2;
@@ -460,13 +460,13 @@ module mt_lms (
       .rst_n          (rst_n),
       .start          (update_start),
       .start_mu       (head_mu),
-      .read_reader    (read_reader),
+      .sums_reader    (sums_reader),
       .read_set       (read_set),
-      .read_r1        (path_r1[read_reader*SUM_W+:SUM_W]),
-      .read_r2        (path_r2[read_reader*SUM_W+:SUM_W]),
-      .read_s11       (path_s11[read_reader*SUM_SQUARE_W+:SUM_SQUARE_W]),
-      .read_s12       (path_s12[read_reader*SUM_W+:SUM_W]),
-      .read_s22       (path_s22[read_reader*SUM_SQUARE_W+:SUM_SQUARE_W]),
+      .read_r1        (path_r1[sums_reader*SUM_W+:SUM_W]),
+      .read_r2        (path_r2[sums_reader*SUM_W+:SUM_W]),
+      .read_s11       (path_s11[sums_reader*SUM_SQUARE_W+:SUM_SQUARE_W]),
+      .read_s12       (path_s12[sums_reader*SUM_W+:SUM_W]),
+      .read_s22       (path_s22[sums_reader*SUM_SQUARE_W+:SUM_SQUARE_W]),
       .read_done      (read_done),
       .done           (update_done),
       .published      (published),

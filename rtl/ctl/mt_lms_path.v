@@ -109,6 +109,12 @@ module mt_lms_path (
   reg [NP_SETS*SUM_W-1:0] sum_s12_q;
   reg [NP_SETS*SUM_SQUARE_W-1:0] sum_s22_q;
 
+  reg [SUM_W-1:0] read_r1_q;
+  reg [SUM_W-1:0] read_r2_q;
+  reg [SUM_SQUARE_W-1:0] read_s11_q;
+  reg [SUM_W-1:0] read_s12_q;
+  reg [SUM_SQUARE_W-1:0] read_s22_q;
+
   // The last flag runs beside the data whether or not this reader trains, so
   // both paths report the end of a sector on the same edge.
   reg [4:0] last_q;
@@ -463,12 +469,28 @@ module mt_lms_path (
 
   assign sums_last = last_q[4];
 
-  // read port
-  assign read_r1  = sum_r1_q[read_set*SUM_W+:SUM_W];
-  assign read_r2  = sum_r2_q[read_set*SUM_W+:SUM_W];
-  assign read_s11 = sum_s11_q[read_set*SUM_SQUARE_W+:SUM_SQUARE_W];
-  assign read_s12 = sum_s12_q[read_set*SUM_W+:SUM_W];
-  assign read_s22 = sum_s22_q[read_set*SUM_SQUARE_W+:SUM_SQUARE_W];
+  // read port, a cycle after the set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_r1_q  <= {SUM_W{1'b0}};
+      read_r2_q  <= {SUM_W{1'b0}};
+      read_s11_q <= {SUM_SQUARE_W{1'b0}};
+      read_s12_q <= {SUM_W{1'b0}};
+      read_s22_q <= {SUM_SQUARE_W{1'b0}};
+    end else begin
+      read_r1_q  <= sum_r1_q[read_set*SUM_W+:SUM_W];
+      read_r2_q  <= sum_r2_q[read_set*SUM_W+:SUM_W];
+      read_s11_q <= sum_s11_q[read_set*SUM_SQUARE_W+:SUM_SQUARE_W];
+      read_s12_q <= sum_s12_q[read_set*SUM_W+:SUM_W];
+      read_s22_q <= sum_s22_q[read_set*SUM_SQUARE_W+:SUM_SQUARE_W];
+    end
+  end
+
+  assign read_r1  = read_r1_q;
+  assign read_r2  = read_r2_q;
+  assign read_s11 = read_s11_q;
+  assign read_s12 = read_s12_q;
+  assign read_s22 = read_s22_q;
 
 endmodule
 

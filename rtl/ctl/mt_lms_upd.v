@@ -5,7 +5,7 @@ module mt_lms_upd (
     rst_n,
     start,
     start_mu,
-    read_reader,
+    sums_reader,
     read_set,
     read_r1,
     read_r2,
@@ -61,7 +61,7 @@ module mt_lms_upd (
   input wire rst_n;
   input wire start;
   input wire [LMS_MU_W-1:0] start_mu;
-  output wire read_reader;
+  output wire sums_reader;
   output wire [SET_W-1:0] read_set;
   input wire [SUM_W-1:0] read_r1;
   input wire [SUM_W-1:0] read_r2;
@@ -87,6 +87,8 @@ module mt_lms_upd (
   // item sequencer
   reg reading_q;
   reg [ITEM_W-1:0] item_q;
+  reg asked_q;
+  reg [ITEM_W-1:0] asked_item_q;
   reg [LMS_MU_W-1:0] mu_q;
   reg read_done_q;
   reg done_q;
@@ -152,7 +154,6 @@ module mt_lms_upd (
   reg [Q_W-1:0] n1_s8;
   reg [Q_W-1:0] n2_s8;
 
-  wire [ITEM_W-1:0] read_item;
   wire [HIGH_W-1:0] s11_high;
   wire [HIGH_W-1:0] s12_high;
   wire [HIGH_W-1:0] s22_high;
@@ -226,10 +227,14 @@ module mt_lms_upd (
     if (!rst_n) begin
       reading_q   <= 1'b0;
       item_q      <= {ITEM_W{1'b0}};
+      asked_q     <= 1'b0;
+      asked_item_q <= {ITEM_W{1'b0}};
       mu_q        <= {LMS_MU_W{1'b0}};
       read_done_q <= 1'b0;
     end else begin
       read_done_q <= reading_q && (item_q == item_last);
+      asked_q     <= reading_q;
+      asked_item_q <= item_q;
       if (start) begin
         reading_q <= 1'b1;
         item_q    <= {ITEM_W{1'b0}};
@@ -243,19 +248,19 @@ module mt_lms_upd (
     end
   end
 
-  assign read_item   = item_q;
-  assign read_reader = read_item[ITEM_W-1];
-  assign read_set    = read_item[SET_W-1:0];
+  // the sums of an item arrive a cycle after it is asked for
+  assign sums_reader = asked_item_q[ITEM_W-1];
+  assign read_set    = item_q[SET_W-1:0];
   assign read_done   = read_done_q;
-  assign q1_in       = q1_q[read_item];
-  assign q2_in       = q2_q[read_item];
+  assign q1_in       = q1_q[asked_item_q];
+  assign q2_in       = q2_q[asked_item_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {STAGES{1'b0}};
       done_q  <= 1'b0;
     end else begin
-      valid_q <= {valid_q[STAGES-2:0], reading_q};
+      valid_q <= {valid_q[STAGES-2:0], asked_q};
       done_q  <= valid_q[STAGES-1] && (item_s[STAGES-1] == item_last);
     end
   end
@@ -264,8 +269,8 @@ module mt_lms_upd (
 
   // item, state and empty-set flag along the pipeline
   always @(posedge clk) begin
-    if (reading_q) begin
-      item_s[0] <= read_item;
+    if (asked_q) begin
+      item_s[0] <= asked_item_q;
       q1_s[0]   <= q1_in;
       q2_s[0]   <= q2_in;
     end
@@ -291,7 +296,7 @@ module mt_lms_upd (
 
   // sums of the item
   always @(posedge clk) begin
-    if (reading_q) begin
+    if (asked_q) begin
       r1_s0  <= read_r1;
       r2_s0  <= read_r2;
       s11_s0 <= read_s11;
