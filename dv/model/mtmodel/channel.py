@@ -36,6 +36,13 @@ class ChannelModel:
     def taps(self):
         return self.scale * self.target
 
+    def change_noise(self, snr_db=None, jitter=None):
+        """New white noise level or jitter for the sectors drawn from now on."""
+        if snr_db is not None:
+            self.snr_db = float(snr_db)
+        if jitter is not None:
+            self.jitter = float(jitter)
+
     @property
     def integer_taps(self):
         return [int(t) for t in np.clip(np.round(self.taps), -32, 31)]
@@ -200,6 +207,22 @@ class TwoReaderChannel:
     @property
     def snr_db(self):
         return self.readers[0].snr_db
+
+    def change_noise(self, snr_db=None, snr1_db=None, jitter=None, correlation=None):
+        """New noise for the sectors drawn from now on, reader 1's SNR following reader 0's unless given."""
+        if snr_db is not None:
+            self.readers[0].change_noise(snr_db=snr_db)
+            self.readers[1].change_noise(snr_db=snr_db if snr1_db is None else snr1_db)
+        elif snr1_db is not None:
+            self.readers[1].change_noise(snr_db=snr1_db)
+        if jitter is not None:
+            self.jitter = float(jitter)
+            for reader in self.readers:
+                reader.change_noise(jitter=jitter)
+        if correlation is not None:
+            if not 0.0 <= correlation <= 1.0:
+                raise ValueError("the jitter correlation lies in [0, 1]")
+            self.correlation = float(correlation)
 
     def noiseless(self, bits):
         return [reader.noiseless(bits) for reader in self.readers]

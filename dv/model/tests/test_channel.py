@@ -1,4 +1,5 @@
 import numpy as np
+import pytest
 
 from mtmodel.channel import (ChannelModel, ThermalAsperity, TwoReaderChannel, fit_predictors, fit_two_reader_predictors,
                              pick_registers, pick_two_reader_registers)
@@ -120,3 +121,40 @@ def test_two_reader_register_pick():
     same = TwoReaderChannel(snr_db=12.0, seed=69)
     equal = pick_two_reader_registers(same)
     assert equal.dshift1 == equal.dshift and equal.taps1 == equal.taps
+
+
+def test_noise_change_between_sectors():
+    rng = np.random.default_rng(70)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    channel = ChannelModel(snr_db=9.25, jitter=0.05, seed=71)
+    before = channel.analog(bits) - channel.noiseless(bits)
+    channel.change_noise(jitter=0.2)
+    assert channel.snr_db == 9.25 and channel.jitter == 0.2
+    after = channel.analog(bits) - channel.noiseless(bits)
+    assert np.var(after) > 1.3 * np.var(before)
+
+    # the fit follows the new noise, as a fresh channel's does
+    fresh = fit_predictors(ChannelModel(snr_db=9.25, jitter=0.2))
+    assert fit_predictors(channel).quantized == fresh.quantized
+    assert fresh.quantized != fit_predictors(ChannelModel(snr_db=9.25, jitter=0.05)).quantized
+
+    channel.change_noise(snr_db=30.0, jitter=0.0)
+    quiet = channel.analog(bits) - channel.noiseless(bits)
+    assert abs(np.var(quiet) / channel.sigma ** 2 - 1) < 0.05 and channel.sigma < 1.0
+
+
+def test_two_reader_noise_change():
+    rng = np.random.default_rng(72)
+    bits = rng.integers(0, 2, N, dtype=np.uint8)
+    channel = TwoReaderChannel(target1=(1.0, 1.0, 0.3, 0.0, 0.0), snr_db=80.0, jitter=0.1, correlation=0.5, seed=73)
+    channel.change_noise(jitter=0.2, correlation=1.0)
+    assert channel.jitter == 0.2 and all(reader.jitter == 0.2 for reader in channel.readers)
+    noise0, noise1 = _jitter_only(channel, bits)
+    assert abs(np.corrcoef(noise0, noise1)[0, 1] - 1.0) < 0.03
+
+    channel.change_noise(snr_db=12.0, snr1_db=15.0)
+    assert (channel.readers[0].snr_db, channel.readers[1].snr_db) == (12.0, 15.0)
+    channel.change_noise(snr1_db=10.0)
+    assert (channel.readers[0].snr_db, channel.readers[1].snr_db) == (12.0, 10.0)
+    with pytest.raises(ValueError):
+        channel.change_noise(correlation=1.5)
