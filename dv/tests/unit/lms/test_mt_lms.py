@@ -109,8 +109,8 @@ def model_statistics(sector, reader):
 def model_update(state, sector, reader):
     """The model's new state and published sets for one reader of a sector."""
     stats = model_statistics(sector, reader)
-    new_state = as_pairs(lms.lms_update(np.array(state, dtype=np.int64), stats, sector.mu, frac=FRAC))
-    return new_state, as_pairs(lms.lms_publish(np.array(new_state, dtype=np.int64), frac=FRAC))
+    new_state = as_pairs(lms.lms_update(list(state), stats, sector.mu, frac=FRAC))
+    return new_state, as_pairs(lms.lms_publish(new_state, frac=FRAC))
 
 
 # sector data
