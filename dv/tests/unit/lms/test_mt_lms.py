@@ -319,6 +319,7 @@ class LmsBench:
         self.gen = np.random.default_rng(rng.randrange(1 << 32))
         self.cycle = 0
         self.errors = []
+        self.error_kinds = {}
         self.driven = {}
         self.reset_left = 0
         self.log = dut._log
@@ -378,7 +379,10 @@ class LmsBench:
         cocotb.start_soon(self._run())
 
     def error(self, text):
-        if len(self.errors) < 30:
+        """Keep the first few errors of each kind, so that one frequent error hides no other."""
+        kind = re.sub(r"-?\d+", "#", text)[:60]
+        self.error_kinds[kind] = self.error_kinds.get(kind, 0) + 1
+        if self.error_kinds[kind] <= 3:
             self.errors.append(f"cycle {self.cycle}: {text}")
             self.log.error(f"cycle {self.cycle}: {text}")
 
@@ -697,7 +701,8 @@ class LmsBench:
             self.error(f"{sector.name} never published")
 
     def finish(self):
-        assert not self.errors, "\n".join(self.errors)
+        counts = [f"{count} x {kind}" for kind, count in self.error_kinds.items()]
+        assert not self.errors, "\n".join(self.errors + counts)
 
 
 def bench(dut):
@@ -982,6 +987,8 @@ async def test_training_time(dut):
                 sector = await train(tb, tb.sector())
                 time = sector.publish_cycle - sector.go_cycle
                 worst[level] = max(worst.get(level, 0), time)
+                tb.log.info(f"{sector.name}: {time} cycles, {sector.sample_reads} sample and {sector.hd_reads} "
+                            f"decision reads")
         await tb.idle()
         for level, time in worst.items():
             tb.log.info(f"array level {level}: worst go to landing {time} cycles")
