@@ -343,7 +343,8 @@ class LmsBench:
         self.publish_order = deque()
         self.done_order = deque()
         self.state = [zero_state(), zero_state()]
-        self.epoch = 0
+        # mt_lms only carries the epoch, so every width and the wrap are tried
+        self.epoch = self.rng.choice([0, EPOCH_MASK - 1, self.rng.getrandbits(P["LMS_EPOCH_W"])])
         self.writes = []
         self.lan = deque()
         self.lan_current = None
@@ -624,9 +625,11 @@ class LmsBench:
             self.error(f"publish of {sector.name} with epoch {epoch}, expected {sector.epoch & EPOCH_MASK}")
         seen = {reader: unpack_np(field(data, P[f"LPB_NP{reader}_LSB"], NP_W)) for reader in range(2)}
         choices = self._expect(sector)
-        for choice in choices:
+        for number, choice in enumerate(choices):
             if all(seen[reader] == published for reader, (_, published) in choice.items()):
                 sector.expected = choice
+                if number:
+                    self.log.info(f"publish of {sector.name} from the state before a seed that came after its reads")
                 return
         sector.expected = choices[0]
         for reader, (_, published) in choices[0].items():
