@@ -625,19 +625,21 @@ class LmsBench:
             self.error(f"publish of {sector.name} with epoch {epoch}, expected {sector.epoch & EPOCH_MASK}")
         seen = {reader: unpack_np(field(data, P[f"LPB_NP{reader}_LSB"], NP_W)) for reader in range(2)}
         choices = self._expect(sector)
-        for number, choice in enumerate(choices):
-            if all(seen[reader] == published for reader, (_, published) in choice.items()):
-                sector.expected = choice
-                if number:
-                    self.log.info(f"publish of {sector.name} from the state before a seed that came after its reads")
-                return
         sector.expected = choices[0]
+        # A seed that comes while the update is computed may leave some sets from the old state
+        # and some from the seeded one. Such an update is stale, so mt_reg always drops it.
+        late = 0
         for reader, (_, published) in choices[0].items():
-            if seen[reader] != published:
-                wrong = [n for n in range(SETS) if seen[reader][n] != published[n]]
+            allowed = [{choice[reader][1][n] for choice in choices} for n in range(SETS)]
+            wrong = [n for n in range(SETS) if seen[reader][n] not in allowed[n]]
+            late += sum(seen[reader][n] != published[n] for n in range(SETS))
+            if wrong:
                 self.error(f"publish of {sector.name} reader {reader}: sets {wrong} are "
                            f"{[seen[reader][n] for n in wrong]}, expected {[published[n] for n in wrong]} "
                            f"from state {[self.state[reader][n] for n in wrong]}")
+        if late:
+            self.log.info(f"publish of {sector.name}: {late} sets from the state before a seed that came after "
+                          f"its reads")
 
     def _land(self, sector, data):
         """mt_reg lands a publish of the current epoch unless a control write takes effect on the edge."""
@@ -858,6 +860,16 @@ async def test_seeds(dut):
         await tb.step(rng.randrange(0, 4))
         tb.pub_hold = False
 
+    async def seed_after_reads(sector, seed):
+        # between the last response and the publish, where the update may take either state
+        for _ in range(20000):
+            ports_idle = all(port.current is None and not port.pending for port in (tb.samples, tb.decisions))
+            if sector.sample_reads >= BLOCKS * GROUPS and sector.hd_reads >= BLOCKS and ports_idle:
+                break
+            await tb.step()
+        await tb.step(rng.randrange(0, 30))
+        tb.write(seed)
+
     async def seed_after_landing(seed):
         await tb.until(lambda: tb.awaiting is not None, 20000, "landing")
         await tb.step(rng.randrange(0, 3))
@@ -867,7 +879,7 @@ async def test_seeds(dut):
         await tb.step(5)
         tb.write(3)
         await tb.step(10)
-        for number in range(9):
+        for number in range(12):
             seed = 1 + number % 3
             when = number // 3
             sector = tb.sector()
@@ -875,6 +887,8 @@ async def test_seeds(dut):
                 cocotb.start_soon(seed_later(rng.randrange(10, 2200), seed))
             elif when == 1:
                 cocotb.start_soon(seed_held_publish(seed))
+            elif when == 2:
+                cocotb.start_soon(seed_after_reads(sector, seed))
             else:
                 cocotb.start_soon(seed_after_landing(seed))
             await train(tb, sector)
