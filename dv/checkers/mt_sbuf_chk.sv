@@ -51,6 +51,26 @@ module mt_sbuf_chk (
     sbf_hrd_rsp_valid,
     sbf_hrd_rsp_stop,
     sbf_hrd_rsp_data,
+    lms_smp_req_valid,
+    lms_smp_req_stop,
+    lms_smp_req_data,
+    sbf_lsmp_rsp_valid,
+    sbf_lsmp_rsp_stop,
+    sbf_lsmp_rsp_data,
+    lms_hd_req_valid,
+    lms_hd_req_stop,
+    lms_hd_req_data,
+    sbf_lhd_rsp_valid,
+    sbf_lhd_rsp_stop,
+    sbf_lhd_rsp_data,
+    smp_det_enable,
+    smp_word_valid,
+    smp_word_bank,
+    smp_word_take,
+    smp_lms_read,
+    smp_lms_bank,
+    hd_lms_read,
+    lms_rsp_overrun,
     queue_count,
     queue_first_valid,
     queue_second_valid,
@@ -79,7 +99,8 @@ module mt_sbuf_chk (
   localparam int LLR_LEVEL_W = $clog2(LLR_QUEUE_DEPTH + 1);
   localparam int HD_LEVEL_W = $clog2(HD_QUEUE_DEPTH + 1);
   localparam int LLR_PTR_W = $clog2(LLR_QUEUE_DEPTH);
-  localparam int STOPS = 10;
+  localparam int STOPS = 12;
+  localparam int LMS_OUTSTANDING = 4;
   localparam int BEAT_SAMPLES = 8;
   localparam int IN_DATA_W = READERS * BEAT_SAMPLES * SAMPLE_W;
   localparam int IN_USER_W = 1 + READERS * BEAT_SAMPLES;
@@ -134,6 +155,26 @@ module mt_sbuf_chk (
   input wire sbf_hrd_rsp_valid;
   input wire sbf_hrd_rsp_stop;
   input wire [HD_WORD_W-1:0] sbf_hrd_rsp_data;
+  input wire lms_smp_req_valid;
+  input wire lms_smp_req_stop;
+  input wire [LSR_W-1:0] lms_smp_req_data;
+  input wire sbf_lsmp_rsp_valid;
+  input wire sbf_lsmp_rsp_stop;
+  input wire [SMP_WORD_W-1:0] sbf_lsmp_rsp_data;
+  input wire lms_hd_req_valid;
+  input wire lms_hd_req_stop;
+  input wire [HD_REQ_W-1:0] lms_hd_req_data;
+  input wire sbf_lhd_rsp_valid;
+  input wire sbf_lhd_rsp_stop;
+  input wire [HD_WORD_W-1:0] sbf_lhd_rsp_data;
+  input wire [NUM_BANKS-1:0] smp_det_enable;
+  input wire smp_word_valid;
+  input wire [BANK_W-1:0] smp_word_bank;
+  input wire smp_word_take;
+  input wire smp_lms_read;
+  input wire [BANK_W-1:0] smp_lms_bank;
+  input wire hd_lms_read;
+  input wire lms_rsp_overrun;
   input wire [$clog2(QUEUE_DEPTH_SBUF):0] queue_count;
   input wire queue_first_valid;
   input wire queue_second_valid;
@@ -317,6 +358,48 @@ module mt_sbuf_chk (
       .data (sbf_hrd_rsp_data)
   );
 
+  mt_chan_chk #(
+      .WIDTH(LSR_W)
+  ) u_lsmp_req_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(lms_smp_req_valid),
+      .stop (lms_smp_req_stop),
+      .data (lms_smp_req_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(SMP_WORD_W),
+      .DATA_KNOWN(1'b0)
+  ) u_lsmp_rsp_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sbf_lsmp_rsp_valid),
+      .stop (sbf_lsmp_rsp_stop),
+      .data (sbf_lsmp_rsp_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(HD_REQ_W)
+  ) u_lhd_req_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(lms_hd_req_valid),
+      .stop (lms_hd_req_stop),
+      .data (lms_hd_req_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(HD_WORD_W),
+      .DATA_KNOWN(1'b0)
+  ) u_lhd_rsp_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sbf_lhd_rsp_valid),
+      .stop (sbf_lhd_rsp_stop),
+      .data (sbf_lhd_rsp_data)
+  );
+
   // requesters hold room for every response
   a_srd_rsp_not_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) sbf_srd_rsp_valid |-> !sbf_srd_rsp_stop)
@@ -352,7 +435,9 @@ module mt_sbuf_chk (
     dec_lrd_req_stop,
     dec_lwr_stop,
     dec_hwr_stop,
-    out_hrd_req_stop
+    out_hrd_req_stop,
+    lms_smp_req_stop,
+    lms_hd_req_stop
   };
 
   always_ff @(negedge clk or negedge rst_n) begin
@@ -411,6 +496,69 @@ module mt_sbuf_chk (
 
   c_llr_detector_held :
   cover property (@(posedge clk) disable iff (!rst_n) llr_det_held);
+
+  // Training reads take what the other ports leave. The input writes its
+  // word whenever the detector leaves its bank, and a training read never
+  // uses a bank that the detector or the input wants in its cycle.
+  a_lms_smp_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smp_lms_read |-> !smp_det_enable[smp_lms_bank] &&
+      !(smp_word_valid && smp_word_bank == smp_lms_bank))
+  else $error("%m: training read of sample bank %0d taken from another port", smp_lms_bank);
+
+  a_input_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smp_word_take == (smp_word_valid && !smp_det_enable[smp_word_bank]))
+  else $error("%m: input word held although the detector leaves its bank");
+
+  a_lms_hd_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_lms_read |-> hd_write_level == '0 && hd_read_level == '0)
+  else $error("%m: training read of the hard-decision array with an access queued");
+
+  a_lms_rsp_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !lms_rsp_overrun)
+  else $error("%m: a training word met a full buffer");
+
+  // training responses, one a request and in order
+  int lsmp_open;
+  int lhd_open;
+  wire lsmp_request = lms_smp_req_valid && !lms_smp_req_stop;
+  wire lsmp_response = sbf_lsmp_rsp_valid && !sbf_lsmp_rsp_stop;
+  wire lhd_request = lms_hd_req_valid && !lms_hd_req_stop;
+  wire lhd_response = sbf_lhd_rsp_valid && !sbf_lhd_rsp_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsmp_open <= 0;
+      lhd_open <= 0;
+    end else begin
+      lsmp_open <= lsmp_open + int'(lsmp_request) - int'(lsmp_response);
+      lhd_open <= lhd_open + int'(lhd_request) - int'(lhd_response);
+    end
+  end
+
+  a_lsmp_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sbf_lsmp_rsp_valid |-> lsmp_open > 0 && lsmp_open <= LMS_OUTSTANDING)
+  else $error("%m: training sample word without a request (%0d open)", lsmp_open);
+
+  a_lhd_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sbf_lhd_rsp_valid |-> lhd_open > 0 && lhd_open <= LMS_OUTSTANDING)
+  else $error("%m: training decision word without a request (%0d open)", lhd_open);
+
+  a_lms_request_ranges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!lms_smp_req_valid || slot_ok(lms_smp_req_data[LSR_SLOT_LSB+:SLOT_W]) &&
+       int'(lms_smp_req_data[LSR_BLOCK_LSB+:BLOCK_W]) < BLOCKS) &&
+      (!lms_hd_req_valid || slot_ok(lms_hd_req_data[HD_SLOT_LSB+:SLOT_W]) &&
+       int'(lms_hd_req_data[HD_BLOCK_LSB+:BLOCK_W]) < INFO_BLOCKS))
+  else $error("%m: training read past the slots or the blocks");
+
+  c_lms_smp_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lsmp_open > 0 && smp_det_enable == '1 && !smp_lms_read);
 
   // slots in range
   a_grant_slot :

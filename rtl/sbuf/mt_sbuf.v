@@ -10,6 +10,7 @@ module mt_sbuf (
     s_axis_tid,
     s_axis_tlast,
     cfg_pset_normal,
+    cfg_lms_version,
     sch_grant_valid,
     sch_grant_stop,
     sch_grant_data,
@@ -51,7 +52,19 @@ module mt_sbuf (
     out_hrd_req_data,
     sbf_hrd_rsp_valid,
     sbf_hrd_rsp_stop,
-    sbf_hrd_rsp_data
+    sbf_hrd_rsp_data,
+    lms_smp_req_valid,
+    lms_smp_req_stop,
+    lms_smp_req_data,
+    sbf_lsmp_rsp_valid,
+    sbf_lsmp_rsp_stop,
+    sbf_lsmp_rsp_data,
+    lms_hd_req_valid,
+    lms_hd_req_stop,
+    lms_hd_req_data,
+    sbf_lhd_rsp_valid,
+    sbf_lhd_rsp_stop,
+    sbf_lhd_rsp_data
 );
 
   parameter NUM_SLOTS = 6;
@@ -73,6 +86,7 @@ module mt_sbuf (
   input wire [TAG_W-1:0] s_axis_tid;
   input wire s_axis_tlast;
   input wire [PSET_W-1:0] cfg_pset_normal;
+  input wire [LMS_SHADOW_VERSION_W-1:0] cfg_lms_version;
 
   // scheduler
   input wire sch_grant_valid;
@@ -124,6 +138,20 @@ module mt_sbuf (
   input wire sbf_hrd_rsp_stop;
   output wire [HD_WORD_W-1:0] sbf_hrd_rsp_data;
 
+  // predictor adaptation
+  input wire lms_smp_req_valid;
+  output wire lms_smp_req_stop;
+  input wire [LSR_W-1:0] lms_smp_req_data;
+  output wire sbf_lsmp_rsp_valid;
+  input wire sbf_lsmp_rsp_stop;
+  output wire [SMP_WORD_W-1:0] sbf_lsmp_rsp_data;
+  input wire lms_hd_req_valid;
+  output wire lms_hd_req_stop;
+  input wire [HD_REQ_W-1:0] lms_hd_req_data;
+  output wire sbf_lhd_rsp_valid;
+  input wire sbf_lhd_rsp_stop;
+  output wire [HD_WORD_W-1:0] sbf_lhd_rsp_data;
+
   wire            word_valid;
   wire [SW_W-1:0] word_data;
   wire            word_take;
@@ -139,6 +167,7 @@ module mt_sbuf (
       .s_axis_tid        (s_axis_tid),
       .s_axis_tlast      (s_axis_tlast),
       .cfg_pset_normal   (cfg_pset_normal),
+      .cfg_lms_version   (cfg_lms_version),
       .sch_grant_valid   (sch_grant_valid),
       .sch_grant_stop    (sch_grant_stop),
       .sch_grant_data    (sch_grant_data),
@@ -165,6 +194,12 @@ module mt_sbuf (
       .sbf_srd_rsp_valid(sbf_srd_rsp_valid),
       .sbf_srd_rsp_stop (sbf_srd_rsp_stop),
       .sbf_srd_rsp_data (sbf_srd_rsp_data),
+      .lms_smp_req_valid (lms_smp_req_valid),
+      .lms_smp_req_stop  (lms_smp_req_stop),
+      .lms_smp_req_data  (lms_smp_req_data),
+      .sbf_lsmp_rsp_valid(sbf_lsmp_rsp_valid),
+      .sbf_lsmp_rsp_stop (sbf_lsmp_rsp_stop),
+      .sbf_lsmp_rsp_data (sbf_lsmp_rsp_data),
       .word_valid       (word_valid),
       .word_data        (word_data),
       .word_take        (word_take)
@@ -210,7 +245,13 @@ module mt_sbuf (
       .out_hrd_req_data (out_hrd_req_data),
       .sbf_hrd_rsp_valid(sbf_hrd_rsp_valid),
       .sbf_hrd_rsp_stop (sbf_hrd_rsp_stop),
-      .sbf_hrd_rsp_data (sbf_hrd_rsp_data)
+      .sbf_hrd_rsp_data (sbf_hrd_rsp_data),
+      .lms_hd_req_valid (lms_hd_req_valid),
+      .lms_hd_req_stop  (lms_hd_req_stop),
+      .lms_hd_req_data  (lms_hd_req_data),
+      .sbf_lhd_rsp_valid(sbf_lhd_rsp_valid),
+      .sbf_lhd_rsp_stop (sbf_lhd_rsp_stop),
+      .sbf_lhd_rsp_data (sbf_lhd_rsp_data)
   );
 
 endmodule

@@ -11,7 +11,13 @@ module mt_sbuf_hd (
     out_hrd_req_data,
     sbf_hrd_rsp_valid,
     sbf_hrd_rsp_stop,
-    sbf_hrd_rsp_data
+    sbf_hrd_rsp_data,
+    lms_hd_req_valid,
+    lms_hd_req_stop,
+    lms_hd_req_data,
+    sbf_lhd_rsp_valid,
+    sbf_lhd_rsp_stop,
+    sbf_lhd_rsp_data
 );
 
   parameter NUM_SLOTS = 6;
@@ -28,6 +34,8 @@ module mt_sbuf_hd (
   localparam RANK_W = AHEAD_W + 1;
   localparam WRITE_PTR_W = $clog2(WRITE_DEPTH);
   localparam READ_PTR_W = $clog2(READ_DEPTH);
+  localparam LMS_DEPTH = 2;
+  localparam LMS_COUNT_W = $clog2(LMS_DEPTH + 1);
 
   // queued write
   localparam WRITE_ADDR_LSB = 0;
@@ -45,6 +53,12 @@ module mt_sbuf_hd (
   output wire sbf_hrd_rsp_valid;
   input wire sbf_hrd_rsp_stop;
   output wire [HD_WORD_W-1:0] sbf_hrd_rsp_data;
+  input wire lms_hd_req_valid;
+  output wire lms_hd_req_stop;
+  input wire [HD_REQ_W-1:0] lms_hd_req_data;
+  output wire sbf_lhd_rsp_valid;
+  input wire sbf_lhd_rsp_stop;
+  output wire [HD_WORD_W-1:0] sbf_lhd_rsp_data;
 
   reg                            read_q;
 
@@ -163,14 +177,58 @@ module mt_sbuf_hd (
 
   assign write_serve = (write_count != {WRITE_COUNT_W{1'b0}}) && !(|clash);
   assign read_serve = !write_serve && (read_count != {AHEAD_W{1'b0}});
-  assign addr = write_serve ? write_head[WRITE_ADDR_LSB+:ADDR_W] : read_head;
+
+  // training reads
+  // Every decoder write and delivery read is queued a cycle before it can
+  // take the array, so a training read served in a cycle when both queues
+  // are empty never delays either. The slot in training takes no writes,
+  // so the read needs no place in the order of the queued accesses.
+  reg                    lms_read_q;
+  reg  [LMS_COUNT_W-1:0] lms_claimed_q;
+
+  wire                   lms_valid;
+  wire                   lms_stop;
+  wire [   HD_REQ_W-1:0] lms_request;
+  wire                   lms_serve;
+  wire                   lms_pop;
+  wire [LMS_COUNT_W-1:0] lms_count;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                   lms_queue_stop;
+  wire                   lms_second_stop;
+  wire [$clog2(LMS_DEPTH)-1:0] lms_head_index;
+  wire                   lms_head_ahead;
+  wire [LMS_DEPTH*HD_WORD_W-1:0] lms_entries;
+  wire [LMS_DEPTH-1:0]   lms_first_load;
+  wire [LMS_DEPTH-1:0]   lms_second_load;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mt_eb #(
+      .WIDTH(HD_REQ_W)
+  ) u_lms_req_eb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lms_hd_req_valid),
+      .in_stop  (lms_hd_req_stop),
+      .in_data  (lms_hd_req_data),
+      .out_valid(lms_valid),
+      .out_stop (lms_stop),
+      .out_data (lms_request)
+  );
+
+  assign lms_serve = lms_valid && (lms_claimed_q < LMS_DEPTH[LMS_COUNT_W-1:0]) &&
+      (write_count == {WRITE_COUNT_W{1'b0}}) && (read_count == {AHEAD_W{1'b0}});
+  assign lms_stop = !lms_serve;
+  assign lms_pop = sbf_lhd_rsp_valid && !sbf_lhd_rsp_stop;
+
+  assign addr = write_serve ? write_head[WRITE_ADDR_LSB+:ADDR_W] :
+      (read_serve ? read_head : word_address(lms_request));
 
   mt_ram_sp #(
       .WIDTH(HD_WORD_W),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
-      .ce   (write_serve || read_serve),
+      .ce   (write_serve || read_serve || lms_serve),
       .we   (write_serve),
       .addr (addr),
       .wdata(write_head[WRITE_DATA_LSB+:HD_WORD_W]),
@@ -180,8 +238,13 @@ module mt_sbuf_hd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
+      lms_read_q <= 1'b0;
+      lms_claimed_q <= {LMS_COUNT_W{1'b0}};
     end else begin
       read_q <= read_serve;
+      lms_read_q <= lms_serve;
+      lms_claimed_q <= lms_claimed_q + {{(LMS_COUNT_W - 1) {1'b0}}, lms_serve} -
+          {{(LMS_COUNT_W - 1) {1'b0}}, lms_pop};
     end
   end
 
@@ -197,6 +260,36 @@ module mt_sbuf_hd (
       .out_stop (sbf_hrd_rsp_stop),
       .out_data (sbf_hrd_rsp_data)
   );
+
+  // training words, in request order
+  mt_sbuf_queue #(
+      .WIDTH  (HD_WORD_W),
+      .DEPTH  (LMS_DEPTH),
+      .PORTS  (1),
+      .AHEAD_W(1)
+  ) u_lms_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (lms_read_q),
+      .first_stop  (lms_queue_stop),
+      .first_data  (rdata),
+      .first_ahead (1'b0),
+      .second_valid(1'b0),
+      .second_stop (lms_second_stop),
+      .second_data ({HD_WORD_W{1'b0}}),
+      .second_ahead(1'b0),
+      .count       (lms_count),
+      .head_index  (lms_head_index),
+      .head        (sbf_lhd_rsp_data),
+      .head_ahead  (lms_head_ahead),
+      .entries     (lms_entries),
+      .first_load  (lms_first_load),
+      .second_load (lms_second_load),
+      .ahead_step  (1'b0),
+      .pop         (lms_pop)
+  );
+
+  assign sbf_lhd_rsp_valid = lms_count != {LMS_COUNT_W{1'b0}};
 
 endmodule
 

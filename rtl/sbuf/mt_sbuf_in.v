@@ -10,6 +10,7 @@ module mt_sbuf_in (
     s_axis_tid,
     s_axis_tlast,
     cfg_pset_normal,
+    cfg_lms_version,
     sch_grant_valid,
     sch_grant_stop,
     sch_grant_data,
@@ -44,7 +45,8 @@ module mt_sbuf_in (
   localparam BEAT_TAG_LSB = BEAT_USER_LSB + TUSER_W;
   localparam BEAT_LAST_BIT = BEAT_TAG_LSB + TAG_W;
   localparam BEAT_PSET_LSB = BEAT_LAST_BIT + 1;
-  localparam BEAT_W = BEAT_PSET_LSB + PSET_W;
+  localparam BEAT_VERSION_LSB = BEAT_PSET_LSB + PSET_W;
+  localparam BEAT_W = BEAT_VERSION_LSB + LMS_SHADOW_VERSION_W;
 
   // queue entry, a sample word or a sector event
   localparam ENTRY_EVENT_BIT = SW_W;
@@ -62,6 +64,7 @@ module mt_sbuf_in (
   input wire [TAG_W-1:0] s_axis_tid;
   input wire s_axis_tlast;
   input wire [PSET_W-1:0] cfg_pset_normal;
+  input wire [LMS_SHADOW_VERSION_W-1:0] cfg_lms_version;
   input wire sch_grant_valid;
   output wire sch_grant_stop;
   input wire [GRANT_W-1:0] sch_grant_data;
@@ -135,8 +138,9 @@ module mt_sbuf_in (
   wire                  head_pop;
 
   // stream input
-  // The beat and the parameter set are captured together, so the set is the
-  // one standing on the edge that accepts the start beat. The set changes
+  // The beat, the parameter set and the adaptation version are captured
+  // together, so both are the ones standing on the edge that accepts the
+  // start beat. The set changes
   // under a waiting beat, so the buffer sees the beat only while it can take
   // it.
   assign accepting     = next_valid_q || open_q;
@@ -149,7 +153,9 @@ module mt_sbuf_in (
       .rst_n    (rst_n),
       .in_valid (s_axis_tvalid && s_axis_tready),
       .in_stop  (beat_in_stop),
-      .in_data  ({cfg_pset_normal, s_axis_tlast, s_axis_tid, s_axis_tuser, s_axis_tdata}),
+      .in_data  ({
+        cfg_lms_version, cfg_pset_normal, s_axis_tlast, s_axis_tid, s_axis_tuser, s_axis_tdata
+      }),
       .out_valid(beat_valid),
       .out_stop (beat_stop),
       .out_data (beat)
@@ -218,6 +224,7 @@ module mt_sbuf_in (
   assign filled_event[SEV_LEN_OK_LSB] = take && last_index && beat_last;
   assign filled_event[SEV_KILLED_LSB] = kill_hit;
   assign filled_event[SEV_PSET_LSB+:PSET_W] = {PSET_W{1'b0}};
+  assign filled_event[SEV_VERSION_LSB+:LMS_SHADOW_VERSION_W] = {LMS_SHADOW_VERSION_W{1'b0}};
 
   assign start_event[SEV_KIND_LSB] = SEV_KIND_START;
   assign start_event[SEV_SLOT_LSB+:SLOT_W] = next_slot_q;
@@ -225,6 +232,8 @@ module mt_sbuf_in (
   assign start_event[SEV_LEN_OK_LSB] = 1'b0;
   assign start_event[SEV_KILLED_LSB] = 1'b0;
   assign start_event[SEV_PSET_LSB+:PSET_W] = beat[BEAT_PSET_LSB+:PSET_W];
+  assign start_event[SEV_VERSION_LSB+:LMS_SHADOW_VERSION_W] =
+      beat[BEAT_VERSION_LSB+:LMS_SHADOW_VERSION_W];
 
   // sample word of four beats
   assign word[SW_SLOT_LSB+:SLOT_W] = open_slot_q;

@@ -39,8 +39,21 @@ HD_REQ_W = 11
 
 SEV_START = 0
 SEV_FILLED = 1
+SEV_PSET_LSB = 14
+SEV_VERSION_LSB = SEV_PSET_LSB + PSET_W
+VERSION_W = 8
+
+LSR_SLOT_LSB = 0
+LSR_BLOCK_LSB = 3
+LSR_GROUP_LSB = 11
 
 CLOCK_NS = 2
+
+# handshakes of every port but the training reads
+TRACED = ("s_axis_tready", "sch_grant_stop", "sbf_sev_valid", "sch_kill_sbf_stop",
+          "det_srd_req_stop", "sbf_srd_rsp_valid", "det_lrd_req_stop", "sbf_dlrd_rsp_valid",
+          "det_lwr_stop", "dec_lrd_req_stop", "sbf_clrd_rsp_valid", "dec_lwr_stop",
+          "dec_hwr_stop", "out_hrd_req_stop", "sbf_hrd_rsp_valid")
 
 
 _driven = {}
@@ -189,7 +202,7 @@ class Stream:
             if self.first_accept is None:
                 self.first_accept = self.tb.cycle
             if beat["user"] >> START_BIT & 1:
-                self.start_psets.append((beat["tid"], self.tb.pset))
+                self.start_psets.append((beat["tid"], self.tb.pset, self.tb.version))
             beat["cycle"] = self.tb.cycle
             if self.on_accept:
                 self.on_accept(beat)
@@ -254,12 +267,13 @@ class Sched:
             slot = (value >> 1) & 7
             if kind == SEV_START:
                 tag = (value >> 4) & 0xFF
-                pset = value >> 14
+                pset = (value >> SEV_PSET_LSB) & ((1 << PSET_W) - 1)
+                version = (value >> SEV_VERSION_LSB) & ((1 << VERSION_W) - 1)
                 assert slot == self.granted, f"START in slot {slot}, granted {self.granted}"
                 assert slot not in self.open, f"second START in slot {slot}"
                 self.granted = None
                 self.open[slot] = tag
-                self.events.append(("start", tag, pset))
+                self.events.append(("start", tag, pset, version))
                 if tag in self.kill_tags:
                     self.kills.append((self.tb.cycle + self.kill_delay, slot))
             else:
@@ -267,6 +281,7 @@ class Sched:
                 tag = self.open.pop(slot)
                 length_ok = (value >> 12) & 1
                 killed = (value >> 13) & 1
+                assert value >> SEV_PSET_LSB == 0, f"FILLED of tag {tag:#x} carries a set or a version"
                 self.events.append(("filled", tag, length_ok, killed))
                 # a kill for a slot that is no longer filling must be dropped
                 if tag in self.late_kill_tags:
@@ -285,6 +300,7 @@ class SampleReader:
         self.dut = tb.dut
         self.requests = deque()
         self.random_source = None
+        self.pattern = None
         self.reset()
         self.compared = 0
 
@@ -309,7 +325,11 @@ class SampleReader:
             self.frame = frame
             self.issued = 0
             self.frame_cycles = set(rng.sample(range(self.FRAME), self.PER_FRAME))
-        if self.pending is None and (self.tb.cycle % self.FRAME) in self.frame_cycles:
+        if self.pattern is not None:
+            issue = self.pattern(self.tb.cycle)
+        else:
+            issue = (self.tb.cycle % self.FRAME) in self.frame_cycles
+        if self.pending is None and issue:
             if self.requests:
                 self.pending = self.requests.popleft()
             elif self.random_source:
@@ -547,22 +567,53 @@ class HdPorts:
         self.read_chance = 0.6
         self.slots = range(NUM_SLOTS)
         self.blocks = range(INFO_BLOCKS)
+        self.read_keys = None
         self.compared = 0
+        # unloads of whole sectors and a delivery that drains a word each
+        # two cycles from a buffer of four, as the decoder and mt_out do
+        self.unloads = False
+        self.unload_every = 400
+        self.unload_start = 200
+        self.delivery_room = 4
         self.reset()
 
     def reset(self):
         self.write = None
         self.read = None
         self.expected = deque()
+        self.plan = deque()
+        self.buffered = 0
+        self.unloading = None
+
+    def unload(self, slot):
+        self.unloading = slot
+        for block in range(INFO_BLOCKS):
+            self.plan.append((slot, block, self.tb.rng.getrandbits(HD_WORD_W)))
 
     def drive(self):
         rng = self.tb.rng
         dut = self.dut
-        if self.enabled and self.write is None and rng.random() < self.write_chance:
-            self.write = (rng.choice(self.slots), rng.choice(self.blocks),
-                          rng.getrandbits(HD_WORD_W))
-        if self.enabled and self.read is None and self.memory.hd and rng.random() < self.read_chance:
-            self.read = rng.choice(self.memory.hd_keys)
+        keys = self.read_keys if self.read_keys is not None else self.memory.hd_keys
+        if self.write is None and self.plan:
+            self.write = self.plan.popleft()
+        if self.unloads:
+            since = self.tb.cycle - self.unload_start
+            if self.enabled and since >= 0 and since % self.unload_every == 0:
+                self.unload(rng.choice(self.slots))
+            if self.buffered and self.tb.cycle % 2 == 0:
+                self.buffered -= 1
+            # delivery reads a slot that is done, never the one unloading
+            claimed = self.buffered + len(self.expected) + int(self.read is not None)
+            if self.enabled and self.read is None and keys and claimed < self.delivery_room:
+                key = rng.choice(keys)
+                if key[0] != self.unloading:
+                    self.read = key
+        else:
+            if self.enabled and self.write is None and rng.random() < self.write_chance:
+                self.write = (rng.choice(self.slots), rng.choice(self.blocks),
+                              rng.getrandbits(HD_WORD_W))
+            if self.enabled and self.read is None and keys and rng.random() < self.read_chance:
+                self.read = rng.choice(keys)
         put(dut.dec_hwr_valid, int(self.write is not None))
         if self.write is not None:
             slot, block, data = self.write
@@ -592,10 +643,96 @@ class HdPorts:
             seen = int(text, 2) if text.count("0") + text.count("1") == len(text) else text
             assert seen == data, f"hard-decision read slot {slot} block {block}: expected {data:#x}, seen {seen}"
             self.compared += 1
+            if self.unloads:
+                self.buffered += 1
 
     @property
     def idle(self):
-        return self.write is None and self.read is None and not self.expected
+        return self.write is None and self.read is None and not self.expected and not self.plan
+
+
+class LmsPort:
+    """Training reads of the sample and hard-decision arrays. It draws from a
+    generator of its own, so the other requesters see the same stimulus
+    whether it runs or not. With single set it keeps one request of each
+    kind open and records how long each took."""
+
+    def __init__(self, tb, seed):
+        self.tb = tb
+        self.dut = tb.dut
+        self.rng = random.Random(seed)
+        self.enabled = False
+        self.single = False
+        self.stop_chance = 0.0
+        self.sample_source = None
+        self.decision_source = None
+        self.sample_latency = []
+        self.decision_latency = []
+        self.sample_compared = 0
+        self.decision_compared = 0
+        self.reset()
+
+    def reset(self):
+        self.sample_request = None
+        self.decision_request = None
+        self.sample_open = deque()
+        self.decision_open = deque()
+        self.sample_stop = 0
+        self.decision_stop = 0
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        if self.enabled and self.sample_request is None and self.sample_source:
+            if not (self.single and self.sample_open):
+                self.sample_request = self.sample_source(rng)
+        if self.enabled and self.decision_request is None and self.decision_source:
+            if not (self.single and self.decision_open):
+                self.decision_request = self.decision_source(rng)
+        put(dut.lms_smp_req_valid, int(self.sample_request is not None))
+        put(dut.lms_smp_req_data, self.sample_request[0] if self.sample_request else 0)
+        put(dut.lms_hd_req_valid, int(self.decision_request is not None))
+        put(dut.lms_hd_req_data, self.decision_request[0] if self.decision_request else 0)
+        self.sample_stop = int(rng.random() < self.stop_chance)
+        self.decision_stop = int(rng.random() < self.stop_chance)
+        put(dut.sbf_lsmp_rsp_stop, self.sample_stop)
+        put(dut.sbf_lhd_rsp_stop, self.decision_stop)
+
+    def _response(self, handle, open_requests, name):
+        text = str(handle.value)
+        assert open_requests, f"training {name} word without a request"
+        request, expected, cycle = open_requests.popleft()
+        if expected is not None:
+            seen = int(text, 2) if text.count("0") + text.count("1") == len(text) else text
+            assert seen == expected, (
+                f"training {name} read {request:#x}: expected {expected:#x}, seen {seen}")
+        return expected is not None, self.tb.cycle - cycle
+
+    def sample(self):
+        dut = self.dut
+        if self.sample_request is not None and not int(dut.lms_smp_req_stop.value):
+            self.sample_open.append((*self.sample_request, self.tb.cycle))
+            self.sample_request = None
+        if self.decision_request is not None and not int(dut.lms_hd_req_stop.value):
+            self.decision_open.append((*self.decision_request, self.tb.cycle))
+            self.decision_request = None
+        if int(dut.sbf_lsmp_rsp_valid.value) and not self.sample_stop:
+            compared, latency = self._response(dut.sbf_lsmp_rsp_data, self.sample_open, "sample")
+            self.sample_compared += compared
+            self.sample_latency.append(latency)
+        if int(dut.sbf_lhd_rsp_valid.value) and not self.decision_stop:
+            compared, latency = self._response(dut.sbf_lhd_rsp_data, self.decision_open, "decision")
+            self.decision_compared += compared
+            self.decision_latency.append(latency)
+
+    @property
+    def idle(self):
+        return (self.sample_request is None and self.decision_request is None and not self.sample_open
+                and not self.decision_open)
+
+
+def sample_request(slot, block, group):
+    return (slot << LSR_SLOT_LSB) | (block << LSR_BLOCK_LSB) | (group << LSR_GROUP_LSB)
 
 
 class LlrArbiterView:
@@ -627,7 +764,7 @@ class LlrArbiterView:
 
 
 class Tb:
-    def __init__(self, dut, seed, watchdog):
+    def __init__(self, dut, seed, watchdog, power_up=True):
         _driven.clear()
         self.dut = dut
         self.rng = random.Random(cocotb.RANDOM_SEED * 1000 + seed)
@@ -637,6 +774,7 @@ class Tb:
         self.in_reset = True
         self.reset_cycles = 0
         self.pset = 0
+        self.version = 0
         self.stream = Stream(self)
         self.sched = Sched(self)
         self.reader = SampleReader(self)
@@ -645,13 +783,23 @@ class Tb:
         self.dec_llr = LlrPort(self, "dec", self.memory, 0.8, None, whole_block=True)
         self.llr = LlrArbiterView(self.det_llr, self.dec_llr)
         self.hd = HdPorts(self, self.memory)
-        self.agents = [self.stream, self.sched, self.reader, self.llr, self.hd]
+        self.lms = LmsPort(self, cocotb.RANDOM_SEED * 1000 + seed + 500)
+        self.agents = [self.stream, self.sched, self.reader, self.llr, self.hd, self.lms]
         self.filled = []
         self.verified = []
         self.stable = {}
         self.expected_good = {}
+        # sectors whose slots stay taken after their readback, as in training
+        self.kept_tags = set()
+        self.kept = {}
+        self.trace = None
+        if not power_up:
+            # a testbench taking over a running one resets first, so that
+            # dropping the valids is no retry rule broken
+            put(dut.rst_n, 0)
         self.idle_inputs()
-        cocotb.start_soon(self.power_up())
+        if power_up:
+            cocotb.start_soon(self.power_up())
 
     async def power_up(self):
         """rst_n falls before the first rising clock edge. At time zero it holds
@@ -670,12 +818,14 @@ class Tb:
         for name in ("s_axis_tvalid", "sch_grant_valid", "sch_kill_sbf_valid", "det_srd_req_valid",
                      "det_lrd_req_valid", "det_lwr_valid", "dec_lrd_req_valid", "dec_lwr_valid",
                      "dec_hwr_valid", "out_hrd_req_valid", "sbf_sev_stop", "sbf_srd_rsp_stop",
-                     "sbf_dlrd_rsp_stop", "sbf_clrd_rsp_stop", "sbf_hrd_rsp_stop"):
+                     "sbf_dlrd_rsp_stop", "sbf_clrd_rsp_stop", "sbf_hrd_rsp_stop",
+                     "lms_smp_req_valid", "lms_hd_req_valid", "sbf_lsmp_rsp_stop",
+                     "sbf_lhd_rsp_stop"):
             put(getattr(dut, name), 0)
         for name in ("s_axis_tdata", "s_axis_tuser", "s_axis_tid", "s_axis_tlast", "sch_grant_data",
                      "sch_kill_sbf_data", "det_srd_req_data", "det_lrd_req_data", "det_lwr_data",
                      "dec_lrd_req_data", "dec_lwr_data", "dec_hwr_data", "out_hrd_req_data",
-                     "cfg_pset_normal"):
+                     "cfg_pset_normal", "cfg_lms_version", "lms_smp_req_data", "lms_hd_req_data"):
             put(getattr(dut, name), 0)
 
     def reset(self, cycles):
@@ -689,8 +839,11 @@ class Tb:
         if length_ok and not killed and sector is not None:
             def done(slot=slot, sector=sector):
                 self.verified.append(sector.tag)
-                self.stable[slot] = sector
-                self.sched.release(slot)
+                if sector.tag in self.kept_tags:
+                    self.kept[slot] = sector
+                else:
+                    self.stable[slot] = sector
+                    self.sched.release(slot)
             self.reader.readback(slot, sector, done)
         else:
             self.sched.release(slot)
@@ -705,18 +858,21 @@ class Tb:
             if not self.in_reset:
                 self.in_reset = True
                 for agent in (self.sched, self.reader, self.det_llr, self.dec_llr, self.hd,
-                              self.stream):
+                              self.stream, self.lms):
                     agent.reset()
         else:
             put(self.dut.rst_n, 1)
             self.in_reset = False
         self.pset = self.rng.getrandbits(PSET_W)
+        self.version = self.rng.getrandbits(VERSION_W)
         put(self.dut.cfg_pset_normal, self.pset)
+        put(self.dut.cfg_lms_version, self.version)
         if self.in_reset:
             self.stream.drive()
             for name in ("sch_grant_valid", "sch_kill_sbf_valid", "det_srd_req_valid",
                          "det_lrd_req_valid", "det_lwr_valid", "dec_lrd_req_valid",
-                         "dec_lwr_valid", "dec_hwr_valid", "out_hrd_req_valid"):
+                         "dec_lwr_valid", "dec_hwr_valid", "out_hrd_req_valid",
+                         "lms_smp_req_valid", "lms_hd_req_valid"):
                 put(getattr(self.dut, name), 0)
         else:
             for agent in self.agents:
@@ -728,6 +884,8 @@ class Tb:
         else:
             for agent in self.agents:
                 agent.sample()
+            if self.trace is not None:
+                self.trace.append(tuple(int(getattr(self.dut, name).value) for name in TRACED))
 
     async def start(self, reset_cycles=4):
         self.reset_cycles = reset_cycles
@@ -741,7 +899,7 @@ class Tb:
 
     def quiet(self):
         return (not self.stream.beats and self.stream.current is None and self.reader.idle
-                and self.llr.idle and self.hd.idle and not self.sched.kills
+                and self.llr.idle and self.hd.idle and self.lms.idle and not self.sched.kills
                 and self.sched.kill_pending is None and not self.sched.open)
 
     def check_events(self, expected):
@@ -757,9 +915,11 @@ class Tb:
         starts = [event for event in self.sched.events if event[0] == "start"]
         assert len(starts) == len(self.stream.start_psets), (
             f"{len(starts)} START events for {len(self.stream.start_psets)} start beats")
-        for event, (tag, pset) in zip(starts, self.stream.start_psets):
+        for event, (tag, pset, version) in zip(starts, self.stream.start_psets):
             assert event[1] == tag, f"START tag {event[1]:#x}, start beat tag {tag:#x}"
             assert event[2] == pset, f"START of tag {tag:#x} carries another parameter set"
+            assert event[3] == version, (
+                f"START of tag {tag:#x} carries version {event[3]}, {version} stood at its start beat")
 
 
 def good(expected, tb, tag):
@@ -1062,3 +1222,228 @@ async def test_two_readers(dut):
             word = sector.word(block, lane // GROUP_LANES)
             stored = word >> (reader * SMP_READER_W + 7 * (lane % GROUP_LANES)) & 0x7F
             assert stored == (erased[position] << 6 | samples[position]), f"word lane at {position}"
+
+
+# Training reads wait for the detector, the input, the decoder's writes and
+# the delivery reads. The detector's fetch reads all banks for at most 20
+# cycles at the start of a pass and 4 a 64-cycle period after it, and a word
+# of the input takes a training read's bank for one cycle at most. On the
+# hard-decision array the delivery can have 2 reads queued when the decoder
+# starts to unload at most 132 words in a row, then has at most 4 reads open
+# and after them reads one word each two cycles. A read takes 3 cycles
+# without a wait.
+SAMPLE_WAIT_BOUND = 3 + 20 + 1
+DECISION_WAIT_BOUND = 3 + 2 + INFO_BLOCKS + 4 + 1
+
+
+def fetch_pattern(pass_cycles):
+    """Detector reads as its fetch issues them: 20 at the start of a pass,
+    then 4 at the start of every period."""
+
+    def issue(cycle):
+        position = cycle % pass_cycles
+        return position < 20 or (position >= 64 and position % 64 < 4)
+
+    return issue
+
+
+def any_read(tb):
+    slot = tb.rng.randrange(NUM_SLOTS)
+    blocks = [tb.rng.randrange(BLOCKS) for _ in range(NUM_BANKS)]
+    return ba_request(slot, 0xFF, blocks), [None] * NUM_BANKS, None
+
+
+def kept_samples(tb):
+    """Training sample reads of the sectors kept in their slots."""
+
+    def source(rng):
+        if not tb.kept:
+            return None
+        slot = rng.choice(sorted(tb.kept))
+        block = rng.randrange(BLOCKS)
+        group = rng.randrange(NUM_BANKS)
+        return sample_request(slot, block, group), tb.kept[slot].word(block, group)
+
+    return source
+
+
+def any_samples(tb):
+    def source(rng):
+        slot = rng.randrange(NUM_SLOTS)
+        block = rng.randrange(BLOCKS)
+        group = rng.randrange(NUM_BANKS)
+        expected = tb.kept[slot].word(block, group) if slot in tb.kept else None
+        return sample_request(slot, block, group), expected
+
+    return source
+
+
+def slot_decisions(tb, slot):
+    """Training decision reads of a slot once all its words are written."""
+
+    def source(rng):
+        if any((slot, block) not in tb.memory.hd for block in range(INFO_BLOCKS)):
+            return None
+        block = rng.randrange(INFO_BLOCKS)
+        return slot | (block << HD_BLOCK_LSB), tb.memory.hd[(slot, block)]
+
+    return source
+
+
+def start_traffic(tb, lms_on):
+    """Line-rate input, detector and decoder traffic on every port, and
+    training reads of the kept sectors and of one slot's decisions."""
+    train_slot = NUM_SLOTS - 1
+    tb.stream.rate = 5 / 8
+    tb.sched.stop_chance = 0.2
+    tb.reader.random_source = lambda: any_read(tb)
+    tb.det_llr.enabled = True
+    tb.dec_llr.enabled = True
+    tb.hd.slots = range(train_slot)
+    tb.hd.unload(train_slot)
+    tb.hd.enabled = True
+    tb.lms.sample_source = kept_samples(tb)
+    tb.lms.decision_source = slot_decisions(tb, train_slot)
+    tb.lms.stop_chance = 0.3
+    tb.lms.enabled = lms_on
+
+
+def stop_traffic(tb):
+    tb.det_llr.enabled = False
+    tb.dec_llr.enabled = False
+    tb.hd.enabled = False
+    tb.lms.enabled = False
+    tb.reader.random_source = None
+
+
+@cocotb.test()
+async def test_training_reads(dut):
+    """Training reads of both arrays return the words written, in request
+    order, while every other port is busy and the responses are stopped at
+    random."""
+    tb = Tb(dut, 11, watchdog=8 * LINE_RATE_CYCLES)
+    await tb.start()
+    expected = []
+    tags = (0xB1, 0xB2, 0xB3, 0xB4)
+    tb.kept_tags = {0xB1, 0xB2}
+    for tag in tags:
+        tb.stream.beats.extend(good(expected, tb, tag))
+    start_traffic(tb, lms_on=True)
+
+    def input_done():
+        return not tb.stream.beats and tb.stream.current is None and len(tb.verified) == len(tags)
+
+    await tb.run_until(input_done, extra=2000)
+    stop_traffic(tb)
+    await tb.run_until(tb.quiet)
+
+    tb.check_events(expected)
+    tb.check_psets()
+    assert tb.stream.stalls == 0, f"input stalled {tb.stream.stalls} cycles at line rate"
+    assert sorted(tb.kept) and {sector.tag for sector in tb.kept.values()} == tb.kept_tags
+    dut._log.info("training words compared: samples %d, decisions %d; other ports: samples %d, "
+                  "LLR det %d, dec %d, decisions %d", tb.lms.sample_compared,
+                  tb.lms.decision_compared, tb.reader.compared, tb.det_llr.compared,
+                  tb.dec_llr.compared, tb.hd.compared)
+    assert tb.lms.sample_compared > 5000 and tb.lms.decision_compared > 2000
+    assert tb.hd.compared > 1000 and tb.dec_llr.compared > 1000
+
+
+async def traced_run(dut, lms_on, first):
+    if not first:
+        await FallingEdge(dut.clk)
+    tb = Tb(dut, 12, watchdog=4 * LINE_RATE_CYCLES, power_up=first)
+    await tb.start()
+    expected = []
+    tb.kept_tags = {0xC1}
+    for tag in (0xC1, 0xC2, 0xC3):
+        tb.stream.beats.extend(good(expected, tb, tag))
+    start_traffic(tb, lms_on)
+    tb.trace = []
+    for _ in range(2 * LINE_RATE_CYCLES + 2000):
+        await tb.step()
+    return tb
+
+
+@cocotb.test()
+async def test_training_priority(dut):
+    """The same stimulus with and without training reads gives every other
+    port the same handshakes in every cycle, so the training reads never
+    stop or delay another port."""
+    quiet = await traced_run(dut, lms_on=False, first=True)
+    busy = await traced_run(dut, lms_on=True, first=False)
+
+    dut._log.info("training words: samples %d, decisions %d", len(busy.lms.sample_latency),
+                  len(busy.lms.decision_latency))
+    assert len(busy.lms.sample_latency) > 2000 and len(busy.lms.decision_latency) > 2000
+    assert not quiet.lms.sample_latency and not quiet.lms.decision_latency
+    assert quiet.stream.accepted > SECTOR_BEATS and quiet.hd.compared > 1000
+    for cycle, (before, after) in enumerate(zip(quiet.trace, busy.trace)):
+        if before != after:
+            changed = [name for name, x, y in zip(TRACED, before, after) if x != y]
+            raise AssertionError(f"cycle {cycle}: training reads changed {changed}")
+    assert len(quiet.trace) == len(busy.trace)
+
+
+@cocotb.test()
+async def test_training_wait_bound(dut):
+    """With the detector reading as its fetch does, the input at line rate and
+    the decoder unloading whole sectors, every training read is answered
+    within its bound. A detector that reads every bank in every cycle holds
+    a training read for as long as it reads."""
+    tb = Tb(dut, 13, watchdog=4 * LINE_RATE_CYCLES)
+    await tb.start()
+    expected = []
+    for tag in (0xD1, 0xD2):
+        tb.stream.beats.extend(good(expected, tb, tag))
+    train_slot = NUM_SLOTS - 1
+    tb.stream.rate = 5 / 8
+    tb.sched.stop_chance = 0.2
+    tb.reader.pattern = fetch_pattern(640)
+    tb.reader.random_source = lambda: any_read(tb)
+    tb.hd.unloads = True
+    tb.hd.slots = range(train_slot)
+    tb.hd.unload(train_slot)
+    tb.hd.enabled = True
+    tb.lms.single = True
+    tb.lms.sample_source = any_samples(tb)
+    tb.lms.decision_source = slot_decisions(tb, train_slot)
+    tb.lms.enabled = True
+
+    def input_done():
+        return not tb.stream.beats and tb.stream.current is None and len(tb.verified) == 2
+
+    await tb.run_until(input_done, extra=0)
+    tb.hd.enabled = False
+    tb.reader.random_source = None
+    tb.lms.enabled = False
+    await tb.run_until(tb.quiet)
+    tb.check_events(expected)
+    tb.check_psets()
+    assert tb.stream.stalls == 0, f"input stalled {tb.stream.stalls} cycles at line rate"
+
+    samples = tb.lms.sample_latency
+    decisions = tb.lms.decision_latency
+    dut._log.info("training reads: %d samples, longest %d cycles (bound %d); %d decisions, "
+                  "longest %d cycles (bound %d)", len(samples), max(samples), SAMPLE_WAIT_BOUND,
+                  len(decisions), max(decisions), DECISION_WAIT_BOUND)
+    assert max(samples) <= SAMPLE_WAIT_BOUND, f"a sample read took {max(samples)} cycles"
+    assert max(decisions) <= DECISION_WAIT_BOUND, f"a decision read took {max(decisions)} cycles"
+    # the traffic reached the cases that make up each bound
+    assert max(samples) >= 20 and max(decisions) >= INFO_BLOCKS
+    assert len(samples) > 3000 and len(decisions) > 1000
+
+    # a detector reading every bank each cycle holds the training read
+    held = 300
+    tb.reader.pattern = lambda cycle: True
+    tb.reader.random_source = lambda: any_read(tb)
+    for _ in range(10):
+        await tb.step()
+    answered = len(samples)
+    tb.lms.sample_request = (sample_request(0, 5, 3), None)
+    for _ in range(held):
+        await tb.step()
+    assert len(samples) == answered, "training read served while the detector read every bank"
+    tb.reader.random_source = None
+    await tb.run_until(tb.quiet)
+    assert len(samples) == answered + 1 and samples[-1] > held
