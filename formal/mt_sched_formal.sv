@@ -6,7 +6,7 @@ module mt_sched_formal #(
     input wire clk,
     input wire rst_n,
 
-    input wire [2:0] slot_state[NUM_SLOTS],
+    input wire [3:0] slot_state[NUM_SLOTS],
     input wire [7:0] slot_tag[NUM_SLOTS],
     input wire [NUM_SLOTS-1:0] slot_bound,
     input wire [NUM_SLOTS-1:0] slot_killed,
@@ -47,17 +47,25 @@ module mt_sched_formal #(
     input wire [2:0] cpl_slot,
     input wire rel_valid,
     input wire rel_stop,
-    input wire [2:0] rel_slot
+    input wire [2:0] rel_slot,
+    input wire rel_train,
+    input wire go_valid,
+    input wire go_stop,
+    input wire [2:0] go_slot,
+    input wire done_valid,
+    input wire done_stop,
+    input wire [2:0] done_slot
 );
 
-  localparam logic [2:0] SS_FREE = 3'd0;
-  localparam logic [2:0] SS_FILLING = 3'd1;
-  localparam logic [2:0] SS_WAIT_DET = 3'd2;
-  localparam logic [2:0] SS_IN_DET = 3'd3;
-  localparam logic [2:0] SS_WAIT_DEC = 3'd4;
-  localparam logic [2:0] SS_IN_DEC = 3'd5;
-  localparam logic [2:0] SS_DONE = 3'd6;
-  localparam logic [2:0] SS_HELD = 3'd7;
+  localparam logic [3:0] SS_FREE = 4'd0;
+  localparam logic [3:0] SS_FILLING = 4'd1;
+  localparam logic [3:0] SS_WAIT_DET = 4'd2;
+  localparam logic [3:0] SS_IN_DET = 4'd3;
+  localparam logic [3:0] SS_WAIT_DEC = 4'd4;
+  localparam logic [3:0] SS_IN_DEC = 4'd5;
+  localparam logic [3:0] SS_DONE = 4'd6;
+  localparam logic [3:0] SS_HELD = 4'd7;
+  localparam logic [3:0] SS_TRAIN = 4'd8;
 
   localparam logic [1:0] CMD_JOB = 2'd0;
   localparam logic [1:0] CMD_UNKNOWN = 2'd1;
@@ -95,6 +103,8 @@ module mt_sched_formal #(
   wire cdone_xfer = cdone_valid && !cdone_stop;
   wire cpl_xfer = cpl_valid && !cpl_stop;
   wire rel_xfer = rel_valid && !rel_stop;
+  wire go_xfer = go_valid && !go_stop;
+  wire done_xfer = done_valid && !done_stop;
 
   // reset in the first cycle
   logic started_q;
@@ -114,6 +124,12 @@ module mt_sched_formal #(
   logic [NUM_SLOTS-1:0] dec_token;
   logic [NUM_SLOTS-1:0] out_token;
   logic [NUM_SLOTS-1:0] lkp_open;
+
+  // releases that train, the go to mt_lms sent, and the state a cycle ago
+  logic [NUM_SLOTS-1:0] train_released;
+  logic [NUM_SLOTS-1:0] lms_token;
+  logic [NUM_SLOTS-1:0] was_training;
+  logic [NUM_SLOTS-1:0] done_seen;
 
   // jobs started (START or an accepted recovery job) and not yet completed
   logic [NUM_SLOTS-1:0] job_open;
@@ -149,6 +165,10 @@ module mt_sched_formal #(
       dec_token <= '0;
       out_token <= '0;
       lkp_open <= '0;
+      train_released <= '0;
+      lms_token <= '0;
+      was_training <= '0;
+      done_seen <= '0;
       job_open <= '0;
       job_discarded <= '0;
       sev_retry_q <= 1'b0;
@@ -200,7 +220,17 @@ module mt_sched_formal #(
         end
         if (rel_xfer && rel_slot == s) begin
           out_token[s] <= 1'b0;
+          train_released[s] <= rel_train;
         end
+        if (go_xfer && go_slot == s) begin
+          lms_token[s] <= 1'b1;
+          train_released[s] <= 1'b0;
+        end
+        if (done_xfer && done_slot == s) begin
+          lms_token[s] <= 1'b0;
+        end
+        was_training[s] <= slot_state[s] == SS_TRAIN;
+        done_seen[s] <= done_xfer && done_slot == s;
       end
     end
   end
@@ -253,6 +283,9 @@ module mt_sched_formal #(
       if (rel_valid) begin
         assume (rel_slot < NUM_SLOTS && out_token[rel_slot]);
       end
+      if (done_valid) begin
+        assume (done_slot < NUM_SLOTS && lms_token[done_slot]);
+      end
     end
   end
 
@@ -287,8 +320,12 @@ module mt_sched_formal #(
       if (cgo_xfer) begin
         a_cgo_once : assert (cgo_slot < NUM_SLOTS && dec_token == '0);
       end
+      if (go_xfer) begin
+        a_go_once : assert (go_slot < NUM_SLOTS && train_released[go_slot] && !lms_token[go_slot]);
+      end
       if (cpl_xfer) begin
         a_cpl_once : assert (cpl_slot < NUM_SLOTS && !out_token[cpl_slot]);
+        a_cpl_not_training : assert (slot_state[cpl_slot] != SS_TRAIN && !lms_token[cpl_slot]);
         // a completion only for a started job, and one only
         a_cpl_started : assert (job_open[cpl_slot] && !job_discarded[cpl_slot]);
       end
@@ -302,9 +339,9 @@ module mt_sched_formal #(
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    wire [3:0] owners = {sbf_token[s], det_token[s], dec_token[s], out_token[s]};
-    wire one_owner = owners == 4'b0000 || owners == 4'b0001 || owners == 4'b0010 ||
-        owners == 4'b0100 || owners == 4'b1000;
+    wire [4:0] owners = {lms_token[s], sbf_token[s], det_token[s], dec_token[s], out_token[s]};
+    wire one_owner = owners == 5'b00000 || owners == 5'b00001 || owners == 5'b00010 ||
+        owners == 5'b00100 || owners == 5'b01000 || owners == 5'b10000;
 
     always @(*) begin
       if (rst_n) begin
@@ -314,12 +351,28 @@ module mt_sched_formal #(
         a_det_owner : assert (!det_token[s] || slot_state[s] == SS_IN_DET);
         a_dec_owner : assert (!dec_token[s] || slot_state[s] == SS_IN_DEC);
         a_out_owner : assert (!out_token[s] || slot_state[s] == SS_DONE);
+        a_lms_owner : assert (!lms_token[s] || slot_state[s] == SS_TRAIN);
 
         // free or held only after every unit answered and every kill left
         if (slot_state[s] == SS_FREE || slot_state[s] == SS_HELD) begin
           a_free_quiet :
-          assert (owners == 4'b0000 && slot_kill_pend[s] == 4'b0000 &&
+          assert (owners == 5'b00000 && slot_kill_pend[s] == 4'b0000 &&
                   slot_kill_flight[s] == 4'b0000);
+        end
+
+        // Training follows a release that trains, holds no completion, no
+        // kill and no killed bit, and ends only with a done for the slot.
+        if (slot_state[s] == SS_TRAIN) begin
+          a_train_released : assert (train_released[s] || lms_token[s]);
+          a_train_quiet :
+          assert (!slot_cpl_pend[s] && !slot_killed[s] && !slot_bound[s] &&
+                  slot_kill_pend[s] == 4'b0000 && slot_kill_flight[s] == 4'b0000 && !job_open[s]);
+        end
+        if (was_training[s] && slot_state[s] != SS_TRAIN) begin
+          a_train_left_on_done : assert (done_seen[s] && slot_state[s] == SS_FREE);
+        end
+        if (train_released[s]) begin
+          a_train_pending : assert (slot_state[s] == SS_DONE || slot_state[s] == SS_TRAIN);
         end
 
         // every start has its completion or its discard before the slot is free
@@ -351,6 +404,8 @@ module mt_sched_formal #(
       c_recovery : cover (|rjob_accept);
       c_recovery_done : cover (slot_recovery[1] && cpl_xfer && cpl_slot == 1);
       c_all_busy : cover (slot_free == '0 && det_token != '0 && dec_token != '0);
+      c_training : cover (lms_token[0] && slot_state[1] == SS_TRAIN);
+      c_train_abort : cover (slot_state[0] == SS_TRAIN && abort_xfer && cmd_data[9:2] == slot_tag[0]);
     end
   end
 
@@ -401,7 +456,14 @@ bind mt_sched mt_sched_formal #(
     .cpl_slot(sch_cpl_data[2:0]),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data)
+    .rel_slot(out_rel_data[2:0]),
+    .rel_train(out_rel_data[3]),
+    .go_valid(sch_lms_go_valid),
+    .go_stop(sch_lms_go_stop),
+    .go_slot(sch_lms_go_data[2:0]),
+    .done_valid(lms_done_valid),
+    .done_stop(lms_done_stop),
+    .done_slot(lms_done_data)
 );
 
 `default_nettype wire

@@ -8,7 +8,7 @@ module mt_ctl_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire [2:0] slot_state[NUM_SLOTS],
+    input wire [3:0] slot_state[NUM_SLOTS],
     input wire [7:0] slot_tag[NUM_SLOTS],
     input wire [NUM_SLOTS-1:0] slot_bound,
     input wire [NUM_SLOTS-1:0] slot_killed,
@@ -61,14 +61,14 @@ module mt_ctl_chk #(
 );
 
   // slot states, as in the scheduler
-  localparam logic [2:0] SS_FREE = 3'd0;
-  localparam logic [2:0] SS_FILLING = 3'd1;
-  localparam logic [2:0] SS_WAIT_DET = 3'd2;
-  localparam logic [2:0] SS_IN_DET = 3'd3;
-  localparam logic [2:0] SS_WAIT_DEC = 3'd4;
-  localparam logic [2:0] SS_IN_DEC = 3'd5;
-  localparam logic [2:0] SS_DONE = 3'd6;
-  localparam logic [2:0] SS_HELD = 3'd7;
+  localparam logic [3:0] SS_FREE = 4'd0;
+  localparam logic [3:0] SS_FILLING = 4'd1;
+  localparam logic [3:0] SS_WAIT_DET = 4'd2;
+  localparam logic [3:0] SS_IN_DET = 4'd3;
+  localparam logic [3:0] SS_WAIT_DEC = 4'd4;
+  localparam logic [3:0] SS_IN_DEC = 4'd5;
+  localparam logic [3:0] SS_DONE = 4'd6;
+  localparam logic [3:0] SS_HELD = 4'd7;
 
   // command kinds
   localparam logic [1:0] CMD_JOB = 2'd0;

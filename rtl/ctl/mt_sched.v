@@ -50,6 +50,12 @@ module mt_sched #(
     out_rel_valid,
     out_rel_stop,
     out_rel_data,
+    sch_lms_go_valid,
+    sch_lms_go_stop,
+    sch_lms_go_data,
+    lms_done_valid,
+    lms_done_stop,
+    lms_done_data,
     sch_busy_map,
     sch_held_map,
     sch_live_valid,
@@ -124,6 +130,14 @@ module mt_sched #(
   output wire out_rel_stop;
   input wire [REL_W-1:0] out_rel_data;
 
+  output wire sch_lms_go_valid;
+  input wire sch_lms_go_stop;
+  output wire [LGO_W-1:0] sch_lms_go_data;
+
+  input wire lms_done_valid;
+  output wire lms_done_stop;
+  input wire [LDN_W-1:0] lms_done_data;
+
   output reg [NUM_SLOTS_MAX-1:0] sch_busy_map;
   output reg [NUM_SLOTS_MAX-1:0] sch_held_map;
   output reg sch_live_valid;
@@ -141,6 +155,7 @@ module mt_sched #(
   wire [SEQ_W-1:0] slot_seq[0:NUM_SLOTS-1];
   wire [PSET_W-1:0] slot_pset[0:NUM_SLOTS-1];
   wire [EWIN_W-1:0] slot_ewin[0:NUM_SLOTS-1];
+  wire [LMS_SHADOW_VERSION_W-1:0] slot_version[0:NUM_SLOTS-1];
   wire [NUM_SLOTS-1:0] slot_recovery;
   wire [NUM_SLOTS-1:0] slot_bound;
   wire [NUM_SLOTS-1:0] slot_killed;
@@ -172,6 +187,7 @@ module mt_sched #(
   reg [NUM_SLOTS-1:0] ev_cdone;
   reg [NUM_SLOTS-1:0] ev_cpl_sent;
   reg [NUM_SLOTS-1:0] ev_rel;
+  reg [NUM_SLOTS-1:0] ev_lms_done;
   reg [KILL_UNITS-1:0] ev_kill_sent[0:NUM_SLOTS-1];
   reg [KILL_UNITS-1:0] ev_kill_xfer[0:NUM_SLOTS-1];
 
@@ -192,6 +208,8 @@ module mt_sched #(
   wire [TAG_W-1:0] sev_tag = sbf_sev_data[SEV_TAG_LSB+:TAG_W];
   wire sev_len_ok = sbf_sev_data[SEV_LEN_OK_LSB];
   wire [PSET_W-1:0] sev_pset = sbf_sev_data[SEV_PSET_LSB+:PSET_W];
+  wire [LMS_SHADOW_VERSION_W-1:0] sev_version =
+      sbf_sev_data[SEV_VERSION_LSB+:LMS_SHADOW_VERSION_W];
   wire lkp_in_stop;
   // Every event waits while the lookup buffer is full, so the stop never depends on
   // the event's own kind bit and no path crosses the unit border. A filled event can
@@ -219,6 +237,7 @@ module mt_sched #(
   assign det_ddone_stop = 1'b0;
   assign dec_cdone_stop = 1'b0;
   assign out_rel_stop   = 1'b0;
+  assign lms_done_stop  = 1'b0;
 
   wire [1:0] cmd_kind = reg_cmd_data[CMD_KIND_LSB+:2];
   wire [TAG_W-1:0] cmd_tag = reg_cmd_data[CMD_TAG_LSB+:TAG_W];
@@ -229,6 +248,9 @@ module mt_sched #(
   wire [SLOT_W-1:0] rjob_slot = rec_rjob_data[RJ_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] ddone_slot = det_ddone_data[DDONE_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] cdone_slot = dec_cdone_data[CDONE_SLOT_LSB+:SLOT_W];
+  wire [SLOT_W-1:0] rel_slot = out_rel_data[REL_SLOT_LSB+:SLOT_W];
+  wire rel_train = out_rel_data[REL_TRAIN_LSB];
+  wire [SLOT_W-1:0] done_slot = lms_done_data[SLOT_W-1:0];
 
   reg [SEQ_W-1:0] seq_next_q;
 
@@ -343,6 +365,9 @@ module mt_sched #(
       cpl_data[CPL_ITERS_LSB+:ITER_W] = slot_iters[cpl_index];
       cpl_data[CPL_IN_ORDER_LSB] = slot_in_order[cpl_index];
       cpl_data[CPL_HELD_LSB] = slot_hold[cpl_index];
+      cpl_data[CPL_VERSION_LSB+:LMS_SHADOW_VERSION_W] = slot_version[cpl_index];
+      cpl_data[CPL_NORMAL_LSB] = !slot_recovery[cpl_index];
+      cpl_data[CPL_MODE_LSB+:MODE_W] = slot_pset[cpl_index][PS_MODE_LSB+:MODE_W];
       if (cpl_status == ST_FAILED) begin
         cpl_data[CPL_UNSAT_LSB+:UNSAT_W] = slot_unsat[cpl_index];
       end
@@ -433,11 +458,12 @@ module mt_sched #(
       ev_rjob[i] = rec_rjob_valid && rjob_slot == i[SLOT_W-1:0];
       ev_abort[i] = reg_cmd_valid && cmd_kind == CMD_ABORT && slot_bound[i] &&
           slot_tag[i] == cmd_tag && !slot_killed[i] && slot_state[i] != SS_FREE &&
-          slot_state[i] != SS_HELD;
+          slot_state[i] != SS_HELD && slot_state[i] != SS_TRAIN;
       ev_ddone[i] = det_ddone_valid && ddone_slot == i[SLOT_W-1:0];
       ev_cdone[i] = dec_cdone_valid && cdone_slot == i[SLOT_W-1:0];
       ev_cpl_sent[i] = cpl_push && cpl_slot == i[SLOT_W-1:0];
-      ev_rel[i] = out_rel_valid && out_rel_data == i[SLOT_W-1:0];
+      ev_rel[i] = out_rel_valid && rel_slot == i[SLOT_W-1:0];
+      ev_lms_done[i] = lms_done_valid && done_slot == i[SLOT_W-1:0];
       for (u = 0; u < KILL_UNITS; u = u + 1) begin
         ev_kill_sent[i][u] = kill_any[u] && !kill_in_stop[u] && kill_slot[u] == i[SLOT_W-1:0];
         ev_kill_xfer[i][u] = kill_out_valid[u] && !kill_out_stop[u] && kill_out_data[u] == i[SLOT_W-1:0];
@@ -455,6 +481,7 @@ module mt_sched #(
           .ev_start(ev_start[s]),
           .start_tag(sev_tag),
           .start_pset(sev_pset),
+          .start_version(sev_version),
           .ev_filled(ev_filled[s]),
           .filled_len_ok(sev_len_ok),
           .ev_job(ev_job[s]),
@@ -479,6 +506,8 @@ module mt_sched #(
           .cdone_crc_ok(dec_cdone_data[CDONE_CRC_OK_LSB]),
           .ev_cpl_sent(ev_cpl_sent[s]),
           .ev_rel(ev_rel[s]),
+          .rel_train(rel_train),
+          .ev_lms_done(ev_lms_done[s]),
           .ev_kill_sent(ev_kill_sent[s]),
           .ev_kill_xfer(ev_kill_xfer[s]),
           .state(slot_state[s]),
@@ -486,6 +515,7 @@ module mt_sched #(
           .seq(slot_seq[s]),
           .pset(slot_pset[s]),
           .ewin(slot_ewin[s]),
+          .version(slot_version[s]),
           .recovery(slot_recovery[s]),
           .bound(slot_bound[s]),
           .killed(slot_killed[s]),
@@ -502,6 +532,80 @@ module mt_sched #(
     end
   endgenerate
 
+  // training gos in release order
+  // A release that trains is queued with its fields at once, so the gos keep
+  // the packet order. The head waits until its slot has entered training,
+  // because a kill to mt_out can still be in flight at the release.
+  localparam TRAIN_FIELDS_W = READERS + LMS_MU_W + LMS_EPOCH_W;
+  localparam TRAIN_ENTRY_W = SLOT_W + TRAIN_FIELDS_W;
+  localparam TRAIN_COUNT_W = $clog2(NUM_SLOTS + 1);
+
+  reg [NUM_SLOTS*TRAIN_ENTRY_W-1:0] train_queue_q;
+  reg [TRAIN_COUNT_W-1:0] train_count_q;
+
+  wire train_push = out_rel_valid && rel_train;
+  wire [TRAIN_ENTRY_W-1:0] train_entry = {
+    out_rel_data[REL_EPOCH_LSB+:LMS_EPOCH_W],
+    out_rel_data[REL_MU_LSB+:LMS_MU_W],
+    out_rel_data[REL_READERS_LSB+:READERS],
+    rel_slot
+  };
+  wire [TRAIN_ENTRY_W-1:0] train_head = train_queue_q[TRAIN_ENTRY_W-1:0];
+  wire [SLOT_W-1:0] go_slot = train_head[SLOT_W-1:0];
+  wire [SLOT_INDEX_W-1:0] go_index = go_slot[SLOT_INDEX_W-1:0];
+  wire go_ready = train_count_q != {TRAIN_COUNT_W{1'b0}} &&
+      (go_index < NUM_SLOTS ? slot_state[go_index] == SS_TRAIN : 1'b0);
+  wire go_in_stop;
+  wire go_pop = go_ready && !go_in_stop;
+  wire [TRAIN_COUNT_W-1:0] train_tail = go_pop ? train_count_q - 1'b1 : train_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_queue_q <= {(NUM_SLOTS * TRAIN_ENTRY_W) {1'b0}};
+      train_count_q <= {TRAIN_COUNT_W{1'b0}};
+    end else begin
+      if (go_pop) begin
+        train_queue_q <= train_queue_q >> TRAIN_ENTRY_W;
+      end
+      if (train_push) begin
+        for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+          if (train_tail == i[TRAIN_COUNT_W-1:0]) begin
+            train_queue_q[i*TRAIN_ENTRY_W+:TRAIN_ENTRY_W] <= train_entry;
+          end
+        end
+      end
+      train_count_q <= train_tail + {{(TRAIN_COUNT_W - 1) {1'b0}}, train_push};
+    end
+  end
+
+  wire [TARGET_W-1:0] go_taps0 = go_index < NUM_SLOTS ?
+      slot_pset[go_index][PS_TAPS_LSB+:TARGET_W] : {TARGET_W{1'b0}};
+  wire [TARGET_W-1:0] go_taps1 = go_index < NUM_SLOTS ?
+      slot_pset[go_index][PS_TAPS1_LSB+:TARGET_W] : {TARGET_W{1'b0}};
+  reg [LGO_W-1:0] go_data;
+  always @* begin
+    go_data = {LGO_W{1'b0}};
+    go_data[LGO_SLOT_LSB+:SLOT_W] = go_slot;
+    go_data[LGO_READERS_LSB+:READERS] = train_head[SLOT_W+:READERS];
+    go_data[LGO_MU_LSB+:LMS_MU_W] = train_head[SLOT_W+READERS+:LMS_MU_W];
+    go_data[LGO_EPOCH_LSB+:LMS_EPOCH_W] = train_head[SLOT_W+READERS+LMS_MU_W+:LMS_EPOCH_W];
+    go_data[LGO_TAPS0_LSB+:TARGET_W] = go_taps0;
+    go_data[LGO_TAPS1_LSB+:TARGET_W] = go_taps1;
+  end
+
+  mt_eb #(
+      .WIDTH(LGO_W)
+  ) u_lms_go_eb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(go_ready),
+      .in_stop(go_in_stop),
+      .in_data(go_data),
+      .out_valid(sch_lms_go_valid),
+      .out_stop(sch_lms_go_stop),
+      .out_data(sch_lms_go_data)
+  );
+
   // oldest bound sector whose packet has not left, recovery jobs aside
   reg [NUM_SLOTS-1:0] live;
   reg [NUM_SLOTS-1:0] live_oldest;
@@ -510,7 +614,7 @@ module mt_sched #(
   always @* begin
     for (i = 0; i < NUM_SLOTS; i = i + 1) begin
       live[i] = slot_bound[i] && !slot_recovery[i] && slot_state[i] != SS_FREE &&
-          slot_state[i] != SS_HELD;
+          slot_state[i] != SS_HELD && slot_state[i] != SS_TRAIN;
     end
     live_any = |live;
     live_seq = {SEQ_W{1'b0}};

@@ -7,6 +7,7 @@ module mt_sched_slot (
     ev_start,
     start_tag,
     start_pset,
+    start_version,
     ev_filled,
     filled_len_ok,
     ev_job,
@@ -31,6 +32,8 @@ module mt_sched_slot (
     cdone_crc_ok,
     ev_cpl_sent,
     ev_rel,
+    rel_train,
+    ev_lms_done,
     ev_kill_sent,
     ev_kill_xfer,
     state,
@@ -38,6 +41,7 @@ module mt_sched_slot (
     seq,
     pset,
     ewin,
+    version,
     recovery,
     bound,
     killed,
@@ -62,6 +66,7 @@ module mt_sched_slot (
   input wire ev_start;
   input wire [TAG_W-1:0] start_tag;
   input wire [PSET_W-1:0] start_pset;
+  input wire [LMS_SHADOW_VERSION_W-1:0] start_version;
   input wire ev_filled;
   input wire filled_len_ok;
   input wire ev_job;
@@ -86,6 +91,8 @@ module mt_sched_slot (
   input wire cdone_crc_ok;
   input wire ev_cpl_sent;
   input wire ev_rel;
+  input wire rel_train;
+  input wire ev_lms_done;
   input wire [KILL_UNITS-1:0] ev_kill_sent;
   input wire [KILL_UNITS-1:0] ev_kill_xfer;
 
@@ -94,6 +101,7 @@ module mt_sched_slot (
   output wire [SEQ_W-1:0] seq;
   output wire [PSET_W-1:0] pset;
   output wire [EWIN_W-1:0] ewin;
+  output wire [LMS_SHADOW_VERSION_W-1:0] version;
   output wire recovery;
   output wire bound;
   output wire killed;
@@ -112,6 +120,7 @@ module mt_sched_slot (
   reg [SEQ_W-1:0] seq_q;
   reg [PSET_W-1:0] pset_q;
   reg [EWIN_W-1:0] ewin_q;
+  reg [LMS_SHADOW_VERSION_W-1:0] version_q;
   reg recovery_q;
   reg answered_q;
   reg bound_q;
@@ -124,6 +133,7 @@ module mt_sched_slot (
   reg hold_q;
   reg final_q;
   reg released_q;
+  reg train_q;
   reg [PASS_W-1:0] pass_q;
   reg [ITER_W-1:0] iters_q;
   reg [STATUS_W-1:0] status_q;
@@ -145,6 +155,7 @@ module mt_sched_slot (
   reg recovery_n;
   reg final_n;
   reg released_n;
+  reg train_n;
   reg [PASS_W-1:0] pass_n;
   reg [ITER_W-1:0] iters_n;
   reg [STATUS_W-1:0] status_n;
@@ -159,6 +170,7 @@ module mt_sched_slot (
   assign seq = seq_q;
   assign pset = pset_q;
   assign ewin = ewin_q;
+  assign version = version_q;
   assign recovery = recovery_q;
 
   // a held slot restarts at pass 1 under the tag of its recovery job
@@ -191,6 +203,7 @@ module mt_sched_slot (
     recovery_n = recovery_q;
     final_n = final_q;
     released_n = released_q;
+    train_n = train_q;
     pass_n = pass_q;
     iters_n = iters_q;
     status_n = status_q;
@@ -229,6 +242,7 @@ module mt_sched_slot (
           recovery_n = 1'b0;
           final_n = 1'b0;
           released_n = 1'b0;
+          train_n = 1'b0;
           pass_n = {PASS_W{1'b0}};
           iters_n = {ITER_W{1'b0}};
           status_n = ST_GOOD;
@@ -303,6 +317,7 @@ module mt_sched_slot (
         end
         if (ev_rel) begin
           released_n = 1'b1;
+          train_n = rel_train;
         end
         if (ev_release) begin
           hold_n = 1'b0;
@@ -327,11 +342,21 @@ module mt_sched_slot (
           recovery_n = 1'b1;
           final_n = 1'b0;
           released_n = 1'b0;
+          train_n = 1'b0;
           pass_n = {PASS_W{1'b0}};
           iters_n = {ITER_W{1'b0}};
           status_n = ST_GOOD;
           unsat_n = {UNSAT_W{1'b0}};
           cpl_pend_n = 1'b0;
+        end
+      end
+
+      // The packet has left and the slot has no tag, so an abort no longer
+      // reaches it and only the done of mt_lms frees it.
+      SS_TRAIN: begin
+        killed_n = 1'b0;
+        if (ev_lms_done) begin
+          state_n = SS_FREE;
         end
       end
 
@@ -405,7 +430,13 @@ module mt_sched_slot (
       state_n = SS_FREE;
     end
     if (state_n == SS_DONE && released_n && quiet_n) begin
-      state_n = hold_n ? SS_HELD : SS_FREE;
+      if (train_n) begin
+        state_n  = SS_TRAIN;
+        bound_n  = 1'b0;
+        killed_n = 1'b0;
+      end else begin
+        state_n = hold_n ? SS_HELD : SS_FREE;
+      end
     end
   end
 
@@ -424,6 +455,7 @@ module mt_sched_slot (
       recovery_q <= 1'b0;
       final_q <= 1'b0;
       released_q <= 1'b0;
+      train_q <= 1'b0;
       pass_q <= {PASS_W{1'b0}};
       iters_q <= {ITER_W{1'b0}};
       status_q <= ST_GOOD;
@@ -433,6 +465,7 @@ module mt_sched_slot (
       kill_flight_q <= {KILL_UNITS{1'b0}};
       tag_q <= {TAG_W{1'b0}};
       seq_q <= {SEQ_W{1'b0}};
+      version_q <= {LMS_SHADOW_VERSION_W{1'b0}};
     end else begin
       state_q <= state_n;
       answered_q <= answered_n;
@@ -447,6 +480,7 @@ module mt_sched_slot (
       recovery_q <= recovery_n;
       final_q <= final_n;
       released_q <= released_n;
+      train_q <= train_n;
       pass_q <= pass_n;
       iters_q <= iters_n;
       status_q <= status_n;
@@ -462,6 +496,12 @@ module mt_sched_slot (
       end
       if (ev_job || recover) begin
         seq_q <= job_seq;
+      end
+      if (ev_start) begin
+        version_q <= start_version;
+      end
+      if (recover) begin
+        version_q <= {LMS_SHADOW_VERSION_W{1'b0}};
       end
     end
   end

@@ -1,15 +1,16 @@
 // verilator lint_off UNUSEDPARAM
 
 // slot states of the scheduler's slot table
-localparam SLOT_STATE_W = 3;
-localparam [SLOT_STATE_W-1:0] SS_FREE = 3'd0;
-localparam [SLOT_STATE_W-1:0] SS_FILLING = 3'd1;
-localparam [SLOT_STATE_W-1:0] SS_WAIT_DET = 3'd2;
-localparam [SLOT_STATE_W-1:0] SS_IN_DET = 3'd3;
-localparam [SLOT_STATE_W-1:0] SS_WAIT_DEC = 3'd4;
-localparam [SLOT_STATE_W-1:0] SS_IN_DEC = 3'd5;
-localparam [SLOT_STATE_W-1:0] SS_DONE = 3'd6;
-localparam [SLOT_STATE_W-1:0] SS_HELD = 3'd7;
+localparam SLOT_STATE_W = 4;
+localparam [SLOT_STATE_W-1:0] SS_FREE = 4'd0;
+localparam [SLOT_STATE_W-1:0] SS_FILLING = 4'd1;
+localparam [SLOT_STATE_W-1:0] SS_WAIT_DET = 4'd2;
+localparam [SLOT_STATE_W-1:0] SS_IN_DET = 4'd3;
+localparam [SLOT_STATE_W-1:0] SS_WAIT_DEC = 4'd4;
+localparam [SLOT_STATE_W-1:0] SS_IN_DEC = 4'd5;
+localparam [SLOT_STATE_W-1:0] SS_DONE = 4'd6;
+localparam [SLOT_STATE_W-1:0] SS_HELD = 4'd7;
+localparam [SLOT_STATE_W-1:0] SS_TRAIN = 4'd8;
 
 // units that take a kill
 localparam KILL_UNITS = 4;
