@@ -170,8 +170,9 @@ Slot table
 ----------
 
 mt_sched owns one entry per slot: state (FREE, FILLING, WAIT_DET, IN_DET,
-WAIT_DEC, IN_DEC, DONE, HELD), tag, sequence number, pass, iterations used,
-killed bit, in-order and hold flags, recovery flag and the parameter shadow.
+WAIT_DEC, IN_DEC, DONE, HELD, TRAIN), tag, sequence number, pass, iterations
+used, killed bit, in-order and hold flags, recovery flag, the parameter shadow
+and the adaptation version that came with it.
 Exactly one unit owns a slot at a time, and a slot returns to FREE only
 after every unit that worked on it has answered. A recovery job takes the
 next sequence number when RECOVER is accepted, for the oldest-first choice at
@@ -180,6 +181,18 @@ in-order delivery, and its completion carries the sequence number current
 when it completes, so mt_out orders it by completion time. A killed slot that is
 waiting completes as ABORTED at once, and any answer for a killed slot
 completes it as ABORTED.
+
+A release from mt_out with the train bit set moves the slot from DONE to
+TRAIN instead of FREE, once no kill for it is pending or in flight. Entering
+TRAIN clears the killed bit and the bound flag, so the slot no longer answers
+to its tag, and an ABORT that reaches mt_sched for it has no effect. The
+release's readers, MU and epoch are queued in release order with the slot,
+and the go to mt_lms leaves when the head slot has entered TRAIN, with the
+two readers' targets from the shadow. The done of mt_lms moves the slot to
+FREE. A slot in TRAIN never completes and shows as busy in STATUS.
+Every completion carries the shadow's version and reader mode and the
+normal flag, which is set for a job bound at a start beat. A recovery job
+has version 0 and the normal flag clear.
 
 Slot arrays
 -----------
@@ -219,6 +232,12 @@ at address s * 144 + c of bank (g + c) mod 8. The hard-decision array has one
    * - hard-decision read
      - out
      - slot, block; response 256 bits
+   * - training sample read
+     - lms
+     - slot, block, lane group; response the one 448-bit word
+   * - training hard-decision read
+     - lms
+     - slot, block; response 256 bits
 
 Reads return in request order, and a requester must never stop a response
 channel, because it issues a request only when it has room for the
@@ -229,6 +248,45 @@ had all its writes accepted can therefore answer done. The detector has priority
 yields to it through a small buffer, the decoder takes the remaining cycles
 and mt_out reads the hard-decision array whenever the decoder does not write
 it.
+
+The training reads of mt_lms come last. A training sample read takes its
+bank only in a cycle in which neither the detector nor the input wants that
+bank, and a training hard-decision read takes the array only when no
+decoder write and no delivery read is queued. Both are issued only with a
+free place in a response buffer of two words, so mt_lms may stop its
+responses without holding an array. The slot in training takes no writes,
+so these reads need no place in the order of the other accesses.
+
+Because every other requester can use its array in every cycle, the wait of
+a training read is bounded only by the traffic that the units generate, and
+a detector that read every bank in every cycle would hold it for as long as
+it read. The
+bounds below count the cycles from the transfer of a request to its response
+when mt_lms keeps one request open, and the sample buffer testbench checks
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - read
+     - bound (cycles)
+     - traffic that makes it up
+   * - training sample read
+     - 24
+     - 20 detector reads in a row at the start of a pass (12 start
+       accesses and 8 more before the first period starts), 1 cycle for
+       the input word of the same bank, 3 cycles of latency
+   * - training hard-decision read
+     - 142
+     - 2 queued delivery reads, an unload of 132 words, 4 delivery reads
+       that refill its buffer, 1 cycle of its reads every two cycles, 3
+       cycles of latency
+
+Later in a pass the detector reads for 4 cycles a 64-cycle period, so a
+training sample read then takes at most 8 cycles. The decoder unloads once
+an invocation, and a load of 144 blocks separates two unloads. The
+hard-decision bound assumes that mt_out never reads the slot that the
+decoder unloads, which holds because the two units never own one slot.
 
 Word layouts: in a sample or LLR word, lane i of the group (bit 32g + i of
 the block) is at bits W i + W - 1 to W i for a field width W. In a
