@@ -1926,6 +1926,16 @@ checker follows tags.
        ``a_cpl_progress``, ``a_tag_unique``
      - unbounded
      - abc pdr
+   * - mt_sched
+     - a go to mt_lms only for a slot released to train and in training, a
+       slot in training with no owner but mt_lms, no completion, kill,
+       killed bit or tag, and a slot leaving training only to FREE on a done
+       for it
+     - ``a_go_once``, ``a_lms_owner``, ``a_cpl_not_training``,
+       ``a_train_released``, ``a_train_quiet``, ``a_train_left_on_done``,
+       ``a_train_pending``
+     - unbounded
+     - abc pdr
    * - mt_out
      - every completion and every slotless abort starts one packet, and a
        completion comes only to a slot whose last packet was released
