@@ -93,7 +93,7 @@ module mt_sched_lms_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !done_stop)
   else $error("%m: the done channel of mt_lms was stopped");
 
-  a_go_trains :
+  a_go_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     go_xfer |-> int'(go_slot) < NUM_SLOTS && train_released[go_slot] && !lms_token[go_slot] &&
       slot_state[go_slot] == SS_TRAIN)
@@ -159,10 +159,15 @@ module mt_sched_lms_chk #(
       training && !was_training |-> was_done && train_released[s])
     else $error("%m: slot %0d entered training without a release that trains", s);
 
-    a_train_leaves_on_done :
+    a_train_left_on_done :
     assert property (@(posedge clk) disable iff (!rst_n)
       !training && was_training |-> done_seen && free_state)
     else $error("%m: slot %0d left training without a done", s);
+
+    a_train_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      training |-> train_released[s] || lms_token[s])
+    else $error("%m: slot %0d trains with no release that trains and no go", s);
 
     a_lms_owner :
     assert property (@(posedge clk) disable iff (!rst_n) lms_token[s] |-> training)
