@@ -1,12 +1,13 @@
+import dataclasses
 from dataclasses import dataclass, field
 from typing import Optional
 
 import numpy as np
 
-from .code import PAYLOAD_BYTES, bytes_from_bits
+from .code import INFO_COLS, PAYLOAD_BYTES, Z, bytes_from_bits
 from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP,
                   OuterModel, WriteGroups, decode_rebuild)
-from .params import RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
+from .params import NP_SETS, RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
 from .sector import (ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, RECOVERED, RECOVERY_MISMATCH, STATUS_NAMES,
                      SectorResult, run_sector)
 
@@ -48,6 +49,8 @@ IRQ_STATUS = 0x008
 IRQ_ENABLE = 0x00C
 CAPS = 0x010
 CLOCK_CTRL = 0x014
+LMS_CTRL = 0x018
+LMS_STATUS = 0x01C
 STAGING_NORMAL = 0x040
 STAGING_RECOVERY = 0x060
 ACTIVE_NORMAL = 0x080
@@ -97,6 +100,32 @@ IRQ_MASK = 0xFF
 # CLOCK_CTRL bit 0, ENGINE_CLOCKS_ON
 CLOCK_CTRL_MASK = 0x1
 
+# noise-predictor adaptation, as in mt_params.vh
+LMS_FRAC = 8
+LMS_MU_RESET = 1
+LMS_PLACES = 3
+LMS_CTRL_MASK = 0x73
+LMS_MU_LSB = 4
+LMS_VERSION_MASK = 0xFFFF
+LMS_EPOCH_MASK = 0xFFFF
+LMS_TRAINING_BIT = 16
+LMS_PLACES_LSB = 17
+REC1_UNSAT_MASK = 0xFFF
+REC1_TRAINED_BIT = 12
+REC1_VERSION_LSB = 16
+REC1_VERSION_MASK = 0xFF
+TRAIN_BITS = INFO_COLS * Z
+
+# readers that each READER_MODE value selects for training; the unused value acts as reader 0
+SELECTED_READERS = (0b01, 0b10, 0b11, 0b01)
+
+# predictor registers of a set, two sets a register
+NP_REGS = (2, 3, 4, 5)
+
+# Landings and freed places are seen only through register reads, so an observation counts for a
+# last beat or start beat only this many cycles later.
+LMS_SLACK = 16
+
 # readable fields of the eight parameter registers
 PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
                0x0F0F0707, 0x3F3F0707)
@@ -104,7 +133,8 @@ READER1_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1
                  0x00000007, 0x00000003)
 
 # named bits of the registers that traffic changes; every other bit reads zero
-READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x813F77FF, REC1: 0x00000FFF}
+READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x813F77FF, REC1: 0x00FF1FFF,
+              LMS_CTRL: LMS_CTRL_MASK, LMS_STATUS: 0x0007FFFF}
 
 RW, RO, WO = "RW", "RO", "WO"
 
@@ -161,8 +191,10 @@ def register_access(addr):
         return None
     if addr in (ID, STATUS, CAPS):
         return RO
-    if addr in (IRQ_STATUS, IRQ_ENABLE, CLOCK_CTRL, EW0, EW1, EW_CTRL, EW_READERS):
+    if addr in (IRQ_STATUS, IRQ_ENABLE, CLOCK_CTRL, EW0, EW1, EW_CTRL, EW_READERS, LMS_CTRL):
         return RW
+    if addr == LMS_STATUS:
+        return RO
     if STAGING_NORMAL <= addr < ACTIVE_NORMAL or READER1_STAGING_NORMAL <= addr < READER1_ACTIVE_NORMAL:
         return RW
     if ACTIVE_NORMAL <= addr < APPLY or READER1_ACTIVE_NORMAL <= addr < READER1_END:
@@ -264,6 +296,9 @@ class Sector:
     completed: bool = False
     rebuild: object = None
     first_beat: Optional[int] = None
+    versions: Optional[list] = None
+    results: dict = field(default_factory=dict)
+    seen_version: Optional[int] = None
 
     @property
     def in_order(self):
@@ -306,14 +341,83 @@ class Record:
     iterations: int
     unsat: int
     held: bool
+    sector: object = None
+    trained: Optional[bool] = False
+    update: object = None
+    seen: bool = False
+
+    @property
+    def version(self):
+        """Low bits of the shadow's version, or None while more than one is possible."""
+        if self.sector is None:
+            return 0
+        versions = self.sector.versions
+        if versions is None or len({v & REC1_VERSION_MASK for v in versions}) != 1:
+            return None
+        return versions[0] & REC1_VERSION_MASK
+
+
+@dataclass
+class Update:
+    """One sector taken into training, in packet order."""
+    sector: object
+    last_cycle: int
+    readers: int
+    mu: int
+    trained: Optional[bool]
+    stats: dict = field(default_factory=dict)
+    stale_cycle: Optional[int] = None
+    outcome: Optional[str] = None
+    version: Optional[int] = None
+    published: dict = field(default_factory=dict)
+    state_before: list = field(default_factory=list)
+    seeded_before: int = 0
+    landed_before: int = 0
+
+
+class Trainer:
+    """Statistics, update and publish of the adaptation, from the model's lms module."""
+
+    def __init__(self):
+        from . import lms
+        self.lms = lms
+
+    def statistics(self, samples, erased, bits, taps):
+        return self.lms.lms_statistics(samples, erased, bits, taps)
+
+    def update(self, state, stats, mu):
+        return self.lms.lms_update(state, stats, mu)
+
+    def publish(self, state):
+        return tuple((int(p1), int(p2)) for p1, p2 in self.lms.lms_publish(state))
+
+    def seed(self, predictors):
+        return [[p1 << LMS_FRAC, p2 << LMS_FRAC] for p1, p2 in predictors]
+
+
+def predictor_regs(predictors):
+    """The four predictor registers of eight (p1, p2) sets."""
+    regs = []
+    for n in range(len(NP_REGS)):
+        value = 0
+        for half in range(2):
+            p1, p2 = predictors[2 * n + half]
+            value |= (p1 & 0x1F) << (16 * half) | (p2 & 0x1F) << (16 * half + 8)
+        regs.append(value)
+    return regs
+
+
+def predictors_of(params, reader):
+    return tuple(tuple(pair) for pair in (params.np1 if reader else params.np))
 
 
 class TopModel:
     """Transaction model of mt_top: registers, jobs and tags, framing, abort and delivery."""
 
-    def __init__(self, code=None, cover=None):
+    def __init__(self, code=None, cover=None, trainer=None):
         self.code = code
         self.cover = cover or (lambda kind, value: None)
+        self.trainer = trainer
         self.errors = []
         self.enc_checked = 0
         self.enc_errors = 0
@@ -358,6 +462,7 @@ class TopModel:
         self.groups = WriteGroups(self.encode_codeword, self.error)
         if self.untimed_records is not None:
             self.time_records()
+        self.lms_reset()
 
     def member_waiting(self, group):
         """A queued or bound member job of the group whose packet has not started."""
@@ -423,11 +528,411 @@ class TopModel:
     def outstanding(self):
         return len(self.expected)
 
+    # adaptation
+
+    def lms_reset(self):
+        self.lms_ctrl = LMS_MU_RESET << LMS_MU_LSB
+        self.lms_writes = []
+        self.lms_applies = []
+        self.lms_updates = []
+        self.lms_landings = []
+        self.lms_next = 0
+        self.lms_seeded = 0
+        self.lms_state = [None, None]
+        self.lms_seen = []
+        self.lms_places_seen = []
+        self.lms_waiting = []
+        self.lms_found = []
+        self.lms_rec0 = None
+        self.lms_now = 0
+
+    def lms_error(self, text):
+        self.lms_found.append(self.error(text))
+
+    def take_found(self, found):
+        found[:0] = self.lms_found
+        self.lms_found = []
+        return found
+
+    def get_trainer(self):
+        if self.trainer is None:
+            self.trainer = Trainer()
+        return self.trainer
+
+    def lms_ctrl_at(self, cycle):
+        """LMS_CTRL as it stands before the edge at cycle."""
+        value = LMS_MU_RESET << LMS_MU_LSB
+        for write, _, new in self.lms_writes:
+            if write < cycle:
+                value = new
+        return value
+
+    @property
+    def lms_epoch(self):
+        return len(self.lms_writes) & LMS_EPOCH_MASK
+
+    @property
+    def lms_version(self):
+        """Landed updates that the model has placed, all of them known."""
+        return len(self.lms_landings)
+
+    def lms_predictors(self, cycle, version):
+        """Both readers' active predictor fields before the edge at cycle, with version updates landed.
+
+        Within an epoch, APPLY writes only disabled readers and a landing only enabled ones, so the two
+        commute and a landing is placed at the end of its epoch.
+        """
+        reset = (ParamSet.from_regs(RESET_REGS, RESET_READER1_REGS))
+        current = [predictors_of(reset, 0), predictors_of(reset, 1)]
+        events = [(apply, 0, index) for index, (apply, _, _) in enumerate(self.lms_applies) if apply < cycle]
+        for number, update in enumerate(self.lms_landings[:version]):
+            end = update.stale_cycle if update.stale_cycle is not None and update.stale_cycle < cycle else cycle
+            events.append((end - 0.5, 1, number))
+        for _, kind, index in sorted(events):
+            if kind == 0:
+                _, staged, enables = self.lms_applies[index]
+                for reader in range(2):
+                    if not enables >> reader & 1:
+                        current[reader] = staged[reader]
+            else:
+                update = self.lms_landings[index]
+                for reader, sets in update.published.items():
+                    current[reader] = sets
+        return tuple(current)
+
+    def lms_known(self, cycle):
+        """Landed updates that a register read or a record has shown before the edge at cycle."""
+        return max([count for seen, count in self.lms_seen if seen <= cycle], default=0)
+
+    def lms_possible(self, cycle):
+        """Landed updates possible before the edge at cycle, or None where the model cannot tell yet."""
+        count = 0
+        for index, update in enumerate(self.lms_updates):
+            if update.last_cycle >= cycle or update.trained is False:
+                continue
+            if index >= self.lms_next:
+                return None
+            if update.outcome == "landed":
+                count += 1
+        return count
+
+    def lms_candidates(self, cycle):
+        """Versions that a shadow taken at the edge at cycle can hold, or None while undecided."""
+        high = self.lms_possible(cycle)
+        if high is None:
+            return None
+        low = min(self.lms_known(cycle), high)
+        return list(range(low, high + 1))
+
+    def lms_taken(self, cycle):
+        """Upper bound of the places taken before the edge at cycle."""
+        trained = [update for update in self.lms_updates if update.trained is not False and update.last_cycle < cycle]
+        known = self.lms_known(cycle - LMS_SLACK)
+        finished = {id(update) for update in trained if update.outcome == "landed" and update.version <= known}
+        for seen, places in self.lms_places_seen:
+            if seen > cycle - LMS_SLACK:
+                continue
+            covered = [update for update in trained if update.last_cycle < seen - LMS_SLACK]
+            finished |= {id(update) for update in covered[:max(len(covered) - places, 0)]}
+        return len(trained) - len(finished)
+
+    def lms_write(self, cycle, value):
+        """Every write starts an epoch, and an update not yet seen landed may now be dropped."""
+        old, new = self.lms_ctrl, value & LMS_CTRL_MASK
+        self.lms_writes.append((cycle, old, new))
+        self.lms_ctrl = new
+        known = self.lms_known(cycle)
+        first = None
+        for index, update in enumerate(self.lms_updates):
+            if update.trained is False or update.stale_cycle is not None or update.last_cycle > cycle:
+                continue
+            if update.version is not None and update.version <= known:
+                continue
+            update.stale_cycle = cycle
+            first = index if first is None else first
+        self.cover("lms_ctrl", "idle" if first is None else "training")
+        if first is not None:
+            self.lms_rollback(first)
+
+    def lms_rollback(self, index):
+        """Takes back the updates from index on, computed when their outcome still looked certain."""
+        if index >= self.lms_next:
+            return
+        first = self.lms_updates[index]
+        self.lms_state = list(first.state_before)
+        self.lms_seeded = first.seeded_before
+        del self.lms_landings[first.landed_before:]
+        for update in self.lms_updates[index:self.lms_next]:
+            update.published = {}
+            update.version = None
+            if update.stale_cycle is not None:
+                update.outcome = None
+        self.lms_next = index
+
+    def lms_apply(self, cycle):
+        staged = ParamSet.from_regs(self.staging[0], self.staging1[0])
+        enables = self.lms_ctrl & 3
+        self.lms_applies.append((cycle, (predictors_of(staged, 0), predictors_of(staged, 1)), enables))
+        if enables:
+            self.cover("lms_apply", "enabled")
+
+    def lms_params(self, sector, version):
+        base = sector.params
+        predictors = self.lms_predictors(sector.start_cycle, version)
+        return dataclasses.replace(base, np=[list(pair) for pair in predictors[0]],
+                                   np1=[list(pair) for pair in predictors[1]])
+
+    def lms_result(self, sector, version):
+        predictors = self.lms_predictors(sector.start_cycle, version)
+        if predictors not in sector.results:
+            samples, erased = unpack_beats(sector.data, sector.user)
+            samples1, erased1 = unpack_beats(sector.data, sector.user, reader=1)
+            sector.results[predictors] = run_sector(
+                samples, erased, self.lms_params(sector, version), erasure_windows=sector.windows, code=self.code,
+                keep_debug=False, samples1=samples1, erased1=erased1)
+        return sector.results[predictors]
+
+    def adapted(self, sector):
+        """A sector bound at a start beat, whose predictors can come from the adaptation."""
+        return sector.params is not None and not sector.recovery and sector.rebuild is None
+
+    def check_adapted(self, sector, packet, fail):
+        """The packet against the result of every version the shadow can hold, keeping those it matches."""
+        versions = sector.versions
+        groups = {}
+        for version in versions:
+            groups.setdefault(self.lms_predictors(sector.start_cycle, version), []).append(version)
+        kept = []
+        outcome = None
+        for predictors, group in groups.items():
+            failures = []
+            sector.result = self.lms_result(sector, group[0])
+            outcome = self.check_outcome(sector, packet, failures.append)
+            if not failures:
+                kept += group
+        if kept:
+            sector.versions = kept
+            sector.result = self.lms_result(sector, kept[0])
+            if len(groups) > 1:
+                self.cover("lms_versions", "several")
+            return self.check_outcome(sector, packet, fail)
+        sector.result = self.lms_result(sector, versions[0])
+        outcome = self.check_outcome(sector, packet, fail)
+        return outcome
+
+    def lms_train(self, sector, packet, last):
+        """The training decision at the last beat of a packet; returns the record's TRAINED, None if free."""
+        cycle = packet.last_cycle
+        if last["status"] != GOOD or last["status_only"] or not self.adapted(sector) or sector.slotless:
+            return False, None
+        ctrl = self.lms_ctrl_at(cycle)
+        readers = SELECTED_READERS[sector.params.mode] & ctrl & 3
+        if not readers:
+            self.cover("lms_train", "not_enabled" if ctrl & 3 else "off")
+            return False, None
+        trained = True if self.lms_taken(cycle) < LMS_PLACES else None
+        update = Update(sector, cycle, readers, ctrl >> LMS_MU_LSB & 7, trained)
+        stale = [write for write, _, _ in self.lms_writes if write >= cycle]
+        update.stale_cycle = stale[0] if stale else None
+        result = sector.result if sector.result is not None else self.result(sector)
+        bits = np.unpackbits(np.frombuffer(result.dataword, dtype=np.uint8), bitorder="little")[:TRAIN_BITS]
+        for reader in range(2):
+            if readers >> reader & 1:
+                samples, erased = unpack_beats(sector.data, sector.user, reader)
+                taps = sector.params.taps1 if reader else sector.params.taps
+                update.stats[reader] = self.get_trainer().statistics(samples[:TRAIN_BITS], erased[:TRAIN_BITS],
+                                                                     bits.astype(np.int64), taps)
+        self.lms_updates.append(update)
+        self.cover("lms_train", "trained" if trained else "queue_full")
+        return trained, update
+
+    def lms_seed(self, limit):
+        """Seeds of the LMS_CTRL writes before the edge at limit, in order."""
+        while self.lms_seeded < len(self.lms_writes) and self.lms_writes[self.lms_seeded][0] < limit:
+            write, old, new = self.lms_writes[self.lms_seeded]
+            predictors = None
+            for reader in range(2):
+                if new >> reader & 1 and not old >> reader & 1:
+                    predictors = predictors or self.lms_predictors(write + 1, self.lms_version)
+                    self.lms_state[reader] = self.get_trainer().seed(predictors[reader])
+            self.lms_seeded += 1
+
+    def lms_process(self):
+        """Computes the updates in training order as far as every earlier outcome is known."""
+        progress = False
+        trainer = self.get_trainer() if self.lms_updates[self.lms_next:] else None
+        while self.lms_next < len(self.lms_updates):
+            update = self.lms_updates[self.lms_next]
+            if update.trained is None:
+                break
+            if update.trained is False:
+                self.lms_next += 1
+                continue
+            if update.stale_cycle is not None and update.outcome is None:
+                break
+            update.state_before = list(self.lms_state)
+            update.seeded_before = self.lms_seeded
+            update.landed_before = len(self.lms_landings)
+            self.lms_seed(update.last_cycle)
+            if update.stale_cycle is None:
+                update.outcome = "landed"
+            if update.outcome == "landed":
+                states = {reader: trainer.update(self.lms_state[reader], stats, update.mu)
+                          for reader, stats in update.stats.items()}
+                for reader, state in states.items():
+                    self.lms_state[reader] = state
+                update.published = {reader: trainer.publish(state) for reader, state in states.items()}
+                self.lms_landings.append(update)
+                update.version = len(self.lms_landings)
+            self.lms_next += 1
+            progress = True
+        if progress:
+            self.lms_retry()
+
+    def lms_resolve(self, cycle, count):
+        """A VERSION read after an LMS_CTRL write tells how many updates of the stale epoch landed before it."""
+        if self.lms_next >= len(self.lms_updates):
+            return
+        first = self.lms_updates[self.lms_next]
+        if first.trained is not True or first.outcome is not None or first.stale_cycle is None \
+                or first.stale_cycle >= cycle:
+            return
+        group = []
+        for update in self.lms_updates[self.lms_next:]:
+            if update.trained is False:
+                continue
+            if update.trained is True and update.stale_cycle == first.stale_cycle and update.outcome is None:
+                group.append(update)
+            elif update.last_cycle < cycle:
+                return
+        landed = count - self.lms_version
+        if not 0 <= landed <= len(group):
+            self.lms_error(f"cycle {cycle}: LMS_STATUS VERSION {count & LMS_VERSION_MASK} after the LMS_CTRL write "
+                           f"at cycle {first.stale_cycle}, the model has {self.lms_version} landed and "
+                           f"{len(group)} that may have landed")
+            landed = min(max(landed, 0), len(group))
+        for index, update in enumerate(group):
+            update.outcome = "landed" if index < landed else "dropped"
+            self.cover("lms_stale", update.outcome)
+        self.lms_process()
+
+    def lms_retry(self):
+        waiting, self.lms_waiting = self.lms_waiting, []
+        for sector, packet in waiting:
+            self.lms_check_packet(sector, packet, lambda text: self.lms_error(
+                f"packet tag {sector.tag} cycles {packet.first_cycle} to {packet.last_cycle}: {text}"))
+
+    def lms_check(self, sector, packet, fail):
+        if not self.adapted(sector):
+            return self.check_outcome(sector, packet, fail)
+        if not self.lms_writes:
+            sector.versions = [0]
+            return self.check_outcome(sector, packet, fail)
+        if sector.state != "filled":
+            sector.versions = self.lms_candidates(sector.start_cycle)
+            return self.check_outcome(sector, packet, fail)
+        return self.lms_check_packet(sector, packet, fail)
+
+    def lms_check_packet(self, sector, packet, fail):
+        versions = self.lms_candidates(sector.start_cycle)
+        if versions is None:
+            self.lms_waiting.append((sector, packet))
+            return None
+        sector.versions = versions
+        outcome = self.check_adapted(sector, packet, fail)
+        if sector.seen_version is not None:
+            self.lms_version_seen(sector, sector.seen_version, f"tag {sector.tag} record", self.lms_found)
+        return outcome
+
+    def lms_status_read(self, cycle, rdata, found):
+        version = rdata & LMS_VERSION_MASK
+        training = rdata >> LMS_TRAINING_BIT & 1
+        places = rdata >> LMS_PLACES_LSB & 3
+        low = self.lms_known(cycle)
+        count = low + ((version - low) & LMS_VERSION_MASK)
+        high = self.lms_possible(cycle)
+        if high is not None and count > high:
+            found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X} VERSION {version}, the model has "
+                                    f"{low} to {high} updates landed"))
+            return
+        self.lms_seen.append((cycle, count))
+        self.lms_places_seen.append((cycle, places))
+        self.lms_resolve(cycle, count)
+        taken = self.lms_taken(cycle)
+        if places > min(taken, LMS_PLACES):
+            found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X} shows {places} places taken, the "
+                                    f"model has at most {taken}"))
+        if training and places == 0 and not self.lms_updates_near(cycle):
+            found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X} training with no place taken"))
+        if places == 0 and not training:
+            self.cover("lms_status", "idle")
+            certain = [update for update in self.lms_updates[:self.lms_next]
+                       if update.outcome == "landed" and update.last_cycle < cycle - LMS_SLACK]
+            if certain and certain[-1].version > count:
+                found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X} idle with VERSION {version}, the "
+                                        f"update of tag {certain[-1].sector.tag} is version "
+                                        f"{certain[-1].version & LMS_VERSION_MASK}"))
+        elif places:
+            self.cover("lms_places", places)
+
+    def lms_updates_near(self, cycle):
+        return any(cycle - LMS_SLACK <= update.last_cycle < cycle for update in self.lms_updates)
+
+    def lms_idle(self):
+        """Every update placed, and the last read showed no place taken."""
+        return (self.lms_next == len(self.lms_updates) and not self.lms_waiting
+                and (not self.lms_places_seen or self.lms_places_seen[-1][1] == 0))
+
+    def lms_record(self, cycle, rdata, found):
+        """REC1 of the oldest record, read after a REC0 that showed it."""
+        if self.lms_rec0 is None or not self.records:
+            return
+        rec0_cycle, rec0 = self.lms_rec0
+        self.lms_rec0 = None
+        record = self.records[0]
+        if not rec0 >> 31 or record.seen:
+            return
+        if rec0 & 0xFF != record.tag:
+            found.append(self.error(f"cycle {rec0_cycle}: REC0 0x{rec0:08X} shows tag {rec0 & 0xFF}, the oldest "
+                                    f"record of the model is tag {record.tag}"))
+            return
+        record.seen = True
+        trained = bool(rdata >> REC1_TRAINED_BIT & 1)
+        version = rdata >> REC1_VERSION_LSB & REC1_VERSION_MASK
+        where = f"cycle {cycle}: REC1 0x{rdata:08X} of tag {record.tag}"
+        if (rdata & REC1_UNSAT_MASK) != record.unsat:
+            found.append(self.error(f"{where}: unsatisfied {rdata & REC1_UNSAT_MASK}, expected {record.unsat}"))
+        if record.trained is None:
+            record.update.trained = trained
+            record.trained = trained
+            self.cover("lms_queue_full", "trained" if trained else "not_trained")
+            self.lms_process()
+        elif trained != record.trained:
+            found.append(self.error(f"{where}: TRAINED {int(trained)}, expected {int(record.trained)}"))
+        sector = record.sector
+        if sector is None:
+            if version:
+                found.append(self.error(f"{where}: VERSION {version} for a packet with no shadow, expected 0"))
+            return
+        if sector.versions is None:
+            sector.seen_version = version
+            return
+        self.lms_version_seen(sector, version, where, found)
+
+    def lms_version_seen(self, sector, version, where, found):
+        matching = [v for v in sector.versions if v & REC1_VERSION_MASK == version]
+        if not matching:
+            found.append(self.error(f"{where}: VERSION {version}, the shadow taken at cycle {sector.start_cycle} "
+                                    f"holds {' or '.join(str(v & REC1_VERSION_MASK) for v in sector.versions)}"))
+            return
+        sector.versions = matching
+        self.lms_seen.append((sector.start_cycle, matching[-1]))
+
     # APB
 
     def apb(self, cycle, addr, write, wdata, rdata, slverr):
         """Check one completed access and apply its effects; returns the errors found."""
-        found = self.outer.advance(cycle)
+        found = self.take_found(self.outer.advance(cycle))
         access = register_access(addr)
         name = f"{'write' if write else 'read'} 0x{addr:03X}"
 
@@ -450,8 +955,9 @@ class TopModel:
                 found.append(self.error(f"cycle {cycle}: {name} failed read returned 0x{rdata:08X}, expected 0"))
             return found
 
+        self.lms_now = cycle
         if not write:
-            expected = self.read_value(addr)
+            expected = None if self.active_predictor_reg(addr) is not None else self.read_value(addr)
             expect_error(False)
             if rdata & ~READ_MASKS.get(addr, MASK32):
                 found.append(self.error(f"cycle {cycle}: {name} returned 0x{rdata:08X}, with bits set outside "
@@ -462,6 +968,14 @@ class TopModel:
                 self.check_range_read(cycle, addr, rdata, found)
             if addr == OEC_STATUS or CTX_BASE <= addr < CTX_END:
                 self.check_outer_read(cycle, addr, rdata, found)
+            if addr == LMS_STATUS:
+                self.lms_status_read(cycle, rdata, found)
+            elif addr == REC0:
+                self.lms_rec0 = (cycle, rdata)
+            elif addr == REC1:
+                self.lms_record(cycle, rdata, found)
+            elif self.active_predictor_reg(addr) is not None:
+                self.check_predictor_read(cycle, addr, rdata, found)
             return found
 
         wdata &= MASK32
@@ -486,12 +1000,15 @@ class TopModel:
             self.ew[2] = wdata & 3
         elif addr == EW_READERS:
             self.ew_readers = wdata & 0xF
+        elif addr == LMS_CTRL:
+            self.lms_write(cycle, wdata)
         elif addr == CLOCK_CTRL:
             # ENGINE_CLOCKS_ON only; no result depends on it
             self.clock_ctrl = wdata & CLOCK_CTRL_MASK
             self.clock_ctrl_cycle = cycle
         elif addr == APPLY:
             if wdata & 1:
+                self.lms_apply(cycle)
                 self.active[0] = list(self.staging[0])
                 self.active1[0] = list(self.staging1[0])
                 params = ParamSet.from_regs(self.active[0], self.active1[0])
@@ -548,6 +1065,12 @@ class TopModel:
     def read_value(self, addr):
         if addr == ID:
             return ID_VALUE
+        if addr == LMS_CTRL:
+            return self.lms_ctrl
+        predictor = self.active_predictor_reg(addr)
+        if predictor is not None:
+            values = self.predictor_values(predictor, None)
+            return values.pop() if len(values) == 1 else None
         if addr == CAPS:
             return CAPS_VALUE
         if addr == CLOCK_CTRL:
@@ -569,6 +1092,31 @@ class TopModel:
         if addr == ENC_GROUP:
             return self.groups.register
         return None
+
+    @staticmethod
+    def active_predictor_reg(addr):
+        """(reader, register) of an active normal predictor register, else None."""
+        for reader, base in ((0, ACTIVE_NORMAL), (1, READER1_ACTIVE_NORMAL)):
+            index = (addr - base) // 4
+            if base <= addr < base + 0x20 and index in NP_REGS:
+                return reader, index - NP_REGS[0]
+        return None
+
+    def predictor_values(self, predictor, cycle):
+        """Values the register can hold at the edge at cycle, None for now, over the versions possible."""
+        reader, register = predictor
+        if cycle is None:
+            cycle = self.lms_now + 1
+        versions = self.lms_candidates(cycle)
+        if versions is None:
+            return set()
+        return {predictor_regs(self.lms_predictors(cycle, version)[reader])[register] for version in versions}
+
+    def check_predictor_read(self, cycle, addr, rdata, found):
+        allowed = self.predictor_values(self.active_predictor_reg(addr), cycle)
+        if allowed and rdata not in allowed:
+            found.append(self.error(f"cycle {cycle}: read 0x{addr:03X} returned 0x{rdata:08X}, expected "
+                                    f"{' or '.join(f'0x{value:08X}' for value in sorted(allowed))}"))
 
     def check_range_read(self, cycle, addr, rdata, found):
         """Registers that change with traffic are compared only when the block is quiescent."""
@@ -601,6 +1149,11 @@ class TopModel:
                                 | (record.iterations << 16) | (int(record.held) << 24))
                 else:
                     expected = record.unsat
+                    version = record.version
+                    if record.trained is None or version is None:
+                        rdata &= REC1_UNSAT_MASK
+                    else:
+                        expected |= int(record.trained) << REC1_TRAINED_BIT | version << REC1_VERSION_LSB
             else:
                 expected = 0 if addr == REC1 else None
                 if addr == REC0 and rdata >> 31:
@@ -907,6 +1460,8 @@ class TopModel:
     # results
 
     def result(self, sector):
+        if sector.result is None and self.lms_writes and self.adapted(sector) and sector.versions:
+            sector.result = self.lms_result(sector, sector.versions[0])
         if sector.result is None:
             samples, erased = unpack_beats(sector.data, sector.user)
             samples1, erased1 = unpack_beats(sector.data, sector.user, reader=1)
@@ -992,7 +1547,7 @@ class TopModel:
         if sector.rebuild is not None:
             outcome = self.check_rebuild(sector, packet, fail)
         else:
-            outcome = self.check_outcome(sector, packet, fail)
+            outcome = self.lms_check(sector, packet, fail)
             if sector.job is not None and sector.job.member is not None:
                 self.end_member(sector, packet)
         self.cover("status", STATUS_NAMES.get(last["status"], "illegal"))
@@ -1018,13 +1573,17 @@ class TopModel:
             self.held[tag] = packet.last_cycle
             self.held_sectors[tag] = sector
             self.cover("hold", "recovery" if sector.recovery else "held")
-        record = Record(tag, status, last["passes"], last["iterations"], last["unsat"], held)
+        trained, update = self.lms_train(sector, packet, last)
+        shadow = sector if self.adapted(sector) and not sector.slotless else None
+        record = Record(tag, status, last["passes"], last["iterations"], last["unsat"], held, shadow, trained, update)
         if self.untimed_records is not None:
             self.untimed_records.append((record, packet.last_cycle))
         else:
             self.push_record(record)
         self.delivered.append((tag, status, packet.last_cycle))
-        return found
+        if update is not None:
+            self.lms_process()
+        return self.take_found(found)
 
     def check_rebuild(self, sector, packet, fail):
         """A rebuilt packet against every result the read-path states give, keeping those it matches."""
@@ -1245,6 +1804,14 @@ class TopModel:
             found.append(self.error(f"{len(self.enc_beats)} encoder beats accepted after the last TLAST"))
         if self.untimed_records:
             found.append(self.error(f"{len(self.untimed_records)} records never pushed"))
+        for sector, packet in self.lms_waiting:
+            found.append(self.error(f"packet tag {sector.tag} ending at cycle {packet.last_cycle} never checked, the "
+                                    f"versions its shadow can hold were never known"))
+        blocked = self.lms_updates[self.lms_next:]
+        if blocked:
+            found.append(self.error(f"{len(blocked)} trained sectors never placed, from tag {blocked[0].sector.tag} "
+                                    f"ending at cycle {blocked[0].last_cycle}: TRAINED or the landing was never seen"))
+        found = self.take_found(found)
         for tag, sector in sorted(self.expected.items()):
             if sector.state == "arriving":
                 continue
