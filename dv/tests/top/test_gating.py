@@ -171,7 +171,7 @@ class GateRegister(GatingTest):
         await self.read(tlm.CLOCK_CTRL)
 
         # unaligned, aliased and neighbouring addresses stay unmapped
-        for addr in (0x015, 0x016, 0x017, 0x018, 0x01C, 0x414, 0x814):
+        for addr in (0x015, 0x016, 0x017, 0x019, 0x020, 0x414, 0x814):
             await self.write(addr, 0)
             await self.read(addr)
         await self.read(tlm.CLOCK_CTRL)

@@ -659,7 +659,7 @@ class Registers(SectorTest):
             await self.write(addr, 0xFFFFFFFF)
         for addr in (tlm.APPLY, tlm.JOB_PUSH, tlm.ABORT, tlm.REC_POP, tlm.COUNT_CLEAR, tlm.TAG_UNRESERVE):
             await self.read(addr)
-        for addr in (0x018, 0x03C, 0x0C4, 0x130, 0x170, 0x180, 0xFFC, 0x002):
+        for addr in (0x020, 0x03C, 0x0C4, 0x130, 0x170, 0x180, 0xFFC, 0x002):
             await self.read(addr)
             await self.write(addr, 0)
         await self.read(tlm.ID)
