@@ -433,6 +433,7 @@ class TopModel:
         self.active1 = [list(RESET_READER1_REGS), list(RESET_READER1_REGS)]
         self.active_history = [(-1, ParamSet.from_regs(RESET_REGS, RESET_READER1_REGS))]
         self.irq_status = 0
+        self.irq_maybe = 0
         self.irq_enable = 0
         self.ew = [0, 0, 0]
         self.ew_readers = 0
@@ -635,6 +636,16 @@ class TopModel:
             covered = [update for update in trained if update.last_cycle < seen - LMS_SLACK]
             finished |= {id(update) for update in covered[:max(len(covered) - places, 0)]}
         return len(trained) - len(finished)
+
+    def lms_full(self, cycle):
+        """True where reads after the edge at cycle show three earlier updates not yet landed at it."""
+        reads = [count for seen, count in self.lms_seen if seen >= cycle]
+        if not reads:
+            return False
+        landed = min(reads)
+        taken = [update for update in self.lms_updates if update.trained is True and update.last_cycle < cycle
+                 and update.stale_cycle is None and update.version is not None and update.version > landed]
+        return len(taken) >= LMS_PLACES
 
     def lms_write(self, cycle, value):
         """Every write starts an epoch, and an update not yet seen landed may now be dropped."""
@@ -903,6 +914,9 @@ class TopModel:
         if (rdata & REC1_UNSAT_MASK) != record.unsat:
             found.append(self.error(f"{where}: unsatisfied {rdata & REC1_UNSAT_MASK}, expected {record.unsat}"))
         if record.trained is None:
+            if trained and self.lms_full(record.update.last_cycle):
+                found.append(self.error(f"{where}: TRAINED 1, but a later VERSION read shows three sectors "
+                                        f"still in training at its last beat"))
             record.update.trained = trained
             record.trained = trained
             self.cover("lms_queue_full", "trained" if trained else "not_trained")
@@ -983,6 +997,7 @@ class TopModel:
             else self.quiescent
         if addr == IRQ_STATUS:
             self.irq_status &= ~wdata & MASK32
+            self.irq_maybe &= ~wdata & MASK32
             self.outer.irq_clear(wdata & IRQ_OUTER)
         elif addr == IRQ_ENABLE:
             self.irq_enable = wdata & IRQ_MASK
@@ -1131,16 +1146,21 @@ class TopModel:
             # the slot granted ahead of the next start beat may count as busy
             busy = (rdata >> 8) & 0xFF
             held = (rdata >> 16) & 0xFF
-            if held & ~busy or bin(busy & ~held).count("1") > 1 or bin(held).count("1") != len(self.held):
+            training = min(self.lms_taken(cycle), LMS_PLACES)
+            if held & ~busy or bin(busy & ~held).count("1") > 1 + training or bin(held).count("1") != len(self.held):
                 found.append(self.error(f"cycle {cycle}: STATUS busy 0x{busy:02X} held 0x{held:02X} with "
                                         f"{len(self.held)} held tags and nothing in flight"))
         elif addr == IRQ_STATUS:
-            allowed = {self.irq_status & ~IRQ_OUTER | bits for bits in self.outer.irq_allowed()}
+            allowed = {self.irq_status & ~IRQ_OUTER | bits | maybe for bits in self.outer.irq_allowed()
+                       for maybe in {0, self.irq_maybe}}
             if rdata not in allowed:
                 found.append(self.error(f"cycle {cycle}: IRQ_STATUS 0x{rdata:02X}, expected "
                                         f"{' or '.join(f'0x{value:02X}' for value in sorted(allowed))}"))
             else:
                 self.outer.irq_seen(rdata & IRQ_OUTER)
+                # once the block is quiescent, a flag left free is either set or never will be
+                self.irq_status |= rdata & self.irq_maybe
+                self.irq_maybe = 0
         elif addr in (REC0, REC1):
             if self.records:
                 record = self.records[0]
@@ -1170,7 +1190,8 @@ class TopModel:
 
     def irq_allowed(self):
         """Levels of the irq pin that the model allows now."""
-        return {bool((self.irq_status & ~IRQ_OUTER | bits) & self.irq_enable) for bits in self.outer.irq_allowed()}
+        return {bool((self.irq_status & ~IRQ_OUTER | bits | maybe) & self.irq_enable)
+                for bits in self.outer.irq_allowed() for maybe in {0, self.irq_maybe}}
 
     def irq_expected(self):
         bits = self.outer.worlds[0].irq
@@ -1300,6 +1321,15 @@ class TopModel:
             self.cover("abort", "held")
             return
         sector = self.expected.get(tag)
+        left = [other for other in self.sectors if other.tag == tag and other.left]
+        last = max(left, key=lambda other: other.left_cycle) if left else None
+        if sector is None and last is not None and cycle - last.left_cycle <= TAG_FREE_DELAY \
+                and last.abort_cycle is None and last.rebuild is None \
+                and self.released.get(tag, last.left_cycle - 1) < last.left_cycle:
+            # the packet has left but the tag is not free yet, so the flag may or may not be set
+            self.irq_maybe |= IRQ_ABORT_UNKNOWN
+            self.cover("abort", "left")
+            return
         if sector is None or sector.abort_cycle is not None:
             self.set_irq(IRQ_ABORT_UNKNOWN)
             self.cover("abort", "not_in_use")

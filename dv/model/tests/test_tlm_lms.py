@@ -320,3 +320,37 @@ def test_reset_abandons_training(bench):
     assert bench.model.read_value(tlm.LMS_CTRL) == 0x10
     assert not bench.status(0)
     assert bench.predictors(0) == regs_of([(0, 0)] * 8)
+
+
+def test_queue_full_seen_by_version(bench):
+    bench.write(tlm.LMS_CTRL, 0x01)
+    for tag in (40, 41, 42):
+        bench.sector(tag)
+        bench.deliver(tag)
+    bench.sector(43)
+    bench.deliver(43)
+    for tag in (40, 41, 42):
+        assert not bench.record(tag, True, 0)
+
+    # nothing landed by a read after the fourth last beat, so its slot must not have trained
+    assert not bench.status(0, places=3, training=1)
+    assert bench.record(43, True, 0)
+
+
+def test_abort_just_after_last_beat(bench):
+    bench.write(tlm.LMS_CTRL, 0x01)
+    bench.sector(44)
+    bench.deliver(44)
+    bench.write(tlm.ABORT, 44)
+    assert bench.model.irq_maybe == tlm.IRQ_ABORT_UNKNOWN
+    assert bench.model.records[0].trained is True
+    bench.model.quiescent = True
+    assert not bench.read(tlm.IRQ_STATUS, tlm.IRQ_RECORD)
+    assert bench.read(tlm.IRQ_STATUS, tlm.IRQ_RECORD | tlm.IRQ_ABORT_UNKNOWN)
+
+    # past the window the flag is set
+    bench.sector(45)
+    bench.deliver(45)
+    bench.step(tlm.TAG_FREE_DELAY + 1)
+    bench.write(tlm.ABORT, 45)
+    assert bench.model.irq_status & tlm.IRQ_ABORT_UNKNOWN
