@@ -22,7 +22,8 @@ COVER_BINS = {
     "delivery": ["completion", "in_order", "slotless", "recovery"],
     "bind": ["completion", "in_order"],
     "framing": ["good", "short", "long", "extra_start", "no_start", "unknown_tag", "reserved_tag", "reset"],
-    "abort": ["queued", "binding", "arriving", "processing", "completed", "packet", "held", "not_in_use", "rebuild"],
+    "abort": ["queued", "binding", "arriving", "processing", "completed", "packet", "held", "not_in_use", "rebuild",
+              "left"],
     "abort_outcome": ["status_only", "cut", "original"],
     "push": ["accepted", "rejected"],
     "apply": ["normal", "recovery"],
@@ -45,6 +46,17 @@ COVER_BINS = {
     "rebuild_status": ["RECOVERED", "RECOVERY_MISMATCH"],
     "reader_erasure": ["reader0", "reader1", "both"],
     "mode_change": ["to_reader0", "to_reader1", "to_joint"],
+    "lms_train": ["trained", "queue_full", "off", "not_enabled"],
+    "lms_queue_full": ["trained", "not_trained"],
+    "lms_ctrl": ["idle", "training"],
+    "lms_stale": ["landed", "dropped"],
+    "lms_apply": ["enabled"],
+    "lms_status": ["idle"],
+    "lms_places": [1, 2, 3],
+    "lms_meeting": ["start_0", "start_1", "apply_-1", "apply_0", "apply_1", "joint"],
+    "lms_landing_write": [-2, -1, 0, 1, 2],
+    "lms_reset": ["training", "start_beat"],
+    "lms_versions": ["several"],
 }
 
 # reader modes by READER_MODE value; the unused value 3 acts as reader 0 alone
