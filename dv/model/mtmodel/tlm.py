@@ -5,6 +5,7 @@ from typing import Optional
 import numpy as np
 
 from .code import INFO_COLS, PAYLOAD_BYTES, Z, bytes_from_bits
+from .lms import LMS_FRAC, LMS_MU_RESET, lms_publish, lms_statistics, lms_update, seed_state
 from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP,
                   OuterModel, WriteGroups, decode_rebuild)
 from .params import NP_SETS, RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
@@ -101,8 +102,6 @@ IRQ_MASK = 0xFF
 CLOCK_CTRL_MASK = 0x1
 
 # noise-predictor adaptation, as in mt_params.vh
-LMS_FRAC = 8
-LMS_MU_RESET = 1
 LMS_PLACES = 3
 LMS_CTRL_MASK = 0x73
 LMS_MU_LSB = 4
@@ -125,6 +124,9 @@ NP_REGS = (2, 3, 4, 5)
 # Landings and freed places are seen only through register reads, so an observation counts for a
 # last beat or start beat only this many cycles later.
 LMS_SLACK = 16
+
+# an update is answered within 2,300 cycles of the later of its last beat and the answer before it
+LMS_ANSWER_CYCLES = 2300
 
 # readable fields of the eight parameter registers
 PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
@@ -376,23 +378,23 @@ class Update:
 
 
 class Trainer:
-    """Statistics, update and publish of the adaptation, from the model's lms module."""
+    """Statistics, update and publish of the adaptation, from the model."""
 
-    def __init__(self):
-        from . import lms
-        self.lms = lms
+    @staticmethod
+    def statistics(samples, erased, bits, taps):
+        return lms_statistics(samples, erased, bits, taps)
 
-    def statistics(self, samples, erased, bits, taps):
-        return self.lms.lms_statistics(samples, erased, bits, taps)
+    @staticmethod
+    def update(state, stats, mu):
+        return lms_update(state, stats, mu)
 
-    def update(self, state, stats, mu):
-        return self.lms.lms_update(state, stats, mu)
+    @staticmethod
+    def publish(state):
+        return tuple((int(p1), int(p2)) for p1, p2 in lms_publish(state))
 
-    def publish(self, state):
-        return tuple((int(p1), int(p2)) for p1, p2 in self.lms.lms_publish(state))
-
-    def seed(self, predictors):
-        return [[p1 << LMS_FRAC, p2 << LMS_FRAC] for p1, p2 in predictors]
+    @staticmethod
+    def seed(predictors):
+        return seed_state(predictors)
 
 
 def predictor_regs(predictors):
@@ -541,6 +543,7 @@ class TopModel:
         self.lms_seeded = 0
         self.lms_state = [None, None]
         self.lms_seen = []
+        self.lms_shadows_seen = []
         self.lms_places_seen = []
         self.lms_waiting = []
         self.lms_found = []
@@ -603,7 +606,9 @@ class TopModel:
 
     def lms_known(self, cycle):
         """Landed updates that a register read or a record has shown before the edge at cycle."""
-        return max([count for seen, count in self.lms_seen if seen <= cycle], default=0)
+        reads = [count for first, _, count in self.lms_seen if first <= cycle]
+        shadows = [count for seen, count in self.lms_shadows_seen if seen <= cycle]
+        return max(reads + shadows, default=0)
 
     def lms_possible(self, cycle):
         """Landed updates possible before the edge at cycle, or None where the model cannot tell yet."""
@@ -639,7 +644,7 @@ class TopModel:
 
     def lms_full(self, cycle):
         """True where reads after the edge at cycle show three earlier updates not yet landed at it."""
-        reads = [count for seen, count in self.lms_seen if seen >= cycle]
+        reads = [count for _, last, count in self.lms_seen if last >= cycle]
         if not reads:
             return False
         landed = min(reads)
@@ -866,15 +871,25 @@ class TopModel:
             found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X} VERSION {version}, the model has "
                                     f"{low} to {high} updates landed"))
             return
-        self.lms_seen.append((cycle, count))
-        self.lms_places_seen.append((cycle, places))
+        # reads repeat the same values for long stretches, so only the first and last of a run are kept
+        if self.lms_seen and self.lms_seen[-1][2] == count:
+            self.lms_seen[-1][1] = cycle
+        else:
+            self.lms_seen.append([cycle, cycle, count])
+        if self.lms_places_seen and self.lms_places_seen[-1][1] == places:
+            self.lms_places_seen[-1] = (cycle, places)
+        else:
+            self.lms_places_seen.append((cycle, places))
         self.lms_resolve(cycle, count)
         taken = self.lms_taken(cycle)
         if places > min(taken, LMS_PLACES):
             found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X} shows {places} places taken, the "
                                     f"model has at most {taken}"))
-        if training and places == 0 and not self.lms_updates_near(cycle):
-            found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X} training with no place taken"))
+        late = [update for update in self.lms_updates[:self.lms_next] if update.outcome == "landed"
+                and update.version > count and cycle - update.last_cycle > LMS_PLACES * LMS_ANSWER_CYCLES + LMS_SLACK]
+        if late:
+            found.append(self.error(f"cycle {cycle}: LMS_STATUS 0x{rdata:08X}, the update of tag {late[0].sector.tag} "
+                                    f"is not answered {cycle - late[0].last_cycle} cycles after its last beat"))
         if places == 0 and not training:
             self.cover("lms_status", "idle")
             certain = [update for update in self.lms_updates[:self.lms_next]
@@ -885,9 +900,6 @@ class TopModel:
                                         f"{certain[-1].version & LMS_VERSION_MASK}"))
         elif places:
             self.cover("lms_places", places)
-
-    def lms_updates_near(self, cycle):
-        return any(cycle - LMS_SLACK <= update.last_cycle < cycle for update in self.lms_updates)
 
     def lms_idle(self):
         """Every update placed, and the last read showed no place taken."""
@@ -940,7 +952,7 @@ class TopModel:
                                     f"holds {' or '.join(str(v & REC1_VERSION_MASK) for v in sector.versions)}"))
             return
         sector.versions = matching
-        self.lms_seen.append((sector.start_cycle, matching[-1]))
+        self.lms_shadows_seen.append((sector.start_cycle, matching[-1]))
 
     # APB
 

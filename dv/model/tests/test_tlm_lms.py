@@ -322,13 +322,22 @@ def test_reset_abandons_training(bench):
     assert bench.predictors(0) == regs_of([(0, 0)] * 8)
 
 
+def test_update_answered_in_time(bench):
+    bench.write(tlm.LMS_CTRL, 0x01)
+    bench.sector(46)
+    bench.deliver(46)
+    bench.record(46, True, 0)
+    assert not bench.status(0, places=1, training=1)
+    bench.step(tlm.LMS_PLACES * tlm.LMS_ANSWER_CYCLES + 2 * tlm.LMS_SLACK)
+    assert bench.status(0, places=1, training=1)
+
+
 def test_queue_full_seen_by_version(bench):
     bench.write(tlm.LMS_CTRL, 0x01)
-    for tag in (40, 41, 42):
+    for tag in (40, 41, 42, 43):
         bench.sector(tag)
+    for tag in (40, 41, 42, 43):
         bench.deliver(tag)
-    bench.sector(43)
-    bench.deliver(43)
     for tag in (40, 41, 42):
         assert not bench.record(tag, True, 0)
 
@@ -354,3 +363,50 @@ def test_abort_just_after_last_beat(bench):
     bench.step(tlm.TAG_FREE_DELAY + 1)
     bench.write(tlm.ABORT, 45)
     assert bench.model.irq_status & tlm.IRQ_ABORT_UNKNOWN
+
+
+def reference_update(samples, erased, bits, taps, state, mu, frac=tlm.LMS_FRAC):
+    """Statistics, update and publish of one reader, written out from the algorithm's formulas."""
+    a = np.asarray(bits[:tlm.TRAIN_BITS], dtype=np.int64)
+    x = 1 - 2 * a
+    r = np.asarray(samples[:tlm.TRAIN_BITS], dtype=np.int64)
+    e = np.asarray(erased[:tlm.TRAIN_BITS], dtype=bool)
+    sums = np.zeros((8, 5), dtype=object)
+    for k in range(4, tlm.TRAIN_BITS):
+        if e[k] or e[k - 1] or e[k - 2]:
+            continue
+        e0 = int(r[k] - sum(taps[i] * x[k - i] for i in range(5)))
+        e1 = int(r[k - 1] - sum(taps[i] * x[k - 1 - i] for i in range(4)))
+        e2 = int(r[k - 2] - sum(taps[i] * x[k - 2 - i] for i in range(3)))
+        j = int(a[k] + 2 * a[k - 1] + 4 * a[k - 2])
+        sums[j] += (e0 * e1, e0 * e2, e1 * e1, e1 * e2, e2 * e2)
+    low, high = -16 << frac, 15 << frac
+    published = []
+    new_state = []
+    for j, (q1, q2) in enumerate(state):
+        r1, r2, s11, s12, s22 = (int(v) for v in sums[j])
+        total = s11 + s22
+        if total > 0:
+            shift = total.bit_length() - 1 + mu
+            t1 = (r1 << (4 + frac)) - (s11 * q1 + s12 * q2)
+            t2 = (r2 << (4 + frac)) - (s12 * q1 + s22 * q2)
+            d1, d2 = ((t1 + (1 << (shift - 1))) >> shift, (t2 + (1 << (shift - 1))) >> shift) if shift else (t1, t2)
+            q1, q2 = min(max(q1 + d1, low), high), min(max(q2 + d2, low), high)
+        new_state.append([q1, q2])
+        published.append(tuple(min(max((q + (1 << (frac - 1))) >> frac, -16), 15) for q in (q1, q2)))
+    return new_state, published
+
+
+def test_model_training_matches_formulas(code):
+    pytest.importorskip("mtmodel.lms")
+    bench = Bench(code)
+    bench.model = tlm.TopModel(code=code)
+    bench.write(tlm.LMS_CTRL, 0x11)
+    samples, erased = bench.samples((8, 14, 4, -2, 1))
+    erased[3000:3100] = True
+    sector = bench.sector(60, samples, erased)
+    assert not bench.deliver(60)
+    assert bench.model.result(sector).status == GOOD
+    bits = np.unpackbits(np.frombuffer(bench.model.result(sector).dataword, dtype=np.uint8), bitorder="little")
+    _, published = reference_update(samples, erased, bits, sector.params.taps, [[0, 0]] * 8, 1)
+    assert bench.model.lms_landings[0].published[0] == tuple(published)
