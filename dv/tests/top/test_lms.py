@@ -6,7 +6,7 @@ from cocotb.triggers import Event, FallingEdge, Lock, RisingEdge
 
 from env import cover, save_metrics
 from mtmodel import tlm
-from mtmodel.channel import ChannelModel, ThermalAsperity, fit_predictors, fit_two_reader_predictors
+from mtmodel.channel import ThermalAsperity, fit_predictors, fit_two_reader_predictors
 from mtmodel.params import MODE_READER0, MODE_READER1
 from mtmodel.sector import ABORTED, FAILED, FORMAT_ERROR, GOOD
 from mtmodel.sector import MISCORRECTED as MISCORRECTED_STATUS
@@ -187,13 +187,17 @@ class LmsTest(SectorTest):
                 self.versions.append((item.cycle, version))
 
     def training_times(self):
-        """Cycles from each landed update's last beat to the first read that showed it."""
+        """Cycles to the first read that showed each landed update, from its last beat and from the later
+        of its last beat and the landing before it."""
         times = []
+        previous = None
         for update in self.model.lms_landings:
             seen = [cycle for cycle, version in self.versions
                     if cycle > update.last_cycle and (version - update.version) & 0x8000 == 0]
             if seen:
-                times.append((update.sector.tag, seen[0] - update.last_cycle))
+                start = max(update.last_cycle, previous or 0)
+                times.append((update.sector.tag, seen[0] - update.last_cycle, seen[0] - start))
+                previous = seen[0]
         return times
 
     async def lms_idle(self, limit=IDLE_LIMIT):
@@ -885,7 +889,8 @@ class LmsStreamTest(LmsTest):
         done = sorted(c for _, c, _, _ in self.env.scoreboard.packets)
         output_rate = (done[-1] - done[0]) / (count - 1) if len(done) > 1 else None
         times = self.training_times()
-        worst = max((time for _, time in times), default=None)
+        worst = max((time for _, time, _ in times), default=None)
+        worst_queued = max((time for _, _, time in times), default=None)
         good = sum(1 for rec0, _ in self.records if rec_status(rec0) == GOOD)
         self.logger.info(f"{count} sectors: {len(stalls)} stall cycles after the first, {input_rate:.1f} input and "
                          f"{output_rate} output cycles per sector, {len(times)} updates, worst training "
@@ -894,7 +899,7 @@ class LmsStreamTest(LmsTest):
             "sectors": count, "snr_db": self.snr_db, "jitter": self.jitter, "stalls_after_first": len(stalls),
             "input_cycles_per_sector": input_rate, "output_cycles_per_sector": output_rate,
             "good": good, "updates": self.model.lms_version, "worst_training_cycles": worst,
-            "training_cycles": [time for _, time in times]})
+            "worst_training_after_previous": worst_queued, "training_cycles": [time for _, time, _ in times]})
         self.expect(not self.untrained_good(), f"GOOD sectors {self.untrained_good()} did not train")
         self.expect(self.model.lms_version == good, f"{self.model.lms_version} updates for {good} GOOD sectors")
         self.expect(len(times) == self.model.lms_version, f"{len(times)} of {self.model.lms_version} landings seen")
@@ -1005,8 +1010,7 @@ class LmsTracking(LmsConvergenceTest):
         await self.converge("before", self.stim, {0: fit_predictors(self.stim.channel).quantized}, 0)
 
         old = fit_predictors(self.stim.channel).quantized
-        self.stim.channel = ChannelModel(self.stim.channel.target, MOVING_SNR_DB, MOVING_JITTER,
-                                         seed=seed_for(type(self).__name__) + 7, scale=self.stim.channel.scale)
+        self.stim.channel.change_noise(snr_db=MOVING_SNR_DB, jitter=MOVING_JITTER)
         new = fit_predictors(self.stim.channel).quantized
         self.require(distance(old, new) >= 3, f"the new noise moves the fit by only {distance(old, new)} LSB")
         await self.converge("after", self.stim, {0: new}, 100)
