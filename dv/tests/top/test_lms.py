@@ -510,6 +510,7 @@ class LmsAbortAfterLast(LmsEdgeTest):
             last = cycle_now() + 4
             await self.release_at(last)
             item = await self.write_at(tlm.ABORT, tag, last + lag)
+            await self.wait_for(lambda: self.left_cycle(tag) is not None, limit=16)
             self.require(self.left_cycle(tag) == last, f"last beat of tag {tag} at cycle {self.left_cycle(tag)}, "
                                                        f"planned {last}")
             self.require(item.cycle - last <= tlm.TAG_FREE_DELAY, f"abort {item.cycle - last} edges after the "
@@ -638,6 +639,7 @@ class LmsControlWrites(LmsEdgeTest):
         writer = cocotb.start_soon(self.write_at(tlm.LMS_CTRL, value, last + offset))
         await self.release_at(last)
         item = await writer
+        await self.wait_for(lambda: self.left_cycle(tag) is not None, limit=16)
         self.require(self.left_cycle(tag) == last, f"last beat at cycle {self.left_cycle(tag)}, planned {last}")
         return tag, item, last
 
