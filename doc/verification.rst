@@ -891,6 +891,145 @@ of the table they require the outcome that the order gives.
        with membership at most those without, the context's bitmap
      - O5
 
+Noise-predictor adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests of the adaptation are in ``test_lms.py``. The
+transaction model follows the adaptation from the accesses, the packets and
+the records alone. It keeps LMS_CTRL with the cycle of every write (each
+write starts an epoch), applies the APPLY exception for the enabled readers,
+seeds a reader's state when its enable is set, and computes the predictors
+of every version itself, in training order, with the statistics, update and
+publish of the model's ``lms`` module. The landing edge of an update is a
+matter of timing, so the model keeps, for each start beat, the versions that
+the LMS_STATUS reads and the records before it allow. It checks the packet
+against each of them and narrows them with the record's VERSION. An update
+that a write of LMS_CTRL may have dropped is placed by the first VERSION read
+after the write. The model decides TRAINED from the final status, the job
+kind, the shadow's mode and the enables before the last-beat edge. It
+accepts a GOOD sector that does not train only where its count of places,
+taken from the trained sectors and the landings seen so far, shows all three
+taken, and flags TRAINED where a later VERSION read shows three earlier
+updates still pending at the last beat. Every read of LMS_STATUS is checked
+for a VERSION within the versions possible, for no more places than the
+model counts, and for every update answered within 6,900 cycles of its last
+beat. Each test reads the records as they come, so that none is dropped, and
+at the end waits for PLACES and TRAINING to read zero and compares both
+readers' active predictor sets with the model.
+
+At the use-case-1 point (9.25 dB, jitter 0.05) every coefficient of the
+least-squares fit is within 1 LSB of zero, so the convergence target is met
+there from the start. The tests that need the predictors to move therefore
+run at 12 dB with a jitter of 0.15, where the fit reaches 6 LSB and all-zero
+predictors still decode, and LmsTracking moves the channel from the first
+point to the second.
+
+The edge tests place accesses and start beats on exact edges. A held last
+beat is released on a chosen edge, a write starts two edges before the edge
+that ends its access, and a start beat follows its gate by one edge. The
+landing edge is found with probes. Each probe trains one sector and binds a
+two-beat sector (FORMAT_ERROR) a given number of edges after its last beat,
+and the probe's record shows whether the update had landed. Back-to-back
+VERSION reads bound the edge first, so three or four probes find it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - review cases
+   * - LmsReader0
+     - six GOOD sectors from all-zero predictors in reader-0 mode, EN0 set,
+       output ready 80 percent of cycles
+     - every packet, count, status and record, six updates, reader 1
+       unchanged, the final predictors
+     - L1
+   * - LmsJoint
+     - four joint-mode sectors from all-zero predictors with both enables,
+       then EN1 alone with a reader-0 sector and a reader-1 sector
+     - both readers trained, the reader-0 sector not trained, the reader-1
+       sector trained for reader 1 only
+     -
+   * - LmsOff
+     - three GOOD and one MISCORRECTED sector with both enables clear and MU
+       and reserved bits written
+     - TRAINED and VERSION zero in every record, LMS_STATUS zero, the
+       predictors as applied
+     -
+   * - LmsQueueFull
+     - five GOOD sectors held at the output, then released back to back
+     - three trained, the fourth and fifth not, PLACES 3, their slots free
+       while three stay busy, a later sector trained
+     - L2
+   * - LmsAbortAfterLast
+     - ABORT of a trained sector's tag 1 to 4 edges after its last beat
+     - one packet, TRAINED set, the update landed, ABORT_UNKNOWN set or not
+     - L3
+   * - LmsAbortCut
+     - ABORT in the middle of a GOOD packet
+     - the packet ABORTED, TRAINED clear, no update, the next sector trained
+     - L3
+   * - LmsNoTrain
+     - FAILED, MISCORRECTED, ABORTED (in its input) and FORMAT_ERROR
+       sectors, a held sector recovered GOOD with an erasure window, and a
+       GOOD sector with 400 flagged samples
+     - only the flagged sector trains, the recovery job's record with
+       VERSION zero
+     -
+   * - LmsControlWrites
+     - LMS_CTRL (enabled with MU 3, or disabled) written 1 edge before, on
+       and 1 edge after a last beat, then written from 2 edges before to 2
+       edges after the landing edge
+     - TRAINED and the updates landed as the specification gives for each
+       edge, the landing edge unchanged over the sweep
+     - L4
+   * - LmsMeetings
+     - a GOOD sector bound on the landing edge and one edge later, APPLY
+       from one edge before to one edge after it, APPLY with EN0 clear and
+       set, and a seed by disable, APPLY and enable
+     - the record's VERSION of each bound sector, every active field after
+       each APPLY, the predictors after the seed and its update
+     - L4
+   * - LmsJointMeeting
+     - three joint-mode sectors with both enables, one predictor register of
+       each reader read in turn around each landing
+     - one VERSION step an update, both registers changed within one pair
+       of reads where the update changes both
+     -
+   * - LmsReset
+     - reset 500 cycles after a trained sector's last beat, an LMS_STATUS
+       read and a start beat in the first cycle after reset
+     - LMS_STATUS zero, LMS_CTRL at its reset value, all predictors zero,
+       training from them afterwards
+     -
+   * - LmsStream (long set)
+     - the 24 sectors of StreamLineRate's long set with EN0
+     - every GOOD sector trained, no input stall after the first sector, at
+       most 7,373 cycles a sector at input and output, the worst training
+       time from the last beat to the first VERSION read showing it (at
+       most 2,300 cycles)
+     - L2
+   * - LmsJointStream (long set)
+     - the 24 sectors of JointStreamLineRate with both enables
+     - as LmsStream
+     - L2
+   * - LmsConvergence (long set)
+     - from all-zero predictors at the use-case-1 point with jitter, in
+       reader-0 mode, then both readers in joint mode
+     - after 24 trained sectors every coefficient within 1 LSB of the
+       quantized fit, and the number of updates to get there
+     - L1
+   * - LmsTracking (long set)
+     - converged as in LmsConvergence, then the channel moved to 12 dB with
+       a jitter of 0.15
+     - within 1 LSB of the new fit after 24 more trained sectors
+     - L1
+   * - LmsHardSector (long set)
+     - HardSectorInOrder's sectors with EN0, in-order and completion
+     - no stall with a free slot, every GOOD sector trained
+     -
+
 Outer erasure code, unit testbenches and proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1815,7 +1954,7 @@ the tests of a run.
        reset
    * - abort
      - queued, binding, arriving, processing, completed, packet, held, not
-       in use
+       in use, packet left with the tag not yet free
    * - abort outcome
      - status-only beat, cut packet, original packet
    * - push
@@ -1860,6 +1999,21 @@ the tests of a run.
    * - oec reset, oec after reset, oec irq
      - reset in a collection, a check pass and a rebuilt packet; status read
        and open in the first cycle; MEMBER_DROP and GROUP_BROKEN seen
+   * - lms train, lms queue full
+     - trained, queue full, adaptation off, no enabled reader selected; a
+       sector with three places taken trained or not
+   * - lms ctrl, lms stale
+     - LMS_CTRL written idle or with updates pending; a pending update
+       landed before the write or dropped
+   * - lms places, lms status, lms versions
+     - 1, 2 and 3 places seen; idle seen; a packet matching more than one
+       version
+   * - lms meeting, lms landing write
+     - start beat and APPLY at each offset from the landing edge, both
+       readers at once; LMS_CTRL write at -2 to 2 edges from it
+   * - lms reset, lms apply
+     - reset in training, start beat in the first cycle; APPLY with an
+       enabled reader
 
 The model cannot see the end of decoding, so it counts an abort as one of a
 completed sector only for a FORMAT_ERROR sector or for a sector that the test
