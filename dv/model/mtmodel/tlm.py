@@ -806,7 +806,8 @@ class TopModel:
             self.lms_retry()
 
     def lms_resolve(self, cycle, count):
-        """A VERSION read after an LMS_CTRL write tells how many updates of the stale epoch landed before it."""
+        """A VERSION read after an LMS_CTRL write, or a shadow taken after it, tells how many updates of the
+        stale epoch landed before the write."""
         if self.lms_next >= len(self.lms_updates):
             return
         first = self.lms_updates[self.lms_next]
@@ -941,7 +942,9 @@ class TopModel:
                 found.append(self.error(f"{where}: VERSION {version} for a packet with no shadow, expected 0"))
             return
         if sector.versions is None:
+            # the shadow's version also tells how many updates of a stale epoch landed before it
             sector.seen_version = version
+            self.lms_resolve(sector.start_cycle, self.lms_version + ((version - self.lms_version) & REC1_VERSION_MASK))
             return
         self.lms_version_seen(sector, version, where, found)
 

@@ -410,3 +410,63 @@ def test_model_training_matches_formulas(code):
     bits = np.unpackbits(np.frombuffer(bench.model.result(sector).dataword, dtype=np.uint8), bitorder="little")
     _, published = reference_update(samples, erased, bits, sector.params.taps, [[0, 0]] * 8, 1)
     assert bench.model.lms_landings[0].published[0] == tuple(published)
+
+
+class JumpTrainer(StepTrainer):
+    """Moves every coefficient to the edge of its range at once, so the two versions decode apart."""
+
+    def update(self, state, stats, mu):
+        self.updates.append((mu, stats))
+        return [[15 * SHIFT, -16 * SHIFT] for _ in state]
+
+
+def noisy(bench, sigma=3.0):
+    codeword, _ = bench.code.encode_payload(bench.rng.bytes(4220))
+    samples = noiseless(codeword, (10, 12, 2, 0, 0)) + np.round(bench.rng.normal(0, sigma, N)).astype(np.int64)
+    return np.clip(samples, -32, 31), np.zeros(N, dtype=bool)
+
+
+def test_packet_picks_the_version_it_matches(code):
+    bench = Bench(code)
+    bench.trainer = JumpTrainer()
+    bench.model = tlm.TopModel(code=code, trainer=bench.trainer)
+    bench.write(tlm.LMS_CTRL, 0x01)
+    bench.sector(70)
+    bench.deliver(70)
+    bench.record(70, True, 0)
+    sector = bench.sector(71, *noisy(bench))
+    assert bench.model.lms_candidates(sector.start_cycle) == [0, 1]
+    old, new = (bench.model.lms_result(sector, version) for version in (0, 1))
+    assert (old.status, old.passes, old.iterations, old.dataword) != (new.status, new.passes, new.iterations,
+                                                                      new.dataword)
+    assert not bench.deliver(71, new)
+    assert sector.versions == [1]
+    assert bench.record(71, new.status == GOOD, 0)
+
+
+def test_packet_waits_for_a_stale_update(bench):
+    bench.write(tlm.LMS_CTRL, 0x01)
+    bench.sector(72)
+    bench.deliver(72)
+    bench.record(72, True, 0)
+    bench.write(tlm.LMS_CTRL, 0x01)
+    sector = bench.sector(73)
+    assert bench.model.lms_candidates(sector.start_cycle) is None
+    result = bench.model.lms_result(sector, 0)
+    user = tlm.make_tuser(73, result.status, 0, result.passes, result.iterations, result.unsat)
+    beats = [int.from_bytes(result.dataword[16 * i:16 * (i + 1)], "little") for i in range(tlm.OUT_BEATS)]
+    first = bench.step()
+    assert not bench.model.packet(tlm.Packet(beats, [user] * tlm.OUT_BEATS, [tlm.KEEP_ALL] * tlm.OUT_BEATS,
+                                             list(range(first, first + tlm.OUT_BEATS))))
+    bench.cycle = first + tlm.OUT_BEATS
+    assert bench.model.lms_waiting
+
+    # a read now cannot tell the stale update from the new one, the shadow's version can
+    assert not bench.status(1)
+    assert bench.model.lms_waiting
+    assert not bench.record(73, True, 1)
+    assert not bench.model.lms_waiting and sector.versions == [1]
+    assert bench.model.lms_updates[0].outcome == "landed"
+    assert bench.model.lms_updates[1].version == 2
+    assert not bench.status(2)
+    assert not bench.model.finish()
