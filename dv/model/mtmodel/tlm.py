@@ -949,6 +949,9 @@ class TopModel:
         self.lms_version_seen(sector, version, where, found)
 
     def lms_version_seen(self, sector, version, where, found):
+        # an abort that met the binding may have ended the job in the queue, with no shadow
+        if sector.race and version == 0:
+            return
         matching = [v for v in sector.versions if v & REC1_VERSION_MASK == version]
         if not matching:
             found.append(self.error(f"{where}: VERSION {version}, the shadow taken at cycle {sector.start_cycle} "
