@@ -354,6 +354,8 @@ class Record:
         if self.sector is None:
             return 0
         versions = self.sector.versions
+        if self.sector.race and versions != [0]:
+            return None
         if versions is None or len({v & REC1_VERSION_MASK for v in versions}) != 1:
             return None
         return versions[0] & REC1_VERSION_MASK
