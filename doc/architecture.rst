@@ -685,13 +685,15 @@ set bus.
      - registered enables, MU and epoch
    * - ``lms_place_free``
      - lms, out
-     - registered pulse of one cycle for every done
+     - registered pulse of one cycle, in the cycle after the edge that
+       transfers a done
    * - ``out_lms_places``
      - out, reg
      - registered count of places taken, 0 to 3
    * - ``lms_training``
      - lms, reg
-     - registered, set while ``mt_lms`` holds a sector
+     - registered, set from an accepted go until the edge that transfers
+       the done of the last sector held
    * - training go
      - sched, lms
      - slot, readers to train, MU, epoch, the target of each reader from
@@ -754,15 +756,21 @@ Training unit
 ~~~~~~~~~~~~~
 
 ``mt_lms`` keeps the gos in a queue of three places and trains one sector at
-a time. Because ``mt_out`` never lets more than three sectors into training,
-and a place of ``mt_lms`` is freed before the count of ``mt_out`` falls, a
-go always finds a place. ``lms_training`` is set while the queue holds a go.
+a time. A place is freed on the edge that transfers the sector's done to
+``mt_sched``, and ``lms_place_free`` follows in the next cycle, so a place is
+never free in ``mt_lms`` while its slot is still held, and the count of
+``mt_out`` falls only after that. Because ``mt_out`` never lets more than
+three sectors into training, a go always finds a place.
 
 The read sequencer walks blocks 0 to 131 of the slot. It requests the eight
-sample words of a block in lane-group order, one every two cycles, and one
-hard-decision word per block, and keeps enough requests in flight that a
-short wait at a port does not starve the datapath. Every stored sample word
-holds both readers, so one read serves both datapaths.
+sample words of a block in lane-group order and one hard-decision word per
+block, one request a cycle on each port while it holds a credit. A credit is
+a buffer place, 16 for sample words and 4 for hard-decision words. The
+datapath uses a sample word every two cycles, so after a wait the sequencer
+runs ahead and refills the buffer. ``mt_sbuf`` serves ``mt_lms`` at the
+lowest priority, and its stops come in bursts, which the buffer rides out
+up to about 12 cycles long. Every stored sample word holds both readers, so
+one read serves both datapaths.
 
 Each reader's datapath takes 16 bits a cycle in channel order and carries
 the last four decisions and the last two samples and flags across words and
@@ -777,8 +785,7 @@ from the stored state, the rounding shift and the clamp. No divider is used.
 The new state is held aside, and the published coefficients are packed into
 the predictor fields and sent with the readers and the epoch of the sector.
 On the answer, ``mt_lms`` writes the new state of the update's readers if
-landed and discards it otherwise, and then sends the done and the place
-pulse. A seed on the answer channel loads the state of the named readers
+landed and discards it otherwise, and then offers the done. A seed on the answer channel loads the state of the named readers
 from the predictor fields it carries. Because the next update is formed only
 after the previous one's answer, and answers and seeds arrive in edge order,
 every update is taken at the state as it stands, with no delay in the loop,

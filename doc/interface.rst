@@ -700,10 +700,11 @@ LMS_STATUS shows VERSION, the number of places taken (PLACES) and whether a
 sector is being trained or waits for training (TRAINING). VERSION counts the
 updates that have landed since reset and wraps through zero. A trained
 sector is counted in PLACES no later than its record enters the FIFO, and
-its place is freed only after its update has landed or been dropped, so once
-PLACES reads 0 after the last record with TRAINED set, every update has been
-answered and VERSION counts those that landed. TRAINING can lag PLACES by a
-few cycles. STATUS shows a slot in training as busy and not held.
+its place is freed only after its update has landed or been dropped and its
+slot has been freed, so once PLACES reads 0 after the last record with
+TRAINED set, every update has been answered and VERSION counts those that
+landed. TRAINING can lag PLACES by a few cycles. STATUS shows a slot in
+training as busy and not held.
 
 Abort
 ~~~~~

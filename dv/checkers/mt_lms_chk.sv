@@ -47,24 +47,24 @@ module mt_lms_chk (
   wire pub_xfer = lms_pub_valid && !lms_pub_stop;
   wire lan_answer = reg_lan_valid && reg_lan_data[LAN_KIND_LSB] == LAN_KIND_ANSWER;
 
-  // sectors held from the accepted go to the freed place, slots in go order
+  // sectors held from the accepted go to the taken done, slots in go order
   logic [2:0] held_q;
-  logic [2:0] owed_q;
   logic [SLOT_W-1:0] slot_q[0:7];
   logic [2:0] slot_count_q;
   logic answer_wait_q;
   logic [2:0] answers_q;
+  logic done_xfer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-      owed_q <= '0;
+      done_xfer_q <= 1'b0;
       slot_count_q <= '0;
       answer_wait_q <= 1'b0;
       answers_q <= '0;
     end else begin
-      held_q <= held_q + 3'(go_xfer) - 3'(lms_place_free);
-      owed_q <= owed_q + 3'(go_xfer) - 3'(done_xfer);
+      held_q <= held_q + 3'(go_xfer) - 3'(done_xfer);
+      done_xfer_q <= done_xfer;
       if (done_xfer) begin
         for (int i = 0; i < 7; i++) begin
           slot_q[i] <= slot_q[i+1];
@@ -79,7 +79,7 @@ module mt_lms_chk (
       end else if (lan_answer) begin
         answer_wait_q <= 1'b0;
       end
-      answers_q <= answers_q + 3'(lan_answer) - 3'(lms_place_free);
+      answers_q <= answers_q + 3'(lan_answer) - 3'(done_xfer);
     end
   end
 
@@ -106,9 +106,9 @@ module mt_lms_chk (
   assert property (@(posedge clk) disable iff (!rst_n) held_q <= 3'(HELD_MAX))
   else $error("%m: %0d sectors held", held_q);
 
-  // the place is counted free on the edge after the answer pops it
+  // a place is free only once its done has been taken
   a_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(queue_count) + 3'(lms_place_free) == held_q)
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(queue_count) == held_q)
   else $error("%m: %0d places taken, %0d sectors held", queue_count, held_q);
 
   a_go_stop_full :
@@ -116,7 +116,7 @@ module mt_lms_chk (
   else $error("%m: go stopped with %0d places taken", queue_count);
 
   a_training_level :
-  assert property (@(posedge clk) disable iff (!rst_n) lms_training == (held_q != 3'(lms_place_free)))
+  assert property (@(posedge clk) disable iff (!rst_n) lms_training == (held_q != 3'd0))
   else $error("%m: training is %b with %0d sectors held", lms_training, held_q);
 
   // LAN is taken in every cycle
@@ -124,26 +124,26 @@ module mt_lms_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !reg_lan_stop)
   else $error("%m: LAN stopped");
 
-  // one done per go, in go order, with the freed place on the same edge
+  // one done per go and answer, in go order, and the freed place a cycle after the done
   a_done_has_go :
-  assert property (@(posedge clk) disable iff (!rst_n) lms_done_valid |-> owed_q != 0)
+  assert property (@(posedge clk) disable iff (!rst_n) lms_done_valid |-> held_q != 0)
   else $error("%m: done without a go");
 
   a_done_slot :
   assert property (@(posedge clk) disable iff (!rst_n) lms_done_valid |-> lms_done_data == slot_q[0])
   else $error("%m: done for slot %0d, the oldest go was slot %0d", lms_done_data, slot_q[0]);
 
-  a_place_free_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) lms_place_free == (lms_done_valid && !$past(lms_done_valid)))
-  else $error("%m: place freed apart from a new done");
+  a_place_free_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) lms_place_free == done_xfer_q)
+  else $error("%m: lms_place_free %b after a done transfer %b", lms_place_free, done_xfer_q);
 
   a_done_after_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) lms_place_free |-> answers_q != 0)
+  assert property (@(posedge clk) disable iff (!rst_n) lms_done_valid |-> answers_q != 0)
   else $error("%m: done without an answer");
 
-  a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) owed_q <= 3'(HELD_MAX + 1))
-  else $error("%m: %0d dones owed", owed_q);
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) answers_q <= 3'd1)
+  else $error("%m: %0d answers without a done", answers_q);
 
   // publish and answer
   a_no_publish_while_waiting :

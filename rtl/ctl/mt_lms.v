@@ -44,10 +44,11 @@ module mt_lms (
   localparam SUM_W = 31;
   localparam SUM_SQUARE_W = 30;
 
-  // Six sample words and two decision words cover the round trip to the
-  // arrays at full rate, with some cycles of waits on top.
-  localparam SMP_DEPTH = 6;
-  localparam HD_DEPTH = 2;
+  // The stream uses a sample word every two cycles and the sequencer asks for
+  // one every cycle, so sixteen words ride out a 12-cycle burst of stops at
+  // the sample array and still refill before the next one.
+  localparam SMP_DEPTH = 16;
+  localparam HD_DEPTH = 4;
   localparam SMP_COUNT_W = $clog2(SMP_DEPTH + 1);
   localparam HD_COUNT_W = $clog2(HD_DEPTH + 1);
   localparam [SMP_COUNT_W-1:0] SMP_FULL = SMP_DEPTH;
@@ -82,7 +83,9 @@ module mt_lms (
   output wire reg_lan_stop;
   input wire [LAN_W-1:0] reg_lan_data;
 
-  // training queue, oldest at head
+  // Training queue. The head moves on at the answer, but the place is kept
+  // until the done is transferred, so mt_out never sees a free place whose
+  // slot mt_sched still holds.
   reg [LGO_W-1:0] entry_q[0:LMS_PLACES-1];
   reg [PLACE_W-1:0] head_q;
   reg [PLACE_W-1:0] tail_q;
@@ -137,7 +140,7 @@ module mt_lms (
   reg place_free_q;
 
   wire go_take;
-  wire pop;
+  wire done_take;
   wire [LMS_PLACES_W-1:0] count_next;
   wire [LMS_PLACES*LGO_W-1:0] entries;
   // verilator lint_off UNUSEDSIGNAL
@@ -184,6 +187,7 @@ module mt_lms (
   wire lan_answer;
   wire lan_control;
   wire commit;
+  wire publish_load;
 
   genvar reader;
   genvar entry;
@@ -213,7 +217,9 @@ module mt_lms (
   // queue
   assign sch_lms_go_stop = (count_q == FULL);
   assign go_take = sch_lms_go_valid && !sch_lms_go_stop;
-  assign count_next = count_q + {{(LMS_PLACES_W - 1) {1'b0}}, go_take} - {{(LMS_PLACES_W - 1) {1'b0}}, pop};
+  assign done_take = done_valid_q && !lms_done_stop;
+  assign count_next = count_q + {{(LMS_PLACES_W - 1) {1'b0}}, go_take} -
+      {{(LMS_PLACES_W - 1) {1'b0}}, done_take};
 
   generate
     for (entry = 0; entry < LMS_PLACES; entry = entry + 1) begin : g_entry
@@ -239,7 +245,7 @@ module mt_lms (
       if (go_take) begin
         tail_q <= next_place(tail_q);
       end
-      if (pop) begin
+      if (lan_answer) begin
         head_q <= next_place(head_q);
       end
       count_q    <= count_next;
@@ -350,7 +356,8 @@ module mt_lms (
 
   mt_lms_fifo #(
       .WIDTH(SMP_WORD_W),
-      .DEPTH(SMP_DEPTH)
+      .DEPTH(SMP_DEPTH),
+      .PARTS(READERS)
   ) u_smp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -453,7 +460,7 @@ module mt_lms (
 
   // One update at a time, from the sums of the head entry, and not before
   // the previous answer.
-  assign update_start = sums_ready_q && !update_busy_q;
+  assign update_start = (sums_ready_q || (|sums_last)) && !update_busy_q;
 
   mt_lms_upd u_upd (
       .clk            (clk),
@@ -482,7 +489,7 @@ module mt_lms (
   assign lan_answer = lan_valid_q && (lan_data_q[LAN_KIND_LSB] == LAN_KIND_ANSWER) && answer_wait_q;
   assign lan_control = lan_valid_q && (lan_data_q[LAN_KIND_LSB] == LAN_KIND_CONTROL);
   assign commit = lan_answer && lan_data_q[LAN_LANDED_LSB];
-  assign pop = lan_answer;
+  assign publish_load = (update_done || publish_wait_q) && !done_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -515,26 +522,26 @@ module mt_lms (
         sums_busy_q <= 1'b0;
       end
 
-      if (|sums_last) begin
-        sums_ready_q <= 1'b1;
-      end else if (update_start) begin
+      if (update_start) begin
         sums_ready_q <= 1'b0;
+      end else if (|sums_last) begin
+        sums_ready_q <= 1'b1;
       end
 
       if (update_start) begin
         update_busy_q <= 1'b1;
-      end else if (pop) begin
+      end else if (lan_answer) begin
         update_busy_q <= 1'b0;
       end
 
       // publish, held back while the done of the sector before is offered
-      if (update_done) begin
-        publish_wait_q <= 1'b1;
-      end else if (publish_wait_q && !done_valid_q) begin
+      if (publish_load) begin
         publish_wait_q <= 1'b0;
+      end else if (update_done) begin
+        publish_wait_q <= 1'b1;
       end
 
-      if (publish_wait_q && !done_valid_q) begin
+      if (publish_load) begin
         pub_valid_q <= 1'b1;
         pub_data_q[LPB_READERS_LSB+:READERS] <= head_readers;
         pub_data_q[LPB_EPOCH_LSB+:LMS_EPOCH_W] <= head_epoch;
@@ -550,9 +557,9 @@ module mt_lms (
         answer_wait_q <= 1'b0;
       end
 
-      // done to the scheduler and the freed place to the output, on one edge
-      place_free_q <= pop;
-      if (pop) begin
+      // done to the scheduler, and the freed place to the output a cycle later
+      place_free_q <= done_take;
+      if (lan_answer) begin
         done_valid_q <= 1'b1;
         done_data_q  <= head_slot;
       end else if (!lms_done_stop) begin

@@ -2,7 +2,8 @@
 
 module mt_lms_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH = 2
+    parameter DEPTH = 2,
+    parameter PARTS = 1
 ) (
     clk,
     rst_n,
@@ -16,6 +17,7 @@ module mt_lms_fifo #(
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam [PTR_W-1:0] LAST = DEPTH[PTR_W-1:0] - 1'b1;
+  localparam PART_W = WIDTH / PARTS;
 
   input wire clk;
   input wire rst_n;
@@ -25,12 +27,11 @@ module mt_lms_fifo #(
   output wire [WIDTH-1:0] head_data;
   output wire [COUNT_W-1:0] count;
 
-  reg [WIDTH-1:0] word_q[0:DEPTH-1];
   reg [PTR_W-1:0] write_q;
   reg [PTR_W-1:0] read_q;
   reg [COUNT_W-1:0] count_q;
-  reg [WIDTH-1:0] head;
-  integer i;
+
+  genvar part;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,23 +53,33 @@ module mt_lms_fifo #(
     end
   end
 
-  always @(posedge clk) begin
-    if (push) begin
-      word_q[write_q] <= push_data;
-    end
-  end
+  // Wide words are kept in PARTS arrays of equal width, so that each array
+  // stays under the size that synthesis accepts as a flop memory.
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_part
+      reg [PART_W-1:0] word_q[0:DEPTH-1];
+      reg [PART_W-1:0] head;
+      integer i;
 
-  // a pointer past the last word reads word 0, so no read is undefined
-  always @(*) begin
-    head = word_q[0];
-    for (i = 1; i < DEPTH; i = i + 1) begin
-      if (read_q == i[PTR_W-1:0]) begin
-        head = word_q[i];
+      always @(posedge clk) begin
+        if (push) begin
+          word_q[write_q] <= push_data[part*PART_W+:PART_W];
+        end
       end
-    end
-  end
 
-  assign head_data = head;
+      // a pointer past the last word reads word 0, so no read is undefined
+      always @(*) begin
+        head = word_q[0];
+        for (i = 1; i < DEPTH; i = i + 1) begin
+          if (read_q == i[PTR_W-1:0]) begin
+            head = word_q[i];
+          end
+        end
+      end
+
+      assign head_data[part*PART_W+:PART_W] = head;
+    end
+  endgenerate
   assign count = count_q;
 
 endmodule
