@@ -307,46 +307,53 @@ module mt_lms_path (
     end
   end
 
-  // masked group sums per set
+  // Masked group sums per set. The mask gates each operand and the four
+  // operands go into one sum, which leaves synthesis a single adder tree
+  // instead of a chain of adds and selects behind the mask flops.
   generate
     for (set_index = 0; set_index < NP_SETS; set_index = set_index + 1) begin : g_set
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
         localparam INDEX = set_index * GROUPS + group;
 
-        reg [GROUP_W-1:0] sum01;
-        reg [GROUP_W-1:0] sum02;
-        reg [GROUP_SQUARE_W-1:0] sum11;
-        reg [GROUP_W-1:0] sum12;
-        reg [GROUP_SQUARE_W-1:0] sum22;
-        integer member;
-        integer source;
+        wire [GROUP_LANES_CYCLE*GROUP_W-1:0] term01;
+        wire [GROUP_LANES_CYCLE*GROUP_W-1:0] term02;
+        wire [GROUP_LANES_CYCLE*GROUP_SQUARE_W-1:0] term11;
+        wire [GROUP_LANES_CYCLE*GROUP_W-1:0] term12;
+        wire [GROUP_LANES_CYCLE*GROUP_SQUARE_W-1:0] term22;
 
-        always @(*) begin
-          sum01 = {GROUP_W{1'b0}};
-          sum02 = {GROUP_W{1'b0}};
-          sum11 = {GROUP_SQUARE_W{1'b0}};
-          sum12 = {GROUP_W{1'b0}};
-          sum22 = {GROUP_SQUARE_W{1'b0}};
-          for (member = 0; member < GROUP_LANES_CYCLE; member = member + 1) begin
-            source = group * GROUP_LANES_CYCLE + member;
-            if (mask_s2[source*NP_SETS+set_index]) begin
-              sum01 = sum01 + {{(GROUP_W - PRODUCT_W) {product01_s2[source*PRODUCT_W+PRODUCT_W-1]}},
-                               product01_s2[source*PRODUCT_W+:PRODUCT_W]};
-              sum02 = sum02 + {{(GROUP_W - PRODUCT_W) {product02_s2[source*PRODUCT_W+PRODUCT_W-1]}},
-                               product02_s2[source*PRODUCT_W+:PRODUCT_W]};
-              sum11 = sum11 + {{(GROUP_SQUARE_W - SQUARE_W) {1'b0}}, product11_s2[source*SQUARE_W+:SQUARE_W]};
-              sum12 = sum12 + {{(GROUP_W - PRODUCT_W) {product12_s2[source*PRODUCT_W+PRODUCT_W-1]}},
-                               product12_s2[source*PRODUCT_W+:PRODUCT_W]};
-              sum22 = sum22 + {{(GROUP_SQUARE_W - SQUARE_W) {1'b0}}, product22_s2[source*SQUARE_W+:SQUARE_W]};
-            end
-          end
+        for (lane = 0; lane < GROUP_LANES_CYCLE; lane = lane + 1) begin : g_term
+          localparam SOURCE = group * GROUP_LANES_CYCLE + lane;
+
+          wire take;
+
+          assign take = mask_s2[SOURCE*NP_SETS+set_index];
+          assign term01[lane*GROUP_W+:GROUP_W] = {GROUP_W{take}} &
+              {{(GROUP_W - PRODUCT_W) {product01_s2[SOURCE*PRODUCT_W+PRODUCT_W-1]}},
+               product01_s2[SOURCE*PRODUCT_W+:PRODUCT_W]};
+          assign term02[lane*GROUP_W+:GROUP_W] = {GROUP_W{take}} &
+              {{(GROUP_W - PRODUCT_W) {product02_s2[SOURCE*PRODUCT_W+PRODUCT_W-1]}},
+               product02_s2[SOURCE*PRODUCT_W+:PRODUCT_W]};
+          assign term11[lane*GROUP_SQUARE_W+:GROUP_SQUARE_W] = {GROUP_SQUARE_W{take}} &
+              {{(GROUP_SQUARE_W - SQUARE_W) {1'b0}}, product11_s2[SOURCE*SQUARE_W+:SQUARE_W]};
+          assign term12[lane*GROUP_W+:GROUP_W] = {GROUP_W{take}} &
+              {{(GROUP_W - PRODUCT_W) {product12_s2[SOURCE*PRODUCT_W+PRODUCT_W-1]}},
+               product12_s2[SOURCE*PRODUCT_W+:PRODUCT_W]};
+          assign term22[lane*GROUP_SQUARE_W+:GROUP_SQUARE_W] = {GROUP_SQUARE_W{take}} &
+              {{(GROUP_SQUARE_W - SQUARE_W) {1'b0}}, product22_s2[SOURCE*SQUARE_W+:SQUARE_W]};
         end
 
-        assign group01[INDEX*GROUP_W+:GROUP_W] = sum01;
-        assign group02[INDEX*GROUP_W+:GROUP_W] = sum02;
-        assign group11[INDEX*GROUP_SQUARE_W+:GROUP_SQUARE_W] = sum11;
-        assign group12[INDEX*GROUP_W+:GROUP_W] = sum12;
-        assign group22[INDEX*GROUP_SQUARE_W+:GROUP_SQUARE_W] = sum22;
+        assign group01[INDEX*GROUP_W+:GROUP_W] = term01[0+:GROUP_W] + term01[GROUP_W+:GROUP_W] +
+            term01[2*GROUP_W+:GROUP_W] + term01[3*GROUP_W+:GROUP_W];
+        assign group02[INDEX*GROUP_W+:GROUP_W] = term02[0+:GROUP_W] + term02[GROUP_W+:GROUP_W] +
+            term02[2*GROUP_W+:GROUP_W] + term02[3*GROUP_W+:GROUP_W];
+        assign group11[INDEX*GROUP_SQUARE_W+:GROUP_SQUARE_W] = term11[0+:GROUP_SQUARE_W] +
+            term11[GROUP_SQUARE_W+:GROUP_SQUARE_W] + term11[2*GROUP_SQUARE_W+:GROUP_SQUARE_W] +
+            term11[3*GROUP_SQUARE_W+:GROUP_SQUARE_W];
+        assign group12[INDEX*GROUP_W+:GROUP_W] = term12[0+:GROUP_W] + term12[GROUP_W+:GROUP_W] +
+            term12[2*GROUP_W+:GROUP_W] + term12[3*GROUP_W+:GROUP_W];
+        assign group22[INDEX*GROUP_SQUARE_W+:GROUP_SQUARE_W] = term22[0+:GROUP_SQUARE_W] +
+            term22[GROUP_SQUARE_W+:GROUP_SQUARE_W] + term22[2*GROUP_SQUARE_W+:GROUP_SQUARE_W] +
+            term22[3*GROUP_SQUARE_W+:GROUP_SQUARE_W];
       end
 
       // cycle sums of the four groups
