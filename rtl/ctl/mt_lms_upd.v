@@ -137,12 +137,10 @@ module mt_lms_upd (
 
   // gradients
   reg [STEP_W-1:0] step_s4;
-  reg [ROUNDED_W-1:0] half_s4;
   reg signed [ERROR_W-1:0] t1_s4;
   reg signed [ERROR_W-1:0] t2_s4;
 
-  // rounding and shift
-  reg [STEP_W-1:0] step_s5;
+  // shift and rounding
   reg signed [ROUNDED_W-1:0] v1_s5;
   reg signed [ROUNDED_W-1:0] v2_s5;
   reg signed [ROUNDED_W-1:0] d1_s6;
@@ -357,12 +355,10 @@ module mt_lms_upd (
     end
   end
 
-  // t_i = (r_i << (4 + F)) - S q, and the rounding half 2^(s-1)
+  // t_i = (r_i << (4 + F)) - S q
   always @(posedge clk) begin
     if (valid_q[3]) begin
       step_s4 <= step_s3;
-      half_s4 <= (step_s3 == {STEP_W{1'b0}}) ? {ROUNDED_W{1'b0}} :
-          ({{(ROUNDED_W - 1) {1'b0}}, 1'b1} << (step_s3 - 1'b1));
       t1_s4 <= $signed({{(ERROR_W - SHIFTED_W) {r1_s3[SUM_W-1]}}, r1_s3, {(4 + FRAC) {1'b0}}}) -
           $signed({pair1_s3[PAIR_W-1], pair1_s3});
       t2_s4 <= $signed({{(ERROR_W - SHIFTED_W) {r2_s3[SUM_W-1]}}, r2_s3, {(4 + FRAC) {1'b0}}}) -
@@ -370,15 +366,20 @@ module mt_lms_upd (
     end
   end
 
+  // The rounding (t + 2^(s-1)) >>> s is done as (t >>> s) plus bit s-1 of t.
+  // The shift runs first, on t with a zero below it, so that bit 0 of the
+  // shifted value is the rounding bit (zero for s = 0) and the last stage
+  // only increments.
   always @(posedge clk) begin
     if (valid_q[4]) begin
-      step_s5 <= step_s4;
-      v1_s5   <= $signed({t1_s4[ERROR_W-1], t1_s4}) + $signed(half_s4);
-      v2_s5   <= $signed({t2_s4[ERROR_W-1], t2_s4}) + $signed(half_s4);
+      v1_s5 <= $signed({t1_s4, 1'b0}) >>> step_s4;
+      v2_s5 <= $signed({t2_s4, 1'b0}) >>> step_s4;
     end
     if (valid_q[5]) begin
-      d1_s6 <= v1_s5 >>> step_s5;
-      d2_s6 <= v2_s5 >>> step_s5;
+      d1_s6 <= $signed({v1_s5[ROUNDED_W-1], v1_s5[ROUNDED_W-1:1]}) +
+          $signed({{(ROUNDED_W - 1) {1'b0}}, v1_s5[0]});
+      d2_s6 <= $signed({v2_s5[ROUNDED_W-1], v2_s5[ROUNDED_W-1:1]}) +
+          $signed({{(ROUNDED_W - 1) {1'b0}}, v2_s5[0]});
     end
   end
 
