@@ -552,9 +552,25 @@ module mt_sched #(
   };
   wire [TRAIN_ENTRY_W-1:0] train_head = train_queue_q[TRAIN_ENTRY_W-1:0];
   wire [SLOT_W-1:0] go_slot = train_head[SLOT_W-1:0];
-  wire [SLOT_INDEX_W-1:0] go_index = go_slot[SLOT_INDEX_W-1:0];
-  wire go_ready = train_count_q != {TRAIN_COUNT_W{1'b0}} &&
-      (go_index < NUM_SLOTS ? slot_state[go_index] == SS_TRAIN : 1'b0);
+
+  // head slot's state and targets
+  reg go_training;
+  reg [TARGET_W-1:0] go_taps0;
+  reg [TARGET_W-1:0] go_taps1;
+  always @* begin
+    go_training = 1'b0;
+    go_taps0 = {TARGET_W{1'b0}};
+    go_taps1 = {TARGET_W{1'b0}};
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      if (go_slot == i[SLOT_W-1:0]) begin
+        go_training = slot_state[i] == SS_TRAIN;
+        go_taps0 = slot_pset[i][PS_TAPS_LSB+:TARGET_W];
+        go_taps1 = slot_pset[i][PS_TAPS1_LSB+:TARGET_W];
+      end
+    end
+  end
+
+  wire go_ready = train_count_q != {TRAIN_COUNT_W{1'b0}} && go_training;
   wire go_in_stop;
   wire go_pop = go_ready && !go_in_stop;
   wire [TRAIN_COUNT_W-1:0] train_tail = go_pop ? train_count_q - 1'b1 : train_count_q;
@@ -578,10 +594,6 @@ module mt_sched #(
     end
   end
 
-  wire [TARGET_W-1:0] go_taps0 = go_index < NUM_SLOTS ?
-      slot_pset[go_index][PS_TAPS_LSB+:TARGET_W] : {TARGET_W{1'b0}};
-  wire [TARGET_W-1:0] go_taps1 = go_index < NUM_SLOTS ?
-      slot_pset[go_index][PS_TAPS1_LSB+:TARGET_W] : {TARGET_W{1'b0}};
   reg [LGO_W-1:0] go_data;
   always @* begin
     go_data = {LGO_W{1'b0}};
