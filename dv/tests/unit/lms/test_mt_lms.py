@@ -57,6 +57,16 @@ TRAINING_BUDGET = 2300
 # a go that finds a free place is taken within this many cycles
 GO_WAIT_LIMIT = 8
 
+# worst traffic of the other array requesters, from the sample buffer's read bounds
+ARRAY_LATENCY = 3
+PASS_CYCLES = (2460, 2500)
+PASS_START_BUSY = (17, 21)
+PERIOD_CYCLES = 64
+PERIOD_BUSY = 5
+UNLOAD_BUSY = (128, 138)
+UNLOAD_GAP = 150
+TRAINING_SPAN = 2150
+
 
 def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
@@ -134,6 +144,7 @@ class Sector:
         self.go_cycle = None
         self.last_response = None
         self.publish_cycle = None
+        self.land_cycle = None
         self.expected = None
         self.answer_cycle = None
         self.landed = None
@@ -265,6 +276,7 @@ class ArrayPort:
         self.busy_length = (2, 12)
         self.latency = (1, 3)
         self.outstanding_limit = 6
+        self.traffic = None
         self.clear()
 
     def clear(self):
@@ -273,6 +285,8 @@ class ArrayPort:
         self.busy_left = 0
         self.stop_now = 0
         self.held_request = None
+        self.last_served = 0
+        self.worst_wait = 0
 
     def drive(self, cycle):
         bench = self.bench
@@ -290,6 +304,14 @@ class ArrayPort:
         if self.current is not None:
             bench.put(getattr(bench.dut, f"{self.response}_data"), self.current[1])
 
+    def serve(self, cycle):
+        """One read a cycle, in order, in the first cycle the other requesters leave free."""
+        served = max(cycle, self.last_served + 1)
+        while self.traffic.busy(served):
+            served += 1
+        self.last_served = served
+        return served + ARRAY_LATENCY
+
     def sample(self, cycle, answer):
         bench = self.bench
         dut = bench.dut
@@ -300,8 +322,12 @@ class ArrayPort:
         self.held_request = data if valid and self.stop_now else None
         if valid and not self.stop_now:
             word, sector = answer(data)
-            extra = bench.rng.randint(*self.latency)
-            self.pending.append((cycle + extra, word, sector))
+            if self.traffic is None:
+                ready = cycle + bench.rng.randint(*self.latency)
+            else:
+                ready = self.serve(cycle)
+            self.worst_wait = max(self.worst_wait, ready - cycle)
+            self.pending.append((ready, word, sector))
         if self.current is not None:
             if int(getattr(dut, f"{self.response}_stop").value):
                 bench.error(f"{self.name} response stopped")
@@ -310,6 +336,40 @@ class ArrayPort:
                 if sector is not None:
                     sector.last_response = cycle
                 self.current = None
+
+
+class DetectorPasses:
+    """Sample bank traffic of the detector and the input, as a pass starts every PASS_CYCLES."""
+
+    def __init__(self, rng, first_pass):
+        self.rng = rng
+        self.first_pass = first_pass
+        self.period = rng.randint(*PASS_CYCLES)
+        self.start_busy = {}
+
+    def busy(self, cycle):
+        index, offset = divmod(cycle - self.first_pass, self.period)
+        if index not in self.start_busy:
+            self.start_busy[index] = self.rng.randint(*PASS_START_BUSY)
+        if offset < self.start_busy[index]:
+            return True
+        return offset >= PERIOD_CYCLES and offset % PERIOD_CYCLES < PERIOD_BUSY
+
+
+class DecoderUnloads:
+    """Hard-decision array traffic: mt_out reads every other cycle, and two or three unloads of a
+    decoded sector fall in one training."""
+
+    def __init__(self, rng, begin):
+        count = rng.choice([2, 3])
+        share = TRAINING_SPAN // count
+        self.windows = []
+        for index in range(count):
+            start = begin + index * share + rng.randrange(share - UNLOAD_BUSY[1] - UNLOAD_GAP)
+            self.windows.append((start, start + rng.randint(*UNLOAD_BUSY)))
+
+    def busy(self, cycle):
+        return cycle % 2 == 1 or any(start <= cycle < end for start, end in self.windows)
 
 
 class LmsBench:
@@ -650,6 +710,7 @@ class LmsBench:
         landed = int(epoch == self.epoch and not self.writes)
         if sector is not None:
             sector.landed = landed
+            sector.land_cycle = self.cycle
             self.land_times.append((sector, self.cycle - sector.go_cycle))
         self.awaiting = sector
         self._queue_lan(dict(kind="answer", landed=landed, sector=sector, word=landed << P["LAN_LANDED_LSB"]))
@@ -990,27 +1051,68 @@ async def test_reset_during_training(dut):
 
 @cocotb.test()
 async def test_training_time(dut):
-    """Go to landing of single sectors with the arrays busy, against the training budget."""
+    """Go to landing of single sectors under random array stops, then under the worst traffic the
+    sample buffer states for its lowest-priority reads, against the training budget."""
     tb = bench(dut)
+    rng = tb.rng
 
     async def body():
         await tb.step(5)
         tb.write(3)
         await tb.step(10)
+
+        # random stops and waits
         worst = {}
         for level in (0, 1, 2, 3):
             arrays_busy(tb, level)
             for _ in range(3):
                 sector = await train(tb, tb.sector())
-                time = sector.publish_cycle - sector.go_cycle
+                time = sector.land_cycle - sector.go_cycle
                 worst[level] = max(worst.get(level, 0), time)
                 tb.log.info(f"{sector.name}: {time} cycles, {sector.sample_reads} sample and {sector.hd_reads} "
                             f"decision reads")
+        arrays_busy(tb, 0)
+
+        # stated worst traffic, with the pass phase and the unload times spread over the training
+        trials = 6
+        share = TRAINING_SPAN // trials
+        patterns = {}
+        for pattern in ("detector passes", "decoder unloads", "both"):
+            tb.samples.worst_wait = 0
+            tb.decisions.worst_wait = 0
+            longest = 0
+            for trial in range(trials):
+                begin = tb.cycle
+                if pattern != "decoder unloads":
+                    tb.samples.traffic = DetectorPasses(rng, begin + trial * share + rng.randrange(share))
+                if pattern != "detector passes":
+                    tb.decisions.traffic = DecoderUnloads(rng, begin)
+                sector = await train(tb, tb.sector())
+                time = sector.land_cycle - sector.go_cycle
+                longest = max(longest, time)
+                tb.log.info(f"{pattern}: {sector.name}: {time} cycles")
+                tb.samples.traffic = None
+                tb.decisions.traffic = None
+                await tb.step(rng.randrange(50))
+            patterns[pattern] = (longest, tb.samples.worst_wait, tb.decisions.worst_wait)
+
+            # the stand-in must have stalled the reads as stated, or the figure proves nothing
+            if pattern != "decoder unloads" and tb.samples.worst_wait < PASS_START_BUSY[0] + ARRAY_LATENCY:
+                tb.error(f"{pattern}: longest sample read wait only {tb.samples.worst_wait} cycles")
+            if pattern != "detector passes" and tb.decisions.worst_wait < UNLOAD_BUSY[0] + ARRAY_LATENCY:
+                tb.error(f"{pattern}: longest decision read wait only {tb.decisions.worst_wait} cycles")
         await tb.idle()
+
         for level, time in worst.items():
             tb.log.info(f"array level {level}: worst go to landing {time} cycles")
+        for pattern, (time, sample_wait, decision_wait) in patterns.items():
+            tb.log.info(f"{pattern}: worst go to landing {time} cycles, longest read wait {sample_wait} "
+                        f"(sample) and {decision_wait} (decision) cycles")
         if worst[2] > TRAINING_BUDGET:
             tb.error(f"go to landing {worst[2]} cycles with the arrays busy, budget {TRAINING_BUDGET}")
+        for pattern, (time, _, _) in patterns.items():
+            if time > TRAINING_BUDGET:
+                tb.error(f"go to landing {time} cycles under {pattern}, budget {TRAINING_BUDGET}")
 
     await run(tb, body)
 
