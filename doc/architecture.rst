@@ -820,15 +820,41 @@ never free in ``mt_lms`` while its slot is still held, and the count of
 ``mt_out`` falls only after that. Because ``mt_out`` never lets more than
 three sectors into training, a go always finds a place.
 
-The read sequencer walks blocks 0 to 131 of the slot. It requests the eight
-sample words of a block in lane-group order and one hard-decision word per
-block, one request a cycle on each port while it holds a credit. A credit is
-a buffer place, 16 for sample words and 4 for hard-decision words. The
-datapath uses a sample word every two cycles, so after a wait the sequencer
-runs ahead and refills the buffer. ``mt_sbuf`` serves ``mt_lms`` at the
-lowest priority, and its stops come in bursts, which the buffer rides out
-up to about 12 cycles long. Every stored sample word holds both readers, so
-one read serves both datapaths.
+Two read sequencers walk blocks 0 to 131 of the slot, one for the eight
+sample words of a block in lane-group order and one for the hard-decision
+word of the block. Each issues one request a cycle while it holds a credit,
+which is a place in its response buffer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - words
+     - cycles of streaming
+     - wait covered (cycles)
+   * - sample words
+     - 16
+     - 32
+     - 24
+   * - hard-decision words
+     - 12
+     - 192
+     - 142
+
+A credit returns when the datapath uses a word, and the request it pays
+for is issued in the next cycle, so the words already held then cover 30
+cycles of samples and 176 cycles of decisions. The hard-decision sequencer
+moves on to the next sector in the queue as soon as it has asked for block
+131, without waiting for the sample reads, so an unload that falls across
+the change of sector still finds the buffer full. After a wait both
+sequencers run ahead of the datapath and refill their buffers before the
+next wait of the same kind. A wait on the first reads of a sector that
+finds the queue empty is not covered, because no read of the sector can be
+issued before its go.
+
+Each buffer is kept in arrays of at most 4,096 bits (the sample words as one
+array per reader). Every stored sample word holds both readers, so one read
+serves both datapaths.
 
 Each reader's datapath takes 16 bits a cycle in channel order and carries
 the last four decisions and the last two samples and flags across words and

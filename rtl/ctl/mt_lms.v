@@ -45,10 +45,11 @@ module mt_lms (
   localparam SUM_SQUARE_W = 30;
 
   // The stream uses a sample word every two cycles and the sequencer asks for
-  // one every cycle, so sixteen words ride out a 12-cycle burst of stops at
-  // the sample array and still refill before the next one.
+  // one every cycle, so sixteen words ride out a 24-cycle wait at the sample
+  // array and still refill before the next one. Twelve decision words cover
+  // 176 cycles of streaming, more than the 142-cycle wait behind an unload.
   localparam SMP_DEPTH = 16;
-  localparam HD_DEPTH = 4;
+  localparam HD_DEPTH = 12;
   localparam SMP_COUNT_W = $clog2(SMP_DEPTH + 1);
   localparam HD_COUNT_W = $clog2(HD_DEPTH + 1);
   localparam [SMP_COUNT_W-1:0] SMP_FULL = SMP_DEPTH;
@@ -92,21 +93,23 @@ module mt_lms (
   reg [LMS_PLACES_W-1:0] count_q;
   reg training_q;
 
-  // read sequencer
-  reg [PLACE_W-1:0] fetch_place_q;
-  reg [LMS_PLACES_W-1:0] fetch_waiting_q;
-  reg fetch_busy_q;
-  reg [SLOT_W-1:0] fetch_slot_q;
+  // read sequencers
+  reg [PLACE_W-1:0] hd_place_q;
+  reg [LMS_PLACES_W-1:0] hd_waiting_q;
+  reg hd_busy_q;
+  reg [SLOT_W-1:0] hd_slot_q;
   reg [BLOCK_W-1:0] hd_block_q;
-  reg hd_issued_q;
-  reg [BLOCK_W-1:0] smp_block_q;
-  reg [GROUP_W-1:0] smp_group_q;
-  reg smp_issued_q;
   reg hd_req_valid_q;
   reg [HD_REQ_W-1:0] hd_req_data_q;
+  reg [HD_COUNT_W-1:0] hd_credit_q;
+  reg [PLACE_W-1:0] smp_place_q;
+  reg [LMS_PLACES_W-1:0] smp_waiting_q;
+  reg smp_busy_q;
+  reg [SLOT_W-1:0] smp_slot_q;
+  reg [BLOCK_W-1:0] smp_block_q;
+  reg [GROUP_W-1:0] smp_group_q;
   reg smp_req_valid_q;
   reg [LSR_W-1:0] smp_req_data_q;
-  reg [HD_COUNT_W-1:0] hd_credit_q;
   reg [SMP_COUNT_W-1:0] smp_credit_q;
 
   // stream into the paths
@@ -145,7 +148,8 @@ module mt_lms (
   wire [LMS_PLACES*LGO_W-1:0] entries;
   // verilator lint_off UNUSEDSIGNAL
   wire [LGO_W-1:0] head_entry;
-  wire [LGO_W-1:0] fetch_entry;
+  wire [LGO_W-1:0] hd_entry;
+  wire [LGO_W-1:0] smp_entry;
   wire [LGO_W-1:0] stream_entry;
   // verilator lint_on UNUSEDSIGNAL
   wire [SLOT_W-1:0] head_slot;
@@ -153,7 +157,8 @@ module mt_lms (
   wire [LMS_MU_W-1:0] head_mu;
   wire [LMS_EPOCH_W-1:0] head_epoch;
 
-  wire fetch_start;
+  wire hd_start;
+  wire smp_start;
   wire hd_load;
   wire smp_load;
   wire hd_push;
@@ -228,7 +233,8 @@ module mt_lms (
   endgenerate
 
   assign head_entry = entry_at(entries, head_q);
-  assign fetch_entry = entry_at(entries, fetch_place_q);
+  assign hd_entry = entry_at(entries, hd_place_q);
+  assign smp_entry = entry_at(entries, smp_place_q);
   assign stream_entry = entry_at(entries, stream_place_q);
   assign head_slot = head_entry[LGO_SLOT_LSB+:SLOT_W];
   assign head_readers = head_entry[LGO_READERS_LSB+:READERS];
@@ -261,70 +267,91 @@ module mt_lms (
 
   assign lms_training = training_q;
 
-  // read sequencer: one decision word and eight sample words a block
-  assign fetch_start = !fetch_busy_q && (fetch_waiting_q != {LMS_PLACES_W{1'b0}});
-  assign hd_load = fetch_busy_q && !hd_issued_q && (!hd_req_valid_q || !lms_hd_req_stop) &&
-      (hd_credit_q != HD_FULL);
-  assign smp_load = fetch_busy_q && !smp_issued_q && (!smp_req_valid_q || !lms_smp_req_stop) &&
-      (smp_credit_q != SMP_FULL);
+  // Read sequencers, one decision word and eight sample words a block. The
+  // two run apart, so the decision reads of the next sector start as soon as
+  // the last of this one is asked for, which keeps the deep buffer full
+  // across the change of sector.
+  assign hd_start = !hd_busy_q && (hd_waiting_q != {LMS_PLACES_W{1'b0}});
+  assign smp_start = !smp_busy_q && (smp_waiting_q != {LMS_PLACES_W{1'b0}});
+  assign hd_load = hd_busy_q && (!hd_req_valid_q || !lms_hd_req_stop) && (hd_credit_q != HD_FULL);
+  assign smp_load = smp_busy_q && (!smp_req_valid_q || !lms_smp_req_stop) && (smp_credit_q != SMP_FULL);
 
+  // decision reads
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_place_q   <= {PLACE_W{1'b0}};
-      fetch_waiting_q <= {LMS_PLACES_W{1'b0}};
-      fetch_busy_q    <= 1'b0;
-      fetch_slot_q    <= {SLOT_W{1'b0}};
-      hd_block_q      <= {BLOCK_W{1'b0}};
-      hd_issued_q     <= 1'b0;
-      smp_block_q     <= {BLOCK_W{1'b0}};
-      smp_group_q     <= {GROUP_W{1'b0}};
-      smp_issued_q    <= 1'b0;
-      hd_req_valid_q  <= 1'b0;
-      hd_req_data_q   <= {HD_REQ_W{1'b0}};
-      smp_req_valid_q <= 1'b0;
-      smp_req_data_q  <= {LSR_W{1'b0}};
-      hd_credit_q     <= {HD_COUNT_W{1'b0}};
-      smp_credit_q    <= {SMP_COUNT_W{1'b0}};
+      hd_place_q     <= {PLACE_W{1'b0}};
+      hd_waiting_q   <= {LMS_PLACES_W{1'b0}};
+      hd_busy_q      <= 1'b0;
+      hd_slot_q      <= {SLOT_W{1'b0}};
+      hd_block_q     <= {BLOCK_W{1'b0}};
+      hd_req_valid_q <= 1'b0;
+      hd_req_data_q  <= {HD_REQ_W{1'b0}};
+      hd_credit_q    <= {HD_COUNT_W{1'b0}};
     end else begin
-      fetch_waiting_q <= fetch_waiting_q + {{(LMS_PLACES_W - 1) {1'b0}}, go_take} -
-          {{(LMS_PLACES_W - 1) {1'b0}}, fetch_start};
+      hd_waiting_q <= hd_waiting_q + {{(LMS_PLACES_W - 1) {1'b0}}, go_take} -
+          {{(LMS_PLACES_W - 1) {1'b0}}, hd_start};
 
-      if (fetch_start) begin
-        fetch_busy_q  <= 1'b1;
-        fetch_place_q <= next_place(fetch_place_q);
-        fetch_slot_q  <= fetch_entry[LGO_SLOT_LSB+:SLOT_W];
-        hd_block_q    <= {BLOCK_W{1'b0}};
-        hd_issued_q   <= 1'b0;
-        smp_block_q   <= {BLOCK_W{1'b0}};
-        smp_group_q   <= {GROUP_W{1'b0}};
-        smp_issued_q  <= 1'b0;
-      end else if (hd_issued_q && smp_issued_q) begin
-        fetch_busy_q <= 1'b0;
+      if (hd_start) begin
+        hd_busy_q  <= 1'b1;
+        hd_place_q <= next_place(hd_place_q);
+        hd_slot_q  <= hd_entry[LGO_SLOT_LSB+:SLOT_W];
+        hd_block_q <= {BLOCK_W{1'b0}};
       end
 
       if (hd_load) begin
         hd_req_valid_q <= 1'b1;
-        hd_req_data_q  <= {hd_block_q, fetch_slot_q};
+        hd_req_data_q  <= {hd_block_q, hd_slot_q};
         hd_block_q     <= hd_block_q + 1'b1;
-        hd_issued_q    <= (hd_block_q == LAST_BLOCK);
+        if (hd_block_q == LAST_BLOCK) begin
+          hd_busy_q <= 1'b0;
+        end
       end else if (!lms_hd_req_stop) begin
         hd_req_valid_q <= 1'b0;
       end
 
+      // a credit is a word asked for and not yet used
+      hd_credit_q <= hd_credit_q + {{(HD_COUNT_W - 1) {1'b0}}, hd_load} - {{(HD_COUNT_W - 1) {1'b0}}, hd_pop};
+    end
+  end
+
+  // sample reads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smp_place_q     <= {PLACE_W{1'b0}};
+      smp_waiting_q   <= {LMS_PLACES_W{1'b0}};
+      smp_busy_q      <= 1'b0;
+      smp_slot_q      <= {SLOT_W{1'b0}};
+      smp_block_q     <= {BLOCK_W{1'b0}};
+      smp_group_q     <= {GROUP_W{1'b0}};
+      smp_req_valid_q <= 1'b0;
+      smp_req_data_q  <= {LSR_W{1'b0}};
+      smp_credit_q    <= {SMP_COUNT_W{1'b0}};
+    end else begin
+      smp_waiting_q <= smp_waiting_q + {{(LMS_PLACES_W - 1) {1'b0}}, go_take} -
+          {{(LMS_PLACES_W - 1) {1'b0}}, smp_start};
+
+      if (smp_start) begin
+        smp_busy_q  <= 1'b1;
+        smp_place_q <= next_place(smp_place_q);
+        smp_slot_q  <= smp_entry[LGO_SLOT_LSB+:SLOT_W];
+        smp_block_q <= {BLOCK_W{1'b0}};
+        smp_group_q <= {GROUP_W{1'b0}};
+      end
+
       if (smp_load) begin
         smp_req_valid_q <= 1'b1;
-        smp_req_data_q  <= {smp_group_q, smp_block_q, fetch_slot_q};
+        smp_req_data_q  <= {smp_group_q, smp_block_q, smp_slot_q};
         smp_group_q     <= smp_group_q + 1'b1;
         if (smp_group_q == LAST_GROUP) begin
-          smp_block_q  <= smp_block_q + 1'b1;
-          smp_issued_q <= (smp_block_q == LAST_BLOCK);
+          smp_block_q <= smp_block_q + 1'b1;
+          if (smp_block_q == LAST_BLOCK) begin
+            smp_busy_q <= 1'b0;
+          end
         end
       end else if (!lms_smp_req_stop) begin
         smp_req_valid_q <= 1'b0;
       end
 
-      // a credit is a word asked for and not yet used
-      hd_credit_q  <= hd_credit_q + {{(HD_COUNT_W - 1) {1'b0}}, hd_load} - {{(HD_COUNT_W - 1) {1'b0}}, hd_pop};
       smp_credit_q <= smp_credit_q + {{(SMP_COUNT_W - 1) {1'b0}}, smp_load} -
           {{(SMP_COUNT_W - 1) {1'b0}}, smp_pop};
     end
