@@ -28,7 +28,7 @@ RESOLVED = ROOT / "dv" / "mutants" / "resolved.txt"
 SEED = "20261220"
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
 SURVEY_SEEDS = ("1", "2")
-SUITE_ORDER = ("top", "dec", "det", "ctl", "sbuf", "enc", "rec", "oec", "reg")
+SUITE_ORDER = ("top", "dec", "det", "ctl", "sbuf", "enc", "rec", "oec", "reg", "lms", "sched")
 
 # C++ optimization of the mutant builds, empty for the simulator's own choice
 OPTIMIZE = os.environ.get("MUTANT_OPT", "")
@@ -48,6 +48,7 @@ UNITS = {
     "synd": ("datapath", ["rtl/dec/mt_synd*.v"], "dec"),
     "enc": ("datapath", ["rtl/enc/*.v"], "enc"),
     "oec": ("control", ["rtl/ctl/mt_oec*.v"], "oec"),
+    "lms": ("datapath", ["rtl/ctl/mt_lms*.v"], "lms"),
 }
 
 # fixed operator list, tried in this order from a place set by the row's draw
@@ -127,7 +128,7 @@ def suite(name, copy, build, test, seed):
         return Suite(([python, unit / name / "run.py"] + ([test] if test else []), env),
                      build / "results.xml", [], build / "sim" / top,
                      cocotb_names(unit / name / f"test_mt_{name}.py"))
-    if name in ("enc", "rec", "oec", "reg"):
+    if name in ("enc", "rec", "oec", "reg", "lms"):
         return Suite(([python, unit / name / f"run_{name}.py", "--build-dir", build, "--seeds", seed,
                        "--result", build / "unit.result"] + (["--testcase", test] if test else []), env),
                      build / f"seed{seed}" / "results.xml", [build / f"seed{seed}" / "sim.log"],
@@ -139,6 +140,11 @@ def suite(name, copy, build, test, seed):
                        "--result", build / "cocotb.result"] + (["--testcase", test] if test else []), env),
                      build / f"results_seed{seed}.xml", [build / f"test_seed{seed}.log"],
                      build / "sim" / "mt_sbuf", cocotb_names(unit / "sbuf" / "test_mt_sbuf.py"))
+    if name == "sched":
+        return Suite(([python, unit / "sched" / "run.py", "--build", build, "--seeds", seed,
+                       "--result", build / "cocotb.result"] + (["--testcase", test] if test else []), env),
+                     build / f"results_seed{seed}.xml", [build / f"test_seed{seed}.log"],
+                     build / "sim" / "mt_sched", cocotb_names(unit / "sched" / "test_mt_sched.py"))
     if name == "top":
         top = copy / "dv" / "tests" / "top"
         tests = [test] if test else top_names(top / "test_top.py")
