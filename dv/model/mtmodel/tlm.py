@@ -592,8 +592,8 @@ class TopModel:
         current = [predictors_of(reset, 0), predictors_of(reset, 1)]
         events = [(apply, 0, index) for index, (apply, _, _) in enumerate(self.lms_applies) if apply < cycle]
         for number, update in enumerate(self.lms_landings[:version]):
-            end = update.stale_cycle if update.stale_cycle is not None and update.stale_cycle < cycle else cycle
-            events.append((end - 0.5, 1, number))
+            ends = [write for write, _, _ in self.lms_writes if update.last_cycle <= write < cycle]
+            events.append(((ends[0] if ends else cycle) - 0.5, 1, number))
         for _, kind, index in sorted(events):
             if kind == 0:
                 _, staged, enables = self.lms_applies[index]

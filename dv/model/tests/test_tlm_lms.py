@@ -470,3 +470,17 @@ def test_packet_waits_for_a_stale_update(bench):
     assert bench.model.lms_updates[1].version == 2
     assert not bench.status(2)
     assert not bench.model.finish()
+
+
+def test_apply_after_disable_copies_landed_reader(bench):
+    bench.write(tlm.LMS_CTRL, 0x01)
+    bench.sector(80)
+    bench.deliver(80)
+    bench.record(80, True, 0)
+    assert not bench.status(1)
+    bench.write(tlm.LMS_CTRL, 0x02)
+    staged = ParamSet(np=[[2, 3]] * 8)
+    for index, value in enumerate(staged.to_regs()):
+        bench.write(tlm.STAGING_NORMAL + 4 * index, value)
+    bench.write(tlm.APPLY, 1)
+    assert bench.predictors(0) == regs_of([(2, 3)] * 8)
