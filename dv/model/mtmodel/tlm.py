@@ -646,7 +646,9 @@ class TopModel:
 
     def lms_full(self, cycle):
         """True where reads after the edge at cycle show three earlier updates not yet landed at it."""
-        reads = [count for _, last, count in self.lms_seen if last >= cycle]
+        # read data reflects the state before the setup edge, so only a read ending after the last beat
+        # bounds the landings before it
+        reads = [count for _, last, count in self.lms_seen if last > cycle]
         if not reads:
             return False
         landed = min(reads)
