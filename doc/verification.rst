@@ -1012,7 +1012,9 @@ VERSION reads bound the edge first, so three or four probes find it.
      - L2
    * - LmsJointStream (long set)
      - the 24 sectors of JointStreamLineRate with both enables
-     - as LmsStream
+     - as LmsStream, with the output rate taken as in JointStreamLineRate
+       between the two sectors farthest apart that decoded with the same
+       work
      - L2
    * - LmsConvergence (long set)
      - from all-zero predictors at the use-case-1 point with jitter, in

@@ -871,6 +871,16 @@ class LmsStreamTest(LmsTest):
     """A stream at line rate with the adaptation on: every GOOD sector trains, no stall, and the training time."""
 
     readers = EN0
+    source_test = "StreamLineRate"
+
+    def start_of_simulation_phase(self):
+        # the sectors of the stream test without the adaptation, so that the two runs compare
+        super().start_of_simulation_phase()
+        self.stim = type(self.stim)(seed_for(self.source_test), self.snr_db, self.jitter)
+
+    def output_rate(self, sectors):
+        done = sorted(c for _, c, _, _ in self.env.scoreboard.packets)
+        return (done[-1] - done[0]) / (len(sectors) - 1) if len(done) > 1 else None
 
     async def run_stream(self, count, start):
         self.env.output.sink.ready_probability = 1.0
@@ -888,8 +898,7 @@ class LmsStreamTest(LmsTest):
         first_end = sectors[0].last_cycle
         stalls = [c for c in self.source.stalls if c > first_end]
         input_rate = (sectors[-1].first_cycle - sectors[0].first_cycle) / (count - 1)
-        done = sorted(c for _, c, _, _ in self.env.scoreboard.packets)
-        output_rate = (done[-1] - done[0]) / (count - 1) if len(done) > 1 else None
+        output_rate = self.output_rate(sectors)
         times = self.training_times()
         worst = max((time for _, time, _ in times), default=None)
         worst_queued = max((time for _, _, time in times), default=None)
@@ -927,6 +936,17 @@ class LmsJointStream(LmsStreamTest, ReaderTest):
     snr_db = JOINT_STREAM_SNR_DB
     jitter = JOINT_STREAM_JITTER
     readers = BOTH
+    source_test = "JointStreamLineRate"
+
+    def output_rate(self, sectors):
+        """Between the two sectors farthest apart that decoded with the same work, as JointStreamLineRate."""
+        results = [self.model.result(sector) for sector in self.model.sectors if sector.tag < len(sectors)]
+        pair = self.alike_pair(results)
+        if pair is None:
+            return None
+        left = [self.left_cycle(sector.tag) for sector in sectors]
+        first, last = pair
+        return (left[last] - left[first]) / (last - first)
 
     async def body(self):
         await self.run_stream(STREAM_SECTORS, self.stim.params)
