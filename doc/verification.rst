@@ -979,8 +979,8 @@ VERSION reads bound the edge first, so three or four probes find it.
      -
    * - LmsControlWrites
      - LMS_CTRL (enabled with MU 3, or disabled) written 1 edge before, on
-       and 1 edge after a last beat, then written from 2 edges before to 2
-       edges after the landing edge
+       and 1 edge after a last beat, then written halfway through a
+       training and from 2 edges before to 2 edges after the landing edge
      - TRAINED and the updates landed as the specification gives for each
        edge, the landing edge unchanged over the sweep
      - L4

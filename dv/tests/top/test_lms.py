@@ -674,11 +674,12 @@ class LmsControlWrites(LmsEdgeTest):
                             f"{int(trained)} and {landed} updates landed, expected {int(expected[0])} and "
                             f"{expected[1]}")
 
-        # around the landing edge: a write on it or before it wins and drops the update
+        # in the middle of the training, and around the landing edge: a write on it or before it wins and
+        # drops the update
         await self.lms_ctrl(EN0)
         landing = await self.landing_offset()
         if landing is not None:
-            for offset in (-2, -1, 0, 1, 2):
+            for offset in (-landing // 2, -2, -1, 0, 1, 2):
                 await self.lms_idle()
                 before = await self.version()
                 tag, last = await self.good_packet()
