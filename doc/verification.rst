@@ -979,8 +979,8 @@ VERSION reads bound the edge first, so three or four probes find it.
      -
    * - LmsControlWrites
      - LMS_CTRL (enabled with MU 3, or disabled) written 1 edge before, on
-       and 1 edge after a last beat, then written from 2 edges before to 2
-       edges after the landing edge
+       and 1 edge after a last beat, then written halfway through a
+       training and from 2 edges before to 2 edges after the landing edge
      - TRAINED and the updates landed as the specification gives for each
        edge, the landing edge unchanged over the sweep
      - L4
@@ -1012,7 +1012,9 @@ VERSION reads bound the edge first, so three or four probes find it.
      - L2
    * - LmsJointStream (long set)
      - the 24 sectors of JointStreamLineRate with both enables
-     - as LmsStream
+     - as LmsStream, with the output rate taken as in JointStreamLineRate
+       between the two sectors farthest apart that decoded with the same
+       work
      - L2
    * - LmsConvergence (long set)
      - from all-zero predictors at the use-case-1 point with jitter, in
