@@ -161,8 +161,8 @@ class Adaptation:
     def published(self, reader):
         return lms_publish(self.states[reader], self.frac)
 
-    def train(self, bits, readers, mu, samples, erased, taps):
-        """Pending publish {reader: eight (p1, p2)} of one sector; samples, erased and taps are indexed by reader."""
+    def train(self, samples, erased, bits, taps, readers, mu):
+        """Pending publish {reader: eight (p1, p2)} of one sector, with samples, erased and taps indexed by reader."""
         if self.pending is not None:
             raise RuntimeError("an update is pending")
         _check_mu(mu)
