@@ -8,10 +8,12 @@ import numpy as np
 import pytest
 from numpy.lib.stride_tricks import sliding_window_view
 
+from lms_study import ZERO, Noise, Stream, closed_loop, phases, settling, swing
 from mtmodel.channel import DEFAULT_TARGET, READER1_TARGET, ChannelModel
 from mtmodel.lms import (LMS_FRAC, LMS_MU_RESET, Adaptation, lms_publish, lms_statistics, lms_update, np_field,
                          publish_coefficient, update_set)
 from mtmodel.params import PS_NP_LSB, ParamSet
+from mtmodel.sector import GOOD
 
 ROOT = Path(__file__).resolve().parents[3]
 N = 36864
@@ -295,13 +297,13 @@ def test_train_land_and_drop():
     seeded = [list(s) for s in adaptation.states]
 
     # dropped update leaves both states
-    pending = adaptation.train(bits, 0b11, 2, samples, erased, taps)
+    pending = adaptation.train(samples, erased, bits, taps, 0b11, 2)
     assert sorted(pending) == [0, 1]
     with pytest.raises(RuntimeError):
-        adaptation.train(bits, 0b01, 2, samples, erased, taps)
+        adaptation.train(samples, erased, bits, taps, 0b01, 2)
     adaptation.drop()
     assert adaptation.states == seeded and adaptation.version == 0
-    assert adaptation.train(bits, 0b11, 2, samples, erased, taps) == pending
+    assert adaptation.train(samples, erased, bits, taps, 0b11, 2) == pending
 
     # each reader from its own samples and target, with the shared bits
     for reader in (0, 1):
@@ -317,13 +319,13 @@ def test_train_land_and_drop():
 
     # reader 1 alone
     before = list(adaptation.states[0])
-    pending = adaptation.train(bits, 0b10, 0, samples, erased, taps)
+    pending = adaptation.train(samples, erased, bits, taps, 0b10, 0)
     assert list(pending) == [1]
     adaptation.land()
     assert adaptation.states[0] == before and adaptation.version == 2
 
     with pytest.raises(ValueError):
-        adaptation.train(bits, 0, 1, samples, erased, taps)
+        adaptation.train(samples, erased, bits, taps, 0, 1)
 
 
 def test_version_wraps():
@@ -331,7 +333,7 @@ def test_version_wraps():
     bits, samples, erased, taps = _two_reader_sector(rng)
     adaptation = Adaptation()
     adaptation.version = (1 << 16) - 1
-    adaptation.train(bits, 0b01, 1, samples, erased, taps)
+    adaptation.train(samples, erased, bits, taps, 0b01, 1)
     adaptation.land()
     assert adaptation.version == 0
 
@@ -341,3 +343,45 @@ def test_constants_follow_the_rtl():
     frac = int(re.search(r"localparam\s+LMS_FRAC\s*=\s*(\d+)\s*;", text).group(1))
     mu = int(re.search(r"localparam\s+LMS_MU_RESET\s*=\s*(\d+)\s*;", text).group(1))
     assert (frac, mu) == (LMS_FRAC, LMS_MU_RESET)
+
+
+def test_training_on_written_bits_reaches_the_fit():
+    # 12 dB with jitter of 0.15 bit periods gives predictors up to 6 LSB, against at most 2 at use case 1
+    stream = Stream("reader0", 3, Noise(0.15, 12.0), Noise(0.15, 12.0), 1 << 20)
+    adaptation = Adaptation()
+    values = [(ZERO,)]
+    for index in range(36):
+        bits, samples, erased = stream.sector(index)
+        adaptation.train(samples, erased, bits, stream.taps, 0b01, LMS_MU_RESET)
+        values.append((tuple(adaptation.land()[0]),))
+    assert max(abs(p) for pair in stream.references[0][0] for p in pair) >= 6
+    settled = settling(values, stream.references[0])
+    assert settled is not None and settled <= 12
+    assert swing(values[24:]) <= 1
+
+
+def test_closed_loop_detects_with_updates_three_sectors_old():
+    stream = Stream("reader0", 1, Noise(0.1, 9.25), Noise(0.05, 9.25), 4)
+    trained, load, wrong_bits = closed_loop(stream, LMS_FRAC, LMS_MU_RESET, 3, 8)
+    assert [index for index, _, _ in trained] == list(range(8)) and wrong_bits == 0
+    assert all(status == GOOD for status, _, _ in load)
+
+    # sector n is detected with the update of sector n - 4
+    used = {index: predictors for index, predictors in stream.detections}
+    zero = (ZERO,)
+    assert [used[index] for index in range(4)] == [zero] * 4
+    assert [used[index] for index in range(4, 8)] == [published for _, published, _ in trained[:4]]
+    assert settling([zero] + [published for _, published, _ in trained[:4]], stream.references[0]) is not None
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("mode, start", [("reader0", Noise(0.1, 9.25)), ("joint", Noise(0.12, 6.25))])
+def test_convergence_and_tracking_at_line_rate(mode, start):
+    # from all-zero predictors, then after the jitter drops to that of the stream tests
+    stream = Stream(mode, 1, start, Noise(0.05, start.snr_db), 40)
+    trained, load, wrong_bits = closed_loop(stream, LMS_FRAC, LMS_MU_RESET, 3, 80)
+    figures = phases(stream, trained)
+    assert figures["converge"] is not None and figures["converge"] <= 24
+    assert figures["track"] is not None and figures["track"] <= 24
+    assert figures["converge_swing"] <= 1 and figures["track_swing"] <= 1
+    assert wrong_bits == 0
