@@ -327,7 +327,7 @@ localparam ENC_TUSER_W = 2;
 // noise-predictor adaptation
 localparam LMS_FRAC = 8;
 localparam LMS_MU_W = 3;
-localparam LMS_MU_RESET = 1;
+localparam LMS_MU_RESET = 2;
 localparam LMS_PLACES = 3;
 localparam LMS_PLACES_W = 2;
 localparam LMS_VERSION_W = 16;

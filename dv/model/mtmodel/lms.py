@@ -6,7 +6,7 @@ from .params import COEF_W, NP_SETS, TAPS
 
 # as LMS_FRAC and LMS_MU_RESET in mt_params.vh
 LMS_FRAC = 8
-LMS_MU_RESET = 1
+LMS_MU_RESET = 2
 
 MU_MAX = 7
 FRAC_MAX = 10
