@@ -200,9 +200,8 @@ def load_figures(mode, seed, noise, count, frac, mus, warmup):
     for name, predictors in (("all-zero", tuple(ZERO for _ in stream.readers)),
                              ("fitted", stream.predictors_of(stream.base))):
         figures[name] = [stream.detect(index, predictors)[:3] for index in range(warmup, warmup + count)]
-    return {name: dict(sectors=len(rows), not_good=sum(r[0] != GOOD for r in rows),
-                       passes=sum(r[1] for r in rows), iterations=sum(r[2] for r in rows), swing=swings.get(name),
-                       spread=spreads.get(name))
+    return {name: dict(not_good=sum(r[0] != GOOD for r in rows), passes=[r[1] for r in rows],
+                       iterations=[r[2] for r in rows], swing=swings.get(name), spread=spreads.get(name))
             for name, rows in figures.items()}
 
 
@@ -253,16 +252,19 @@ def main():
                                     [args.frac] * count, [mus] * count, [args.warmup] * count))
         print(f"{args.mode}, jitter {start.jitter} at {snr} dB, F {args.frac}, {args.warmup} sectors adapted ahead, "
               f"seeds {seeds}")
-        print("predictors        sectors  not_good  passes  iterations  swing  spread")
+        print("predictors        sectors  not_good  passes  iterations  error  swing  spread")
         for name in results[0]:
-            sectors = sum(r[name]["sectors"] for r in results)
-            passes = sum(r[name]["passes"] for r in results) / sectors
-            iterations = sum(r[name]["iterations"] for r in results) / sectors
+            passes = np.concatenate([r[name]["passes"] for r in results])
+            iterations = np.concatenate([r[name]["iterations"] for r in results])
             not_good = sum(r[name]["not_good"] for r in results)
             swings = [r[name]["swing"] for r in results if r[name]["swing"] is not None]
             spreads = [r[name]["spread"] for r in results if r[name]["spread"] is not None]
-            print(f"{name:16s}  {sectors:7d}  {not_good:8d}  {passes:6.3f}  {iterations:10.3f}  "
-                  f"{_text(max(swings)) if swings else '':>5s}  {f'{max(spreads):.3f}' if spreads else '':>6s}")
+
+            # standard error of the mean iterations
+            error = iterations.std(ddof=1) / np.sqrt(len(iterations))
+            print(f"{name:16s}  {len(passes):7d}  {not_good:8d}  {passes.mean():6.3f}  {iterations.mean():10.3f}  "
+                  f"{error:5.3f}  {_text(max(swings)) if swings else '':>5s}  "
+                  f"{f'{max(spreads):.3f}' if spreads else '':>6s}")
         if args.out:
             Path(args.out).write_text(json.dumps(results, indent=1))
         return 0
