@@ -205,6 +205,30 @@ def load_figures(mode, seed, noise, count, frac, mus, warmup):
             for name, rows in figures.items()}
 
 
+def print_load(results):
+    """Means of every set of predictors, with standard errors, the latter of the difference from the fitted
+    predictors on the same sectors."""
+    def joined(name, key):
+        return np.concatenate([r[name][key] for r in results]).astype(float)
+
+    def error(values):
+        return values.std(ddof=1) / np.sqrt(len(values))
+
+    fitted_passes, fitted_iterations = joined("fitted", "passes"), joined("fitted", "iterations")
+    print("predictors        sectors  not_good  passes  iterations  error  passes-fitted  error  "
+          "iterations-fitted  error  swing  spread")
+    for name in results[0]:
+        passes, iterations = joined(name, "passes"), joined(name, "iterations")
+        not_good = sum(r[name]["not_good"] for r in results)
+        swings = [r[name]["swing"] for r in results if r[name]["swing"] is not None]
+        spreads = [r[name]["spread"] for r in results if r[name]["spread"] is not None]
+        extra = passes - fitted_passes, iterations - fitted_iterations
+        print(f"{name:16s}  {len(passes):7d}  {not_good:8d}  {passes.mean():6.3f}  {iterations.mean():10.3f}  "
+              f"{error(iterations):5.3f}  {extra[0].mean():+13.4f}  {error(extra[0]):5.4f}  "
+              f"{extra[1].mean():+17.4f}  {error(extra[1]):5.4f}  {_text(max(swings)) if swings else '':>5s}  "
+              f"{f'{max(spreads):.3f}' if spreads else '':>6s}")
+
+
 def parse_list(text, kind=int):
     return [kind(v) for v in text.split(",") if v]
 
@@ -233,6 +257,7 @@ def main():
                         help="sectors a seed for the load with all-zero, adapted and fitted predictors instead")
     parser.add_argument("--frac", type=int, default=8, help="F of the adapted load")
     parser.add_argument("--warmup", type=int, default=24, help="sectors adapted ahead of the load")
+    parser.add_argument("--summary", help="file of an earlier load run, as JSON, whose table is printed again")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--out", help="file for every row, as JSON")
     args = parser.parse_args()
@@ -244,29 +269,20 @@ def main():
     seeds = parse_list(args.seeds)
     jobs = min(args.jobs, len(seeds))
 
-    if args.load:
-        count = len(seeds)
-        mus = parse_list(args.mus)
-        with ProcessPoolExecutor(jobs) as pool:
-            results = list(pool.map(load_figures, [args.mode] * count, seeds, [start] * count, [args.load] * count,
-                                    [args.frac] * count, [mus] * count, [args.warmup] * count))
-        print(f"{args.mode}, jitter {start.jitter} at {snr} dB, F {args.frac}, {args.warmup} sectors adapted ahead, "
-              f"seeds {seeds}")
-        print("predictors        sectors  not_good  passes  iterations  error  swing  spread")
-        for name in results[0]:
-            passes = np.concatenate([r[name]["passes"] for r in results])
-            iterations = np.concatenate([r[name]["iterations"] for r in results])
-            not_good = sum(r[name]["not_good"] for r in results)
-            swings = [r[name]["swing"] for r in results if r[name]["swing"] is not None]
-            spreads = [r[name]["spread"] for r in results if r[name]["spread"] is not None]
-
-            # standard error of the mean iterations
-            error = iterations.std(ddof=1) / np.sqrt(len(iterations))
-            print(f"{name:16s}  {len(passes):7d}  {not_good:8d}  {passes.mean():6.3f}  {iterations.mean():10.3f}  "
-                  f"{error:5.3f}  {_text(max(swings)) if swings else '':>5s}  "
-                  f"{f'{max(spreads):.3f}' if spreads else '':>6s}")
-        if args.out:
-            Path(args.out).write_text(json.dumps(results, indent=1))
+    if args.load or args.summary:
+        if args.summary:
+            results = json.loads(Path(args.summary).read_text())
+        else:
+            count = len(seeds)
+            with ProcessPoolExecutor(jobs) as pool:
+                results = list(pool.map(load_figures, [args.mode] * count, seeds, [start] * count,
+                                        [args.load] * count, [args.frac] * count, [parse_list(args.mus)] * count,
+                                        [args.warmup] * count))
+            if args.out:
+                Path(args.out).write_text(json.dumps(results, indent=1))
+            print(f"{args.mode}, jitter {start.jitter} at {snr} dB, F {args.frac}, {args.warmup} sectors adapted "
+                  f"ahead, seeds {seeds}")
+        print_load(results)
         return 0
 
     changed = Noise(args.track_jitter, snr if args.track_snr is None else args.track_snr)
