@@ -21,7 +21,7 @@ SetStatistics = namedtuple("SetStatistics", "r1 r2 s11 s12 s22")
 
 
 def _check_frac(frac):
-    # t_i takes up to 2^(36 + F), which the int64 arrays of the testbenches hold only up to F = 10
+    # t_i takes 37 + F bits, 47 at the largest F that was studied
     if not 1 <= frac <= FRAC_MAX:
         raise ValueError(f"F = {frac} outside [1, {FRAC_MAX}]")
 
