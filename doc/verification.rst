@@ -2141,6 +2141,340 @@ every member that left GOOD. The CI-set tests took 49 to 186 s each (928 s
 in all) on the shared machine, and OecMissingSets of the long set, which
 reads 160 members, 1,291 s.
 
+Noise-predictor adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model of the adaptation (``mtmodel/lms.py``) forms the sums per set,
+the update and the published coefficients of the algorithm specification
+in exact integers, and holds both readers' states, the pending update and
+the version. Its tests (``test_lms.py``) check:
+
+* the sums of every set against a NumPy computation of their own, which
+  forms e_0, e_1 and e_2 from a window of five bits at every bit and adds
+  the five products through a one-hot matrix of the sets, on sectors of
+  both readers' targets with flagged bursts and scattered flags, and on
+  random samples and taps with a fifth of the bits flagged
+* that bits from 33,792 on never count, that bits 0 to 3 enter only as the
+  history of later bits, and that a flag at bit k removes bits k, k + 1 and
+  k + 2 and no others
+* the sums at the extremes of e_0, e_1 and e_2, which stay within the
+  widths of the specification
+* the update of a set against a hand calculation for every MU, a set with
+  T = 0 left unchanged, the leading one of T at and next to every power of
+  two, halves rounded upward for both signs, the step at s = 0, saturation
+  at both ends, and MU and F out of range rejected
+* that t_1 held in int64 at F = 10 equals the exact integer for the extreme
+  sums and states
+* the published coefficient at the ties for F of 4, 8 and 10, and the
+  layout of a reader's predictor field against the parameter set bus
+* seeding, a dropped update that leaves both states, a landed one that
+  commits them and counts the version, which wraps at 2^16, and
+  ``LMS_FRAC`` and ``LMS_MU_RESET`` equal to the constants of the RTL.
+
+Step and fraction bits
+^^^^^^^^^^^^^^^^^^^^^^
+
+``dv/model/lms_study.py`` runs the adaptation in closed loop on the channel
+model. It starts from all-zero predictors, detects and decodes every sector
+with the fixed-point model and the predictors of the latest published
+version, and trains a sector on its decoded bits only if it is GOOD. The
+other registers are those that the stimulus picks for the starting channel.
+In the line-rate variant an update reaches the detector only three sectors
+later, as at line rate. After 40 sectors the jitter changes, and 40 more
+sectors follow. Convergence is the number of trained sectors after which
+every published coefficient stays within 1 LSB of the quantized
+least-squares fit of the channel until the change. Tracking is the same
+count after the change, against the fit of the new noise. The swing is the
+largest peak-to-peak range of one published coefficient from the 24th
+trained sector of either half on.
+
+With the jitter of the stream tests, 0.05 bit periods, no fitted
+coefficient exceeds 1 LSB, so all-zero predictors already lie within 1 LSB
+of the fit. Runs A and B therefore start at the use-case-1 SNR of their
+mode from a jitter close to the largest that the mode decodes, and fall
+back to 0.05. Runs C to E take a higher SNR, at which more jitter still
+decodes, so that the fit reaches 6 and 7 LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - mode
+     - SNR (dB)
+     - jitter (bit periods)
+     - largest fitted coefficient (LSB)
+     - seeds
+   * - A
+     - reader 0
+     - 9.25
+     - 0.10, then 0.05
+     - 2, then 1
+     - 1, 2
+   * - B
+     - joint
+     - 6.25
+     - 0.12, then 0.05
+     - 2, then 0
+     - 1
+   * - C
+     - reader 0
+     - 12
+     - 0.15, then 0.08
+     - 6, then 3
+     - 1, 2
+   * - D
+     - joint
+     - 10
+     - 0.20, then 0.10
+     - 7, then 3
+     - 1
+   * - E
+     - reader 0
+     - 12
+     - 0.05, then 0.15
+     - 1, then 6
+     - 1
+
+Every run covered F from 4 to 10, MU from 0 to 7 and both variants:
+
+.. code-block:: text
+
+    python dv/model/lms_study.py --mode reader0 --seeds 1,2 --jitter 0.1 \
+        --track-jitter 0.05
+    python dv/model/lms_study.py --mode joint --jitter 0.12 --track-jitter 0.05
+    python dv/model/lms_study.py --mode reader0 --seeds 1,2 --snr 12 \
+        --jitter 0.15 --track-jitter 0.08
+    python dv/model/lms_study.py --mode joint --snr 10 --jitter 0.2 \
+        --track-jitter 0.1
+    python dv/model/lms_study.py --mode reader0 --snr 12 --jitter 0.05 \
+        --track-jitter 0.15
+
+The sweeps ran before the script took its final form, and the script at
+4275ebc gave the same rows for run A with F = 8 and MU 1 and 2. In runs A,
+C and E every sector was GOOD, and the line-rate variant gave exactly the
+figures of the other, because the state follows from the trained sectors
+alone. In run B 5 to 7 of the 80 sectors were not GOOD at MU 2 and below
+and up to 17 at slower steps, and in run D up to 1 and up to 9. There the
+line-rate variant moved a count by at most one sector at MU 3 and below.
+No GOOD sector was decoded to other bits than those written.
+
+The table gives convergence and then tracking at F = 8, each the worst of
+the seeds and of both variants. Never means that the published
+coefficients were not within 1 LSB of the fit at the end of the 40
+sectors. A tracking count of 0
+after a convergence that never came means that the unfinished state already
+lay within 1 LSB of the new fit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MU
+     - A
+     - B
+     - C
+     - D
+     - E
+     - swing (LSB)
+   * - 0
+     - 1, 1
+     - 1, 1
+     - 2, 1
+     - 2, 1
+     - 0, 1
+     - 2
+   * - 1
+     - 1, 0
+     - 2, 1
+     - 3, 3
+     - 5, 3
+     - 0, 2
+     - 1
+   * - 2
+     - 2, 0
+     - 4, 2
+     - 6, 5
+     - 10, 6
+     - 0, 5
+     - 1
+   * - 3
+     - 4, 0
+     - 6, 3
+     - 11, 9
+     - 19, 12
+     - 0, 10
+     - 1
+   * - 4
+     - 8, 0
+     - 11, 2
+     - 22, 13
+     - never, 20
+     - 0, 20
+     - 2
+   * - 5
+     - 14, 0
+     - 21, 0
+     - never, 0
+     - never, 18
+     - 0, never
+     - 1
+   * - 6
+     - 28, 0
+     - never, 0
+     - never, 0
+     - never, 0
+     - 0, never
+     - 1
+   * - 7
+     - never, 0
+     - never, 0
+     - never, 0
+     - never, 40
+     - 0, never
+     - 1
+
+The swing of 2 LSB at MU 0 came from run B. At MU 0 the normalized step
+of a set can approach twice its error, so the coefficients overshoot. At
+MU 4 it came from run D, whose coefficients were still moving towards the
+fit after 24 trained sectors.
+
+F matters only at slow steps. At MU 0 to 3 every F from 4 to 10 gave
+convergence and tracking within one sector of F = 8 in every run. A step
+rounds to zero once t_i is below 2^(s-1), so with few fraction bits a slow
+step leaves the state short of the fit, as convergence in run A shows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - F
+     - run A, MU 5
+     - run A, MU 6
+   * - 4
+     - 10
+     - never
+   * - 5
+     - 16
+     - 20
+   * - 6
+     - 15
+     - 32
+   * - 7
+     - 15
+     - 29
+   * - 8
+     - 14
+     - 28
+   * - 9
+     - 15
+     - 28
+   * - 10
+     - 15
+     - 28
+
+F stays at 8 (``LMS_FRAC``). It came within one sector of F = 9 and 10 in
+every run up to MU 4, while F = 6 lost four sectors at MU 6 in run A and
+F = 4 never converged there. MU resets to 2 (``LMS_MU_RESET``). MU 1 and 2
+meet both targets in every run. MU 2 still converges within 10 trained
+sectors and tracks within 6 in the hardest runs, and its unrounded
+coefficients spread about a third less than at MU 1 (see Load with adapted
+predictors), which keeps the swing at 1 LSB with more margin. MU 0 swings
+by 2 LSB, and MU 3 needs 19 of the 24 sectors in run D. The normalization
+and the rounding of the algorithm specification were kept, because they
+meet both targets.
+
+``test_convergence_and_tracking_at_line_rate`` (slow) runs the line-rate
+variant at the default F and MU in both modes on the first halves of runs A
+and B and their change to 0.05 bit periods, and requires convergence and
+tracking within 24 trained sectors and a swing of at most 1 LSB.
+``test_closed_loop_detects_with_updates_three_sectors_old`` checks on 8
+sectors that sector n is detected with the update of sector n - 4, and
+``test_training_on_written_bits_reaches_the_fit`` trains on the written
+bits of 36 sectors at 12 dB with jitter of 0.15 bit periods.
+
+Load with adapted predictors
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+At the setting of the stream tests (jitter of 0.05 bit periods, 9.25 dB in
+reader-0 mode and 6.25 dB in joint mode, and the stimulus' registers) the
+load runs below adapt from all-zero predictors over 24 sectors in the
+line-rate variant and go on for 400 more, for each of three seeds. The same
+1,200 sectors are also decoded with all-zero and with fitted predictors.
+Every sector was GOOD. The runs were made at f21821d:
+
+.. code-block:: text
+
+    python dv/model/lms_study.py --mode reader0 --load 400 --seeds 1,2,3 \
+        --jitter 0.05 --mus 0,1,2,3
+    python dv/model/lms_study.py --mode joint --load 400 --seeds 1,2,3 \
+        --jitter 0.05 --mus 0,1,2,3
+
+.. list-table::
+   :header-rows: 1
+
+   * - predictors
+     - reader 0, passes
+     - reader 0, iterations
+     - joint, passes
+     - joint, iterations
+   * - all-zero
+     - 1.031
+     - 6.072
+     - 1.058
+     - 6.616
+   * - adapted, MU 2
+     - 1.035
+     - 6.093
+     - 1.059
+     - 6.616
+   * - fitted
+     - 1.035
+     - 6.094
+     - 1.058
+     - 6.616
+
+The standard error of a mean over the 1,200 sectors is about 0.05
+iterations, but the sets of predictors decode the same sectors, so their
+differences are known better. At this jitter the fit of the joint channel
+is all zero, and in reader-0 mode the adapted predictors took 0.002 fewer
+iterations than the fitted ones (standard error 0.004) and the all-zero
+predictors 0.02 fewer (standard error 0.02). The predictors hardly change
+the load at the setting of the stream tests.
+
+The same runs give the swing over the 400 sectors and the spread, the
+largest standard deviation of an unrounded coefficient (q / 2^F), for each
+MU:
+
+.. list-table::
+   :header-rows: 1
+
+   * - MU
+     - reader 0, swing (LSB)
+     - reader 0, spread (LSB)
+     - joint, swing (LSB)
+     - joint, spread (LSB)
+   * - 0
+     - 2
+     - 0.257
+     - 2
+     - 0.253
+   * - 1
+     - 1
+     - 0.153
+     - 1
+     - 0.150
+   * - 2
+     - 1
+     - 0.104
+     - 1
+     - 0.103
+   * - 3
+     - 1
+     - 0.071
+     - 1
+     - 0.074
+
+``lms_study.py --summary`` prints the table of a saved load run again, with
+the differences from the fitted predictors and their standard errors.
+
 Build time
 ~~~~~~~~~~
 
