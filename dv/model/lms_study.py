@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from mtmodel.channel import (READER1_TARGET, ChannelModel, TwoReaderChannel, fit_predictors,  # noqa: E402
                              fit_two_reader_predictors, pick_registers, pick_two_reader_registers)
 from mtmodel.code import PAYLOAD_BYTES, default_code  # noqa: E402
-from mtmodel.lms import INFO_BITS, NP_SETS, Adaptation  # noqa: E402
+from mtmodel.lms import INFO_BITS, LMS_FRAC, NP_SETS, Adaptation  # noqa: E402
 from mtmodel.params import MODE_JOINT  # noqa: E402
 from mtmodel.sector import GOOD, run_sector  # noqa: E402
 
@@ -255,7 +255,7 @@ def main():
     parser.add_argument("--delays", default=f"0,{LINE_RATE_DELAY}")
     parser.add_argument("--load", type=int, default=0,
                         help="sectors a seed for the load with all-zero, adapted and fitted predictors instead")
-    parser.add_argument("--frac", type=int, default=8, help="F of the adapted load")
+    parser.add_argument("--frac", type=int, default=LMS_FRAC, help="F of the adapted load")
     parser.add_argument("--warmup", type=int, default=24, help="sectors adapted ahead of the load")
     parser.add_argument("--summary", help="file of an earlier load run, as JSON, whose table is printed again")
     parser.add_argument("--jobs", type=int, default=3)
