@@ -6,7 +6,7 @@ from .params import COEF_W, NP_SETS, TAPS
 
 # as LMS_FRAC and LMS_MU_RESET in mt_params.vh
 LMS_FRAC = 8
-LMS_MU_RESET = 1
+LMS_MU_RESET = 2
 
 MU_MAX = 7
 FRAC_MAX = 10
@@ -21,7 +21,7 @@ SetStatistics = namedtuple("SetStatistics", "r1 r2 s11 s12 s22")
 
 
 def _check_frac(frac):
-    # t_i takes up to 2^(36 + F), which the int64 arrays of the testbenches hold only up to F = 10
+    # t_i takes 37 + F bits, 47 at the largest F that was studied
     if not 1 <= frac <= FRAC_MAX:
         raise ValueError(f"F = {frac} outside [1, {FRAC_MAX}]")
 
@@ -161,8 +161,8 @@ class Adaptation:
     def published(self, reader):
         return lms_publish(self.states[reader], self.frac)
 
-    def train(self, bits, readers, mu, samples, erased, taps):
-        """Pending publish {reader: eight (p1, p2)} of one sector; samples, erased and taps are indexed by reader."""
+    def train(self, samples, erased, bits, taps, readers, mu):
+        """Pending publish {reader: eight (p1, p2)} of one sector, with samples, erased and taps indexed by reader."""
         if self.pending is not None:
             raise RuntimeError("an update is pending")
         _check_mu(mu)
