@@ -410,7 +410,7 @@ Constants
      - fraction bits of the state below the 1/16 unit of a coefficient
        (``LMS_FRAC``)
    * - MU at reset
-     - 1
+     - 2
      - reset value of LMS_CTRL.MU (``LMS_MU_RESET``)
 
 F is at least 1. Both values are localparams of ``rtl/include/mt_params.vh``,
