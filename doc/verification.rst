@@ -922,7 +922,12 @@ least-squares fit is within 1 LSB of zero, so the convergence target is met
 there from the start. The tests that need the predictors to move therefore
 run at 12 dB with a jitter of 0.15, where the fit reaches 6 LSB and all-zero
 predictors still decode, and LmsTracking moves the channel from the first
-point to the second.
+point to the second. LmsConvergenceJitter and LmsJointConvergenceJitter keep
+the use-case-1 SNR of their mode and raise the jitter to 0.10 (reader 0) and
+0.12 (joint), close to the largest that each mode decodes in the study of
+the adaptation. There the fit reaches 2 LSB, so all-zero predictors start
+outside the target. Both tests count the trained sectors after which every
+coefficient read back stays within 1 LSB of the fit.
 
 The edge tests place accesses and start beats on exact edges. A held last
 beat is released on a chosen edge, a write starts two edges before the edge
@@ -1026,6 +1031,25 @@ VERSION reads bound the edge first, so three or four probes find it.
      - converged as in LmsConvergence, then the channel moved to 12 dB with
        a jitter of 0.15
      - within 1 LSB of the new fit after 24 more trained sectors
+     - L1
+   * - LmsConvergenceJitter (long set)
+     - 28 trained sectors from all-zero predictors in reader-0 mode at
+       9.25 dB with a jitter of 0.10, the predictors read after each
+       landing
+     - a fitted coefficient of at least 2 LSB, every read-back set as the
+       model has it, within 1 LSB of the fit for good after at most 24
+       trained sectors
+     - L1
+   * - LmsJointConvergenceJitter (long set)
+     - as LmsConvergenceJitter with both readers in joint mode at 6.25 dB
+       and a jitter of 0.12, where a few sectors are not GOOD
+     - as LmsConvergenceJitter, for both readers
+     - L1
+   * - LmsJointTracking (long set)
+     - converged as in LmsConvergence's joint half, then the channel moved
+       to 10 dB with a jitter of 0.20
+     - within 1 LSB of the new fit for both readers after 24 more trained
+       sectors
      - L1
    * - LmsHardSector (long set)
      - HardSectorInOrder's sectors with EN0, in-order and completion

@@ -21,7 +21,8 @@ TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating", "test_o
 
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate", "WriteGroupsLarge", "OecStream", "LmsStream", "LmsJointStream",
-             "LmsConvergence", "LmsTracking", "LmsHardSector"}
+             "LmsConvergence", "LmsTracking", "LmsHardSector", "LmsConvergenceJitter", "LmsJointConvergenceJitter",
+             "LmsJointTracking"}
 
 # The longest tests of the CI set start first, so that they do not start last
 # and hold up the whole set. A run's own times, when there are any, order it.

@@ -31,6 +31,8 @@ STREAM_SNR_DB = 9.25
 # still decode.
 MOVING_SNR_DB = 12.0
 MOVING_JITTER = 0.15
+JOINT_MOVING_SNR_DB = 10.0
+JOINT_MOVING_JITTER = 0.20
 
 TRAINING_TARGET = 2300
 CONVERGENCE_SECTORS = 24
@@ -1037,6 +1039,146 @@ class LmsTracking(LmsConvergenceTest):
         new = fit_predictors(self.stim.channel).quantized
         self.require(distance(old, new) >= 3, f"the new noise moves the fit by only {distance(old, new)} LSB")
         await self.converge("after", self.stim, {0: new}, 100)
+
+
+# At these jitters the fit reaches 2 LSB at the use-case-1 SNR of each mode. Reader 0 alone decodes every
+# sector from all-zero predictors, while joint mode loses a few of them until the predictors move.
+JITTER_READER0 = 0.10
+JITTER_JOINT = 0.12
+FIT_LEAST = 2
+
+# trained sectors past the target, to see that the predictors stay within 1 LSB
+SETTLED_MARGIN = 4
+
+
+def settling(values, fits):
+    """Trained sectors after which every published set stays within 1 LSB of the fits, None if never."""
+    distances = [max(distance(sets[reader], fits[reader]) for reader in fits) for sets in values]
+    if distances[-1] > 1:
+        return None, distances
+    outside = [count for count, gap in enumerate(distances) if gap > 1]
+    return (outside[-1] + 1 if outside else 0), distances
+
+
+class LmsConvergenceJitterTest(LmsConvergenceTest):
+    """From all-zero predictors with a jitter at which the fit is away from zero, the predictors read back after
+    every landing."""
+
+    readers = EN0
+
+    def start_of_simulation_phase(self):
+        super().start_of_simulation_phase()
+        self.watching = False
+        self.readbacks = {}
+
+    def fits(self):
+        return {0: fit_predictors(self.stim.channel).quantized}
+
+    async def watch_landings(self):
+        """Reads the predictors whenever VERSION has moved, and keeps them where VERSION did not move across
+        the reads."""
+        known = None
+        while self.watching:
+            before = await self.version()
+            if before == known:
+                await self.cycles(IDLE_POLL)
+                continue
+            sets = await self.read_predictors()
+            after = await self.version()
+            if after == before:
+                self.readbacks[before] = (sets, cycle_now())
+                known = before
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        fits = {reader: pairs_of(fit) for reader, fit in self.fits().items()}
+        largest = max(abs(value) for sets in fits.values() for pair in sets for value in pair)
+        self.require(largest >= FIT_LEAST, f"the fit {fits} reaches only {largest} LSB")
+        start = zeroed(self.stim.params)
+        await self.set_params(start)
+        self.start_popping()
+        zero = await self.check_predictors("before training")
+        self.require(self.model.lms_version == 0, f"{self.model.lms_version} updates before training")
+        self.readbacks[0] = (zero, cycle_now())
+
+        # train with the predictors read after each landing
+        self.watching = True
+        watcher = cocotb.start_soon(self.watch_landings())
+        await self.lms_ctrl(self.readers)
+        wanted = CONVERGENCE_SECTORS + SETTLED_MARGIN
+        trained = await self.train_sectors(self.stim, 0, wanted, wanted + 8)
+        self.watching = False
+        await watcher
+        final = await self.check_predictors("after training")
+        self.readbacks.setdefault(self.model.lms_version, (final, cycle_now()))
+
+        # read-back sets against the model's predictors of the same version
+        for version, (sets, cycle) in sorted(self.readbacks.items()):
+            expected = [list(pairs) for pairs in self.model.lms_predictors(cycle, version)]
+            self.expect(sets == expected, f"predictors read at cycle {cycle} with VERSION {version}: {sets}, "
+                                          f"the model has {expected}")
+        missed = [version for version in range(trained + 1) if version not in self.readbacks]
+        values = [self.readbacks[version][0] if version in self.readbacks
+                  else [list(pairs) for pairs in self.model.lms_predictors(cycle_now(), version)]
+                  for version in range(trained + 1)]
+        settled, distances = settling(values, fits)
+
+        not_good = sum(1 for rec0, _ in self.records if rec_status(rec0) != GOOD)
+        self.logger.info(f"{trained} trained sectors, {not_good} not GOOD, fit {fits}, distance after each update "
+                         f"{distances}, within 1 LSB for good after {settled}, versions not read back {missed}")
+        save_metrics(type(self).__name__, {"snr_db": self.snr_db, "jitter": self.jitter, "fit_largest": largest,
+                                           "trained": trained, "not_good": not_good, "settled_after": settled,
+                                           "distances": distances, "versions_not_read": missed})
+        self.require(trained >= wanted, f"only {trained} sectors trained")
+        self.expect(not self.untrained_good(), f"GOOD sectors {self.untrained_good()} did not train")
+        self.expect(settled is not None and settled <= CONVERGENCE_SECTORS,
+                    f"the predictors stay within 1 LSB of the fit only after {settled} trained sectors, the target "
+                    f"is {CONVERGENCE_SECTORS}")
+
+
+@pyuvm.test()
+class LmsConvergenceJitter(LmsConvergenceJitterTest):
+    """Reader-0 mode at the use-case-1 SNR with a jitter of 0.10."""
+
+    jitter = JITTER_READER0
+
+
+@pyuvm.test()
+class LmsJointConvergenceJitter(LmsConvergenceJitterTest, ReaderTest):
+    """Both readers in joint mode at the joint use-case-1 SNR with a jitter of 0.12."""
+
+    snr_db = JOINT_STREAM_SNR_DB
+    jitter = JITTER_JOINT
+    readers = BOTH
+
+    def fits(self):
+        return {reader: fit.quantized for reader, fit in enumerate(self.stim.fits)}
+
+
+@pyuvm.test()
+class LmsJointTracking(LmsConvergenceTest, ReaderTest):
+    """As LmsTracking with both readers in joint mode, the channel moved to 10 dB with a jitter of 0.20."""
+
+    snr_db = JOINT_STREAM_SNR_DB
+    jitter = JOINT_STREAM_JITTER
+
+    def quantized_fits(self):
+        fits = fit_two_reader_predictors(self.stim.channel)
+        return {reader: pairs_of(fit.quantized) for reader, fit in enumerate(fits)}
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        self.start_popping()
+        await self.set_params(zeroed(self.stim.params))
+        await self.lms_ctrl(BOTH)
+        old = self.quantized_fits()
+        await self.converge("before", self.stim, old, 0)
+
+        self.stim.channel.change_noise(snr_db=JOINT_MOVING_SNR_DB, jitter=JOINT_MOVING_JITTER)
+        new = self.quantized_fits()
+        moved = max(distance(old[reader], new[reader]) for reader in old)
+        self.require(moved >= 3, f"the new noise moves the fit by only {moved} LSB")
+        await self.converge("after", self.stim, new, 100)
 
 
 @pyuvm.test()
