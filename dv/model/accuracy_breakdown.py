@@ -35,7 +35,8 @@ def parse_variant(text):
 
 def candidate(settings):
     """The model's decoder with the candidate settings of a variant, or None for decode itself."""
-    names = dict(late="late_offset", switch="switch", escale="escale", hold="hold_offset", keep="keep")
+    names = dict(late="late_offset", switch="switch", escale="escale", hold="hold_offset", keep="keep",
+                 close="close_offset", gap="gap", second="second_offset")
     chosen = {names[k]: v for k, v in settings.items() if k in names}
     return CandidateDecoder(**chosen) if chosen else None
 
@@ -54,8 +55,9 @@ def float_variant(kind, settings, channel, first, base, scale, code):
     elif kind == "reference":
         decoder = lambda x, budget, final: float_decode(x, budget, code)  # noqa: E731
     elif kind == "min-sum":
-        offset = settings["offset"]
-        decoder = lambda x, budget, final: float_decode(x, budget, code, offset=offset)  # noqa: E731
+        rule = dict(offset=settings["offset"], close=settings.get("close"), gap=settings.get("gap", 0.0),
+                    second=settings.get("second"))
+        decoder = lambda x, budget, final: float_decode(x, budget, code, **rule)  # noqa: E731
     elif kind == "quantized":
         lsb = base.fixed_point_scale / scale * settings.get("step", 1.0)
         decoder = QuantizedDecoder(lsb, settings["offset"], code, candidate(settings))
@@ -110,7 +112,8 @@ def main():
     parser.add_argument("--correlation", type=float, default=CORRELATION)
     parser.add_argument("--variant", action="append", required=True,
                         help="reference, min-sum offset=R, quantized offset=N [step=F] or fixed, each with optional "
-                             "name=value settings: budget, late, switch, escale, hold, passes and register fields")
+                             "name=value settings: budget, late, switch, escale, hold, close, gap, second, passes and "
+                             "register fields")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", required=True, help="file to append one JSON line a group of sectors to")
     args = parser.parse_args()

@@ -299,16 +299,35 @@ class CandidateDecoder:
 
     late_offset takes over from OFFSET at iteration switch of an invocation. escale scales the extrinsic values
     by escale / 8 with rounding before their saturation. hold_offset rebuilds R_old with the offset of the visit
-    that wrote it rather than the current one.
+    that wrote it rather than the current one. close_offset replaces OFFSET in the messages built from min1
+    where min2 - min1 is at most gap, and second_offset, when given, replaces it in those built from min2.
     """
 
-    def __init__(self, late_offset=None, switch=None, escale=8, hold_offset=False, keep=False):
+    def __init__(self, late_offset=None, switch=None, escale=8, hold_offset=False, keep=False, close_offset=None,
+                 gap=0, second_offset=None):
         self.late_offset = late_offset
         self.switch = switch
         self.escale = escale
         self.hold_offset = hold_offset
         self.keep = keep
         self.kept = None
+        self.close_offset = close_offset
+        self.gap = gap
+        self.second_offset = second_offset
+
+    def messages(self, state, offset):
+        if self.close_offset is None and self.second_offset is None:
+            return state.messages(offset)
+        degree = state.signs.shape[0]
+        if not state.visited:
+            return np.zeros((degree, Z), dtype=np.int64)
+        near = offset if self.close_offset is None else np.where(state.min2 - state.min1 <= self.gap,
+                                                                  self.close_offset, offset)
+        far = offset if self.second_offset is None else self.second_offset
+        at_first = np.arange(degree)[:, None] == state.index[None, :]
+        mag = np.where(at_first, np.maximum(state.min2 - far, 0)[None, :], np.maximum(state.min1 - near, 0)[None, :])
+        negative = state.parity[None, :] ^ state.signs
+        return np.where(negative, -mag, mag)
 
     def offset_at(self, iteration, offset):
         if self.late_offset is None or iteration < self.switch:
@@ -326,7 +345,7 @@ class CandidateDecoder:
         if self.keep and self.kept is not None:
             states, written_with = self.kept
             for row, state in enumerate(states):
-                np.add.at(posterior, code.row_bits[row], state.messages(written_with[row]))
+                np.add.at(posterior, code.row_bits[row], self.messages(state, written_with[row]))
             posterior = np.clip(posterior, -POST_MAX, POST_MAX)
         self.kept = (states, written_with)
         converged = False
@@ -344,9 +363,9 @@ class CandidateDecoder:
                     satisfied = False
 
                 old = written_with[row] if self.hold_offset else now
-                q = np.clip(read - state.messages(old), -POST_MAX, POST_MAX)
+                q = np.clip(read - self.messages(state, old), -POST_MAX, POST_MAX)
                 state.update(q)
-                written = np.clip(q + state.messages(now), -POST_MAX, POST_MAX)
+                written = np.clip(q + self.messages(state, now), -POST_MAX, POST_MAX)
                 written_with[row] = now
                 if not changed and np.any((written < 0) != (read < 0)):
                     changed = True

@@ -200,10 +200,12 @@ class FloatDecodeResult:
     messages: Optional[list] = None
 
 
-def float_decode(lc, budget, code=None, offset=None, messages=None):
+def float_decode(lc, budget, code=None, offset=None, messages=None, close=None, gap=0.0, second=None):
     """Layered sum-product, or layered offset min-sum with a real offset when one is given.
 
-    Check messages given from an earlier invocation are kept and added to the posteriors at the start.
+    With close, a message built from min1 takes close instead of offset where min2 - min1 is at most gap, and
+    second, when given, is the offset of the message built from min2. Check messages given from an earlier
+    invocation are kept and added to the posteriors at the start.
     """
     code = code or default_code()
     lc = np.asarray(lc, dtype=float)
@@ -223,7 +225,7 @@ def float_decode(lc, budget, code=None, offset=None, messages=None):
         for row in code.layer_order:
             index = code.row_bits[row]
             q = posterior[index] - messages[row]
-            mag = _sum_product_magnitudes(q) if offset is None else _min_sum_magnitudes(q, offset)
+            mag = _sum_product_magnitudes(q) if offset is None else _min_sum_magnitudes(q, offset, close, gap, second)
             negative = q < 0
             sign = np.bitwise_xor.reduce(negative, axis=0, keepdims=True) ^ negative
             r_new = np.where(sign, -mag, mag)
@@ -244,12 +246,14 @@ def _sum_product_magnitudes(q):
     return 2.0 * np.arctanh(np.clip(others, 0.0, 1.0 - 1e-15))
 
 
-def _min_sum_magnitudes(q, offset):
+def _min_sum_magnitudes(q, offset, close=None, gap=0.0, second=None):
     m = np.abs(q)
     first = np.argmin(m, axis=0)
     lowest = np.partition(m, 1, axis=0)
-    mag = np.where(np.arange(m.shape[0])[:, None] == first[None, :], lowest[1], lowest[0])
-    return np.maximum(mag - offset, 0.0)
+    near = offset if close is None else np.where(lowest[1] - lowest[0] <= gap, close, offset)
+    far = offset if second is None else second
+    at_first = np.arange(m.shape[0])[:, None] == first[None, :]
+    return np.where(at_first, np.maximum(lowest[1] - far, 0.0), np.maximum(lowest[0] - near, 0.0))
 
 
 @dataclass

@@ -5,7 +5,7 @@ from mtmodel import code_tables
 from mtmodel.accuracy import (CandidateDecoder, QuantizedDecoder, draw_sectors, fixed_channel_metrics, fixed_sector,
                               setup)
 from mtmodel.code import default_code
-from mtmodel.decoder import decode
+from mtmodel.decoder import CheckState, decode
 from mtmodel.detector import detect
 from mtmodel.float_ref import (FloatDecodeResult, float_channel_metrics, float_decode, float_detect,
                                float_detect_cached)
@@ -27,7 +27,7 @@ def test_cached_channel_metrics_give_the_same_llrs():
     assert np.array_equal(float_detect_cached(channel, apriori, log_map=False, windows=True), direct)
 
 
-def _layered_min_sum(parity_check, llr, iterations, offset):
+def _layered_min_sum(parity_check, llr, iterations, offset, close=None, gap=0.0, second=None):
     # one message an edge, layers of the base matrix in the code's layer order
     checks = parity_check.check
     bits = parity_check.bit
@@ -42,9 +42,13 @@ def _layered_min_sum(parity_check, llr, iterations, offset):
             negative = np.empty(len(edges), dtype=bool)
             for check in np.unique(local):
                 members = np.flatnonzero(local == check)
+                lowest = np.sort(np.abs(q[members]))
+                first = members[np.argmin(np.abs(q[members]))]
+                near = close if close is not None and lowest[1] - lowest[0] <= gap else offset
+                far = offset if second is None else second
                 for position in members:
                     others = members[members != position]
-                    magnitude[position] = max(np.abs(q[others]).min() - offset, 0.0)
+                    magnitude[position] = max(np.abs(q[others]).min() - (far if position == first else near), 0.0)
                     negative[position] = np.sum(q[others] < 0) % 2 == 1
             messages[edges] = np.where(negative, -magnitude, magnitude)
             posterior[bits[edges]] = q + messages[edges]
@@ -61,6 +65,19 @@ def test_float_decoder_is_layered_offset_min_sum(parity_check, offset):
     result = float_decode(llr, 1, code, offset=offset)
     assert not result.converged
     assert np.allclose(result.posterior, _layered_min_sum(parity_check, llr, 1, offset), rtol=0, atol=1e-9)
+
+
+@pytest.mark.parametrize("close, gap, second", [(0.75, 0.25, None), (1.0, 0.5, 0.25)])
+def test_float_decoder_takes_the_gap_rule(parity_check, close, gap, second):
+    code = default_code()
+    rng = np.random.default_rng(73)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    sigma = 0.9
+    llr = 2.0 * ((1.0 - 2.0 * codeword) + rng.normal(0, sigma, N)) / sigma ** 2
+    result = float_decode(llr, 1, code, offset=0.5, close=close, gap=gap, second=second)
+    expected = _layered_min_sum(parity_check, llr, 1, 0.5, close, gap, second)
+    assert np.allclose(result.posterior, expected, rtol=0, atol=1e-9)
+    assert not np.allclose(result.posterior, _layered_min_sum(parity_check, llr, 1, 0.5), rtol=0, atol=1e-9)
 
 
 def test_quantized_decoder_rounds_saturates_and_returns_reference_units():
@@ -123,6 +140,39 @@ def test_candidate_offsets(channel_llrs):
                  decode(channel_llrs, 4, False, 3))
     late = CandidateDecoder(late_offset=1, switch=3)(channel_llrs, 4, False, 3)
     assert not np.array_equal(late.posterior, decode(channel_llrs, 4, False, 3).posterior)
+
+
+def test_candidate_gap_rule(channel_llrs):
+    # a threshold below every gap leaves OFFSET, one above every gap takes the close offset throughout
+    assert _same(CandidateDecoder(close_offset=3, gap=-1)(channel_llrs, 4, False, 2),
+                 decode(channel_llrs, 4, False, 2))
+    assert _same(CandidateDecoder(close_offset=3, gap=31, second_offset=3)(channel_llrs, 4, False, 2),
+                 decode(channel_llrs, 4, False, 3))
+    result = CandidateDecoder(close_offset=3, gap=2)(channel_llrs, 4, False, 2)
+    assert not np.array_equal(result.posterior, decode(channel_llrs, 4, False, 2).posterior)
+    assert not np.array_equal(result.posterior, decode(channel_llrs, 4, False, 3).posterior)
+
+
+def test_candidate_gap_rule_messages():
+    rng = np.random.default_rng(74)
+    q = rng.integers(-12, 13, (5, 256))
+    state = CheckState(5)
+    state.update(q)
+    messages = CandidateDecoder(close_offset=4, gap=2, second_offset=1).messages(state, 2)
+    close = 0
+    for lane in range(256):
+        magnitudes = list(np.abs(q[:, lane]))
+        first = magnitudes.index(min(magnitudes))
+        min1, min2 = sorted(magnitudes)[:2]
+        close += min2 - min1 <= 2
+        for position in range(5):
+            if position == first:
+                magnitude = max(min2 - 1, 0)
+            else:
+                magnitude = max(min1 - (4 if min2 - min1 <= 2 else 2), 0)
+            negative = (np.sum(q[:, lane] < 0) - (q[position, lane] < 0)) % 2 == 1
+            assert messages[position, lane] == (-magnitude if negative else magnitude)
+    assert 0 < close < 256
 
 
 def test_candidate_extrinsic_scale(channel_llrs):
