@@ -1382,6 +1382,14 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      -
      -
    * - 2 float min-sum
+     - offset 0.375
+     -
+     - 57
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
      - offset 0.5
      - 66
      - 47
@@ -1390,6 +1398,30 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      - 8.414 +/- 0.014
      - +0.050 +/- 0.010
    * - 2 float min-sum
+     - offset 0.5625
+     - 63
+     - 44
+     - 23
+     -
+     - 8.411 +/- 0.014
+     - +0.047 +/- 0.009
+   * - 2 float min-sum
+     - offset 0.625
+     - 64
+     - 42
+     - 26
+     -
+     - 8.416 +/- 0.016
+     - +0.052 +/- 0.010
+   * - 2 float min-sum
+     - offset 0.6875
+     -
+     - 45
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
      - offset 0.75
      - 73
      -
@@ -1397,6 +1429,14 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      -
      -
      -
+   * - 2 float min-sum
+     - offset 0.625, and 0.75 at a gap of at most 0.25
+     - 60
+     - 38
+     - 24
+     -
+     - 8.410 +/- 0.016
+     - +0.046 +/- 0.011
    * - 3 design widths
      - OFFSET 1
      - 119
@@ -1421,6 +1461,22 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      -
      -
      -
+   * - 3 design widths
+     - OFFSET 2, and 3 where min1 = min2
+     - 78
+     - 51
+     - 30
+     -
+     - 8.424 +/- 0.015
+     - +0.060 +/- 0.011
+   * - 3 design widths
+     - OFFSET 2, and 3 at a gap of at most 1
+     - 75
+     - 50
+     - 30
+     -
+     - 8.425 +/- 0.015
+     - +0.061 +/- 0.011
    * - 4 fixed point
      - OFFSET 2, OSCALE 12
      - 79
@@ -1429,6 +1485,30 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      - 15
      - 8.424 +/- 0.012
      - +0.060 +/- 0.008
+   * - 4 fixed point
+     - OFFSET 3, OSCALE 12
+     -
+     - 57
+     -
+     -
+     -
+     -
+   * - 4 fixed point
+     - OFFSET 2, and 3 where min1 = min2, OSCALE 12
+     - 71
+     - 54
+     - 29
+     - 18
+     - 8.431 +/- 0.014
+     - +0.067 +/- 0.008
+   * - 4 fixed point
+     - OFFSET 2, and 3 at a gap of at most 1, OSCALE 12
+     - 71
+     - 55
+     - 33
+     - 18
+     - 8.437 +/- 0.015
+     - +0.073 +/- 0.010
 
 .. list-table:: Joint, 200 sectors (F = 210,000), failures by SNR
    :header-rows: 1
@@ -1458,9 +1538,41 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      -
      -
    * - 2 float min-sum
+     - offset 0.375
+     -
+     - 61
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
      - offset 0.5
      -
      - 43
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
+     - offset 0.5625
+     -
+     - 38
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
+     - offset 0.625
+     -
+     - 34
+     - 20
+     - 10
+     - 5.419 +/- 0.011
+     - +0.039 +/- 0.006
+   * - 2 float min-sum
+     - offset 0.6875
+     -
+     - 39
      -
      -
      -
@@ -1473,6 +1585,22 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      - 15
      - 5.434 +/- 0.012
      - +0.054 +/- 0.008
+   * - 2 float min-sum
+     - offset 0.875
+     -
+     - 73
+     -
+     -
+     -
+     -
+   * - 2 float min-sum
+     - offset 0.625, and 0.75 at a gap of at most 0.25
+     -
+     - 32
+     - 22
+     - 9
+     - 5.418 +/- 0.010
+     - +0.038 +/- 0.006
    * - 3 design widths
      - OFFSET 1
      -
@@ -1497,6 +1625,22 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      -
      -
      -
+   * - 3 design widths
+     - OFFSET 2, and 3 where min1 = min2
+     -
+     - 44
+     - 24
+     - 11
+     - 5.427 +/- 0.009
+     - +0.047 +/- 0.006
+   * - 3 design widths
+     - OFFSET 2, and 3 at a gap of at most 1
+     -
+     - 44
+     - 21
+     - 12
+     - 5.426 +/- 0.009
+     - +0.046 +/- 0.006
    * - 4 fixed point
      - OFFSET 2, OSCALE 12
      -
@@ -1505,6 +1649,37 @@ and fixed point at 5.42 and 5.45 dB, and the reference at 5.36 and
      - 19
      - 5.446 +/- 0.012
      - +0.066 +/- 0.007
+   * - 4 fixed point
+     - OFFSET 3, OSCALE 12
+     -
+     - 76
+     -
+     -
+     -
+     -
+   * - 4 fixed point
+     - OFFSET 2, and 3 where min1 = min2, OSCALE 12
+     -
+     - 44
+     - 27
+     - 18
+     - 5.442 +/- 0.014
+     - +0.062 +/- 0.010
+   * - 4 fixed point
+     - OFFSET 2, and 3 at a gap of at most 1, OSCALE 12
+     -
+     - 47
+     - 33
+     - 18
+     - 5.448 +/- 0.014
+     - +0.068 +/- 0.008
+
+The rows of the offsets 0.375, 0.5625 to 0.6875 and 0.875, of OFFSET 3 in
+fixed point and of the offset by the gap of the minima come from the runs
+of that candidate below, on the same sectors. With the best single offset
+of the finer grid, 0.5625 in reader-0 mode and 0.625 in joint mode, the
+min-sum approximation takes 0.047 dB and 0.039 dB. The shares that follow
+keep the offsets of the 0.25 grid.
 
 The min-sum approximation takes most of the loss in both modes, 0.050 dB of
 0.060 dB in reader-0 mode and 0.054 dB of 0.066 dB in joint mode. The
@@ -1690,6 +1865,384 @@ gain is within the noise and far from the target. The state would add
 and 421 circulants of signs), against 221,184 bits of its LLR array, and
 the decoder would need a pass that sums the messages into P, so it is not
 proposed.
+
+Offset by the gap of the minima
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The last candidate inside layered offset min-sum makes the offset depend on
+the gap between the two smallest magnitudes of a check. A message built from
+min1 takes a larger offset C where min2 - min1 is at most a threshold G, and
+OFFSET elsewhere. The message to the min1 column, built from min2, keeps
+OFFSET or takes an offset S of its own. The compressed check state holds
+both minima, so in mt_cnu the rule would cost a compare and a select per
+lane and no memory. In ``accuracy_breakdown.py`` the rule is given as
+``close=C gap=G`` and ``second=S`` on variants 2, 3 and 4, in the units of
+the decoder's input x in variant 2 and in LSBs in variants 3 and 4.
+
+Sum-product does follow the gap as the rule assumes. On the reference's
+pass-1 input its messages lie further below min1 where the minima are close
+than where they are far apart, and its message to the min1 column lies
+further below min2 as the gap grows, because the third magnitude then sits
+close to min2. The figures below are means over the checks whose min1 is
+below 3, in the units of x, from 16 reader-0 sweep sectors at 8.36 dB and
+six iterations (``python dv/model/gap_deficit.py --mode reader0 --snr 8.36
+--first-seed 200000``). One LSB of the design is 1/4.14 of x in reader-0
+mode and 1/3.83 in joint mode (c/s at OSCALE 12).
+
+.. list-table::
+   :header-rows: 1
+
+   * - min2 - min1
+     - checks
+     - min1 - R, other columns
+     - min2 - R, min1 column
+   * - 0.00 to 0.25
+     - 69,268
+     - 0.664
+     - 0.588
+   * - 0.25 to 0.50
+     - 54,715
+     - 0.596
+     - 0.690
+   * - 0.50 to 0.75
+     - 43,059
+     - 0.517
+     - 0.768
+   * - 0.75 to 1.00
+     - 34,078
+     - 0.450
+     - 0.844
+   * - 1.00 to 1.25
+     - 25,497
+     - 0.383
+     - 0.906
+   * - 1.25 to 1.50
+     - 18,817
+     - 0.325
+     - 0.964
+   * - 1.50 to 1.75
+     - 13,996
+     - 0.266
+     - 1.015
+   * - 1.75 to 2.00
+     - 9,983
+     - 0.217
+     - 1.064
+   * - 2.00 to 2.25
+     - 6,902
+     - 0.179
+     - 1.110
+   * - 2.25 to 2.50
+     - 4,819
+     - 0.147
+     - 1.154
+   * - 2.50 to 2.75
+     - 3,115
+     - 0.118
+     - 1.185
+   * - 2.75 to 3.00
+     - 2,151
+     - 0.094
+     - 1.241
+   * - 3.00 and up
+     - 2,833
+     - 0.061
+     - 1.339
+
+The candidates first ran at 8.36 dB (reader 0) and 5.39 dB (joint) on the
+200 sectors of the breakdown, with a budget of 10 in every variant. The
+baseline of each variant is its best single offset at these points, 0.625
+in floating point (on a grid of 0.0625 around it) and OFFSET 2 at the
+design's widths. The last column counts the sectors that failed with the
+candidate alone and with the baseline alone, over both modes.
+
+.. list-table:: Failures of 200 sectors at 8.36 dB (reader 0) and 5.39 dB (joint)
+   :header-rows: 1
+
+   * - variant
+     - settings
+     - reader 0
+     - joint
+     - alone / baseline alone
+   * - 2 float min-sum
+     - offset 0.375
+     - 57
+     - 61
+     - 45 / 3
+   * - 2 float min-sum
+     - offset 0.5
+     - 47
+     - 43
+     - 20 / 6
+   * - 2 float min-sum
+     - offset 0.5625
+     - 44
+     - 38
+     - 11 / 5
+   * - 2 float min-sum
+     - offset 0.625 (baseline)
+     - 42
+     - 34
+     -
+   * - 2 float min-sum
+     - offset 0.6875
+     - 45
+     - 39
+     - 14 / 6
+   * - 2 float min-sum
+     - offset 0.75
+     - 48
+     - 42
+     - 19 / 5
+   * - 2 float min-sum
+     - offset 0.875
+     -
+     - 73
+     - 40 / 1 (joint)
+   * - 2 float min-sum
+     - ``offset=0.25 close=0.75 gap=0.5``
+     - 97
+     - 105
+     - 127 / 1
+   * - 2 float min-sum
+     - ``offset=0.25 close=1.0 gap=1.0``
+     - 109
+     - 125
+     - 158 / 0
+   * - 2 float min-sum
+     - ``offset=0.375 close=0.875 gap=0.75``
+     - 80
+     - 73
+     - 78 / 1
+   * - 2 float min-sum
+     - ``offset=0.5 close=0.75 gap=0.5``
+     - 46
+     - 41
+     - 19 / 8
+   * - 2 float min-sum
+     - ``offset=0.5 close=1.0 gap=0.5``
+     - 45
+     - 42
+     - 22 / 11
+   * - 2 float min-sum
+     - ``offset=0.5 close=1.0 gap=1.0``
+     - 63
+     - 56
+     - 45 / 2
+   * - 2 float min-sum
+     - ``offset=0.625 close=0.75 gap=0.25``
+     - 38
+     - 32
+     - 4 / 10
+   * - 2 float min-sum
+     - ``offset=0.625 close=0.875 gap=0.25``
+     - 39
+     - 35
+     - 8 / 10
+   * - 2 float min-sum
+     - ``offset=0.625 close=0.75 gap=0.5``
+     - 41
+     - 35
+     - 7 / 7
+   * - 2 float min-sum
+     - ``offset=0.625 second=0.5``
+     - 56
+     - 53
+     - 38 / 5
+   * - 2 float min-sum
+     - ``offset=0.625 second=0.75``
+     - 51
+     - 43
+     - 21 / 3
+   * - 2 float min-sum
+     - ``offset=0.625 second=0.875``
+     - 73
+     - 60
+     - 58 / 1
+   * - 3 design widths
+     - OFFSET 2 (baseline)
+     - 57
+     - 43
+     -
+   * - 3 design widths
+     - OFFSET 3
+     - 58
+     - 50
+     - 18 / 10
+   * - 3 design widths
+     - ``offset=2 close=3 gap=0``
+     - 51
+     - 44
+     - 8 / 13
+   * - 3 design widths
+     - ``offset=2 close=3 gap=1``
+     - 50
+     - 44
+     - 11 / 17
+   * - 3 design widths
+     - ``offset=2 close=3 gap=2``
+     - 58
+     - 45
+     - 13 / 10
+   * - 3 design widths
+     - ``offset=2 close=3 gap=4``
+     - 62
+     - 49
+     - 19 / 8
+   * - 3 design widths
+     - ``offset=2 close=4 gap=0``
+     - 53
+     - 49
+     - 18 / 16
+   * - 3 design widths
+     - ``offset=2 close=4 gap=1``
+     - 61
+     - 48
+     - 22 / 13
+   * - 3 design widths
+     - ``offset=2 second=3``
+     - 56
+     - 50
+     - 17 / 11
+   * - 4 fixed point
+     - OFFSET 2 (baseline)
+     - 58
+     - 51
+     -
+   * - 4 fixed point
+     - OFFSET 3
+     - 57
+     - 76
+     - 35 / 11
+   * - 4 fixed point
+     - ``close=3 gap=0``
+     - 54
+     - 44
+     - 6 / 17
+   * - 4 fixed point
+     - ``close=3 gap=1``
+     - 55
+     - 47
+     - 12 / 19
+   * - 4 fixed point
+     - ``close=3 gap=2``
+     - 56
+     - 54
+     - 14 / 13
+   * - 4 fixed point
+     - ``close=3 gap=4``
+     - 59
+     - 60
+     - 23 / 13
+   * - 4 fixed point
+     - ``close=4 gap=0``
+     - 54
+     - 51
+     - 12 / 16
+   * - 4 fixed point
+     - ``close=4 gap=1``
+     - 55
+     - 50
+     - 9 / 13
+   * - 4 fixed point
+     - ``second=3``
+     - 56
+     - 70
+     - 29 / 12
+
+A larger offset where the minima are close gained at most a few sectors,
+and every setting that lowered the offset where they are far apart lost
+many, although sum-product places those messages less than 0.2 below min1
+once the gap passes 2. An offset of its own for the min2 message lost in
+both directions, so that message keeps OFFSET. The best settings then ran
+on the grid of the breakdown, with single offsets of 0.5625 and 0.625 in
+floating point, and their rows are given in the breakdown's tables. On the
+grid the best single offset in floating point is 0.5625 in reader-0 mode
+and 0.625 in joint mode. Each shift below is taken against the best single
+offset of its variant on the same sectors, which pairs them.
+
+.. code-block:: text
+
+    python dv/model/accuracy_breakdown.py --mode reader0 \
+        --snrs 8.33,8.36,8.40 --count 200 --first-seed 200000 --jobs 3 \
+        --out reader0.jsonl --variant "reference budget=10" \
+        --variant "min-sum offset=0.5625 budget=10" \
+        --variant "min-sum offset=0.625 budget=10" \
+        --variant "min-sum offset=0.625 close=0.75 gap=0.25 budget=10" \
+        --variant "quantized offset=2 budget=10" \
+        --variant "quantized offset=2 close=3 gap=0 budget=10" \
+        --variant "quantized offset=2 close=3 gap=1 budget=10" \
+        --variant "fixed budget=10" --variant "fixed close=3 gap=0 budget=10" \
+        --variant "fixed close=3 gap=1 budget=10"
+    python dv/model/accuracy_breakdown.py --mode reader0 --snrs 8.44 \
+        --count 200 --first-seed 200000 --jobs 3 --out reader0.jsonl \
+        --variant "fixed budget=10" --variant "fixed close=3 gap=0 budget=10" \
+        --variant "fixed close=3 gap=1 budget=10"
+    python dv/model/accuracy_report.py reader0.jsonl \
+        --reference "fixed budget=10"
+
+The joint runs were the same with ``--mode joint --first-seed 210000``, the
+reference at 5.36, 5.39 and 5.42 dB and the other variants at 5.39, 5.42
+and 5.45 dB. ``--reference`` names the variant that the shifts are taken
+from (``"reference budget=10"`` for the breakdown's tables).
+
+.. list-table:: Shift of the 10% point from the best single offset (dB)
+   :header-rows: 1
+
+   * - variant
+     - baseline
+     - rule
+     - reader 0
+     - joint
+   * - 2 float min-sum
+     - 0.5625 (reader 0), 0.625 (joint)
+     - 0.625, and 0.75 at a gap of at most 0.25
+     - -0.001 +/- 0.009
+     - -0.001 +/- 0.004
+   * - 3 design widths
+     - OFFSET 2
+     - OFFSET 2, and 3 where min1 = min2
+     - -0.013 +/- 0.010
+     - -0.001 +/- 0.004
+   * - 3 design widths
+     - OFFSET 2
+     - OFFSET 2, and 3 at a gap of at most 1
+     - -0.012 +/- 0.011
+     - -0.002 +/- 0.005
+   * - 4 fixed point
+     - OFFSET 2
+     - OFFSET 2, and 3 where min1 = min2
+     - +0.007 +/- 0.005
+     - -0.004 +/- 0.009
+   * - 4 fixed point
+     - OFFSET 2
+     - OFFSET 2, and 3 at a gap of at most 1
+     - +0.013 +/- 0.008
+     - +0.002 +/- 0.007
+
+Adoption needed a gain of the fixed-point model over OFFSET 2 of more than
+twice the paired spread. With its best setting (3 where min1 = min2, chosen
+at the screening points, which favours it) the model lost 0.007 dB in
+reader-0 mode and gained 0.004 dB in joint mode, so the rule was not added
+to the algorithm, the model's decoder or mt_cnu, and the parameter set keeps
+its fields. In floating point no setting gained by more than its paired
+spread. Behind the reference's detector at the design's widths the rule
+gained 0.013 dB in reader-0 mode, about one spread, and nothing in joint
+mode, and the fixed-point model, which differs from it in the detector
+alone, did not show that gain.
+
+The finer grid of single offsets moved the floating-point loss from
+0.054 dB (offset 0.75) to 0.039 dB (0.625) in joint mode and from 0.050 dB
+(0.5) to 0.047 dB (0.5625) in reader-0 mode. OFFSET in whole LSBs cannot
+follow it, because 0.625 of x is 2.4 LSBs in joint mode, and the rule,
+which lets fixed point take an offset between 2 and 3 on part of the
+checks, did not recover it.
+
+This ends the work on use case 4 inside offset min-sum with 6-bit check
+messages. The best fixed-point figure stays that of OFFSET 2: a 10% point
+0.060 dB (reader 0) and 0.066 dB (joint) above the reference's on these
+sectors with a budget of 10, and 28.0% and 23.25% of 400 sectors failed at
+the reference's 10% point in the tests with a budget of 7.
 
 Noise estimate
 ^^^^^^^^^^^^^^
