@@ -259,10 +259,16 @@ module mt_top #(
 
   wire enc_error;
 
+  // mt_reg's ready equals the copy that drives the port
+  // verilator lint_off UNUSEDSIGNAL
+  wire reg_pready;
+  // verilator lint_on UNUSEDSIGNAL
+
   mt_rst_sync u_rst_sync (
       .clk(clk),
       .rst_n_in(rst_n),
-      .rst_n_out(rst_n_sync)
+      .rst_n_out(rst_n_sync),
+      .ready_out(pready)
   );
 
   mt_reg #(
@@ -278,7 +284,7 @@ module mt_top #(
       .pstrb(pstrb),
       .pprot(pprot),
       .prdata(prdata),
-      .pready(pready),
+      .pready(reg_pready),
       .pslverr(pslverr),
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),

@@ -223,7 +223,8 @@ module tb_mt_ctl #(
   mt_rst_sync u_rst_sync (
       .clk(clk),
       .rst_n_in(rst_n),
-      .rst_n_out(rst_n_sync)
+      .rst_n_out(rst_n_sync),
+      .ready_out()
   );
 
   mt_reg #(
