@@ -3,7 +3,7 @@
 # PNR_PARAMS_<block> gives parameters of its top as name=value words.
 PNR_ALL_BLOCKS := mt_enc mt_rec mt_reg mt_sched mt_out mt_oec mt_sbuf \
 	mt_cnu mt_shf mt_synd mt_lseq mt_det_engine mt_det_write mt_det_llr \
-	mt_det_delay mt_det_fetch mt_dec_queue
+	mt_det_delay mt_det_fetch mt_dec_queue mt_lms
 
 # The decoder (some 270,000 cells) and the detector (some 1.5 million) are laid
 # out unit by unit, from the file list of their parent. Every other block is
