@@ -113,7 +113,7 @@ def test_register_map(bench):
     assert tlm.register_access(tlm.LMS_STATUS) == tlm.RO
     assert tlm.register_access(0x020) is None
     assert bench.model.read_value(tlm.LMS_CTRL) == tlm.LMS_MU_RESET << tlm.LMS_MU_LSB
-    assert not bench.read(tlm.LMS_CTRL, 0x10)
+    assert not bench.read(tlm.LMS_CTRL, tlm.LMS_MU_RESET << tlm.LMS_MU_LSB)
     bench.write(tlm.LMS_CTRL, 0xFFFFFFFF)
     assert bench.model.read_value(tlm.LMS_CTRL) == 0x73
     assert bench.read(tlm.LMS_CTRL, 0xFF)
@@ -125,7 +125,7 @@ def test_register_map(bench):
 
     # reset clears the register and the epoch
     bench.model.reset(bench.step())
-    assert bench.model.read_value(tlm.LMS_CTRL) == 0x10
+    assert bench.model.read_value(tlm.LMS_CTRL) == tlm.LMS_MU_RESET << tlm.LMS_MU_LSB
     assert bench.model.lms_epoch == 0
 
 
@@ -317,7 +317,7 @@ def test_reset_abandons_training(bench):
     bench.deliver(32)
     bench.model.reset(bench.step())
     assert bench.model.lms_updates == [] and bench.model.lms_version == 0
-    assert bench.model.read_value(tlm.LMS_CTRL) == 0x10
+    assert bench.model.read_value(tlm.LMS_CTRL) == tlm.LMS_MU_RESET << tlm.LMS_MU_LSB
     assert not bench.status(0)
     assert bench.predictors(0) == regs_of([(0, 0)] * 8)
 
