@@ -966,6 +966,153 @@ fast-corner hold slack came out at -2.7 ps, and a hold margin of 10 ps in
 do not read the field tables, so their layouts at eb5c1cb hold for this
 tree's RTL.
 
+Adaptation units
+----------------
+
+mt_lms and the units that the noise-predictor adaptation changed (mt_sbuf,
+mt_sched, mt_out and mt_reg) were synthesized and laid out with the settings
+above at 301110e, whose RTL of these units is that of this tree. mt_lms has
+no macros, and its arrays (a queue of 252 bits, twelve decision words in one
+array of 3,072 bits, sixteen sample words in one array of 3,584 bits a reader)
+stay under the memory limit of 4,096 bits as flip-flops. mt_lms gives no
+spare time, so its tight run judges it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - registers
+     - macros
+     - worst slack (ps)
+     - ideal-clock worst / total slack (ps)
+     - headroom (ps)
+     - headroom by
+   * - mt_lms
+     - 162,431
+     - 27,422
+     - 0
+     - +2.6
+     - -44.6 / -260.8
+     - at least 208 (tight run +8.1 with 163,200 cells)
+     - tight run
+   * - mt_sbuf
+     - 124,621
+     - 31,171
+     - 236
+     - +45.8
+     - -168.8 / -18,535.4
+     - 933
+     - spare
+   * - mt_sched
+     - 14,177
+     - 3,612
+     - 0
+     - +4.5
+     - -48.8 / -141.3
+     - 862
+     - spare
+   * - mt_out
+     - 9,250
+     - 2,542
+     - 0
+     - +451.0
+     - +385.7 / 0
+     - 1,011
+     - spare
+   * - mt_reg
+     - 19,751
+     - 4,604
+     - 0
+     - +15.5
+     - -132.7 / -2,162.2
+     - 522
+     - spare
+
+mt_lms's worst path at the period is the accumulation of a set's sums in
+mt_lms_path, and in the tight run the multiplier of the update. mt_sched's
+is the ABORT command to a slot's next state, which the training state
+deepens by one select. mt_reg's worst path is the read multiplexer from
+``paddr`` to ``prdata``, which the two new registers lengthen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - unrouted nets, DRC
+     - equivalence
+     - minutes
+   * - mt_lms
+     - 162,431
+     - 0
+     - +248.4 / +884.9
+     - +54.8 / +18.6
+     - 0, 0
+     - proved
+     - 6.1
+   * - mt_sbuf
+     - 124,621
+     - 236
+     - +3.7 / +737.4
+     - +50.5 / +17.9
+     - 0, 0
+     - proved, macros at their pins
+     - 13.8
+   * - mt_sched
+     - 14,177
+     - 0
+     - +321.7 / +908.6
+     - +64.1 / +20.8
+     - 0, 0
+     - proved
+     - 2.2
+   * - mt_out
+     - 9,250
+     - 0
+     - +854.6 / +1,160.0
+     - +59.4 / +19.2
+     - 0, 0
+     - proved
+     - 1.7
+   * - mt_reg
+     - 19,751
+     - 0
+     - +133.5 / +521.5
+     - +69.7 / +24.3
+     - 0, 0
+     - proved
+     - 2.4
+
+Every block passed at its first layout on the default settings. mt_sbuf's
+worst setup path at WC runs from the detector's read request to the read
+register of a sample bank, about nine cells with a chain of hold buffers, as
+in its earlier layouts. mt_lms's runs through the multiplier of the update.
+
+The full design at 301110e, with mt_lms, synthesized to 3,496,181 cells and
+517 macros with +1.8 ps by the estimate at the period, and its tight run
+missed by 24.2 ps on one path, from the reset synchronizer's last stage to
+``pready`` through one inverter on the synchronized reset's net. ``pready``
+now comes from a copy of that stage that drives nothing else (4ed20a0).
+At 3150421, whose RTL is this tree's, the full design synthesized to
+3,494,070 cells, 700,830 registers and 517 macros in 13.7 minutes, with
++1.8 ps by the estimate at the period and +3.6 ps in the tight run
+(3,519,063 cells), and no path from an input to an output. Its worst path
+in the tight run is in the decoder's layer sequencer.
+
+Synthesis also prints a summary figure for the whole design, from a timing
+of the whole with longer wires and less repair than the estimated paths that
+``make synth`` judges (``tools/README.rst`` names both). At 3150421 that
+figure meets the period with 54 ps to spare and misses the tight run by
+76 ps, on the path from ``paddr`` to mt_reg's read data. At 301110e it had
+missed the period by 19 ps on the same path and the tight run by 71 ps on
+the update's multiplier in mt_lms (17 ps for mt_lms alone in its tight
+run). Both paths met in the layouts of their blocks, with +133.5 ps
+(mt_reg) and +248.4 ps (mt_lms) at WC.
+
 Gate-level simulation
 ---------------------
 
