@@ -1145,3 +1145,10 @@ test. It passed with seed 1 in 4.4 minutes and with seed 2
 (``GLS_SEED=2``) in 4.3 minutes, each in 22,380 cycles with 46 register
 reads and a peak of 8.1 GB. The times include the model's writing of the
 vectors.
+
+With the noise-predictor adaptation, both runs passed again on the netlist
+of the full design at 301110e (``gls-test`` with seeds 1 and 2, 22,386
+cycles and 48 register reads each, 183 s and 224 s, a peak of 8.7 GB) and
+at 3150421, whose RTL is this tree's (``gls-reset`` and ``gls-test`` with
+seed 1). The vectors leave the adaptation off, so its unit runs through
+reset and idle only.
