@@ -399,10 +399,11 @@ the units.
 Noise-predictor adaptation
 --------------------------
 
-These cases concern the adaptation of the noise predictors. The reviewer
-worked the adaptation loop numerically as a delayed LMS, ran an event model
-of the scheduler with one-, two- and three-pass sectors against the training
-queue, and traced abort, enable, step and record timing across the units.
+These cases concern the adaptation of the noise predictors. They come from
+the adaptation loop worked numerically as a delayed LMS, an event model of
+the scheduler with one-, two- and three-pass sectors against the training
+queue, and a trace of abort, enable, step and record timing across the
+units.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +435,7 @@ queue, and traced abort, enable, step and record timing across the units.
        and bits, update and publish), the model's convergence and tracking
        study, top-level LmsConvergence and LmsTracking from zero predictors
        at line rate in reader-0 and joint modes (long set)
-     -
+     - passes
    * - L2
      - Completion mode. Sector A needs three passes, B two and C one. C, A
        and B leave within about 2,000 cycles of each other, and with one
@@ -448,7 +449,7 @@ queue, and traced abort, enable, step and record timing across the units.
      - top-level LmsStream and LmsJointStream (long set), which check that
        every GOOD sector trains, and LmsQueueFull, a GOOD sector released
        with the queue full
-     -
+     - passes
    * - L3
      - Sector S with tag T leaves GOOD and trains. An ABORT of T in the
        window before T is free reaches mt_sched, sets the slot's killed bit
@@ -465,7 +466,7 @@ queue, and traced abort, enable, step and record timing across the units.
        ABORT_UNKNOWN or nothing, and the slot-table proof covers TRAIN.
      - top-level LmsAbortAfterLast and LmsAbortCut, the slot-table proof
        with the training state (``make formal``)
-     -
+     - passes
    * - L4
      - MU sampled when training starts depends on how long the previous
        training waited for the arrays. An update that lands only if its
@@ -484,4 +485,4 @@ queue, and traced abort, enable, step and record timing across the units.
      - top-level LmsControlWrites and LmsMeetings (writes of LMS_CTRL during
        training and on the landing edge), bit for bit against the model in
        LmsReader0 and LmsJoint
-     -
+     - passes
