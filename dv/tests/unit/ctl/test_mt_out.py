@@ -270,7 +270,7 @@ class OutEnv:
         self.dut.lms_place_free.value = self.free_driven
 
     def _check_places(self):
-        """PLACES as the contract counts it: up on a decision, down on the edge that samples a free pulse."""
+        """PLACES as the interface counts it: up on a decision, down on the edge that samples a free pulse."""
         dut = self.dut
         if int(dut.out_lms_places.value) != self.places:
             self.error(f"out_lms_places {int(dut.out_lms_places.value)}, expected {self.places}")
