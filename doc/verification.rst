@@ -3388,7 +3388,7 @@ default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
 The figures below come from ``make coverage`` on the results of ``.ci/run``
-on a fresh clone of d47cb8b, with every test passing, and the exclusions of
+on a fresh clone of 3150421, with every test passing, and the exclusions of
 this tree. The field tables of the outer code are packed constants read by
 index, so they hold no line or branch of their own, and the model tests
 check every entry.
@@ -3400,7 +3400,7 @@ check every entry.
      - lines
      - branches
    * - common
-     - 100.0% (68/68)
+     - 100.0% (70/70)
      - 93.2% (55/59)
    * - dec
      - 99.3% (609/613)
@@ -3411,33 +3411,39 @@ check every entry.
    * - enc
      - 100.0% (387/387)
      - 100.0% (177/177)
+   * - lms
+     - 99.0% (479/484)
+     - 98.4% (189/192)
    * - oec
      - 100.0% (287/287)
      - 100.0% (138/138)
    * - out
-     - 100.0% (325/325)
-     - 99.2% (125/126)
+     - 100.0% (376/376)
+     - 99.3% (138/139)
    * - rec
      - 100.0% (38/38)
      - 95.5% (21/22)
    * - reg
-     - 99.8% (508/509)
-     - 99.6% (228/229)
+     - 99.8% (586/587)
+     - 99.6% (262/263)
    * - sbuf
-     - 100.0% (139/139)
-     - 100.0% (86/86)
+     - 100.0% (153/153)
+     - 100.0% (90/90)
    * - sched
-     - 98.3% (396/403)
-     - 96.0% (166/173)
+     - 98.9% (455/460)
+     - 96.4% (190/197)
    * - total
-     - 99.2% (3209/3236)
-     - 98.4% (1392/1414)
+     - 99.2% (3892/3922)
+     - 98.5% (1656/1681)
 
 The branch of ``mt_ram_sp``'s flop array that reads the last word for an
 address past a depth that is not a power of two was hit only by the flop
 builds of the sample buffer and encoder testbenches, which no longer run in
 CI.
 
-Every one of the 129 bins of the plan's 29 cover points was hit. Two cover
+Of the 159 bins of the plan's 40 cover points, 158 were hit. The bin of a
+GOOD sector that trains while the model cannot tell whether a place is free
+is reached only by the long set's streams and is listed in
+``dv/cov/known_gaps.txt``. Two cover
 statements of the checkers were not reached: a full pending queue in the
 recovery unit and back-to-back start beats in the sample buffer.
