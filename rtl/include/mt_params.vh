@@ -22,6 +22,14 @@ localparam QUEUE_DEPTH = 16;
 localparam RECORD_DEPTH = 16;
 localparam READERS = 2;
 
+// codes: A is release 1.0's code, B the recovery format
+localparam CODE_SEL_W = 1;
+localparam [CODE_SEL_W-1:0] CODE_SEL_A = 1'b0;
+localparam [CODE_SEL_W-1:0] CODE_SEL_B = 1'b1;
+localparam INFO_BLOCKS_B = 129;
+localparam OUT_BEATS_B = 258;
+localparam OFFSET_B_RESET = 1;
+
 // number formats
 localparam SAMPLE_W = 6;
 localparam SAMPLE_ERASED_W = 7;
@@ -86,12 +94,13 @@ localparam PS_OFFSET_LSB = 239;
 localparam PS_PASS_CAP_LSB = 242;
 localparam PS_ITER_CAP_LSB = 245;
 localparam PS_BUDGET_LSB = 251;
+localparam PS_OFFSET_B_LSB = 257;
 localparam SHIFT_W = 3;
 localparam OSHIFT_W = 4;
 localparam OSCALE_W = 4;
 localparam OFFSET_W = 3;
 localparam DET_PARAM_W = 239;
-localparam PSET_W = 257;
+localparam PSET_W = 260;
 
 // erasure windows, two per recovery job, window w at w * EW_ONE_W; the
 // reader mask has one bit a reader, set where the window erases it
@@ -133,7 +142,8 @@ localparam CMD_TAG_LSB = 2;
 localparam CMD_SLOT_LSB = 10;
 localparam CMD_IN_ORDER_LSB = 13;
 localparam CMD_HOLD_LSB = 14;
-localparam CMD_W = 15;
+localparam CMD_CODE_LSB = 15;
+localparam CMD_W = 16;
 
 // recovery job, rec to sched
 localparam RJ_SLOT_LSB = 0;
@@ -165,7 +175,8 @@ localparam CGO_PASS_LSB = 3;
 localparam CGO_BUDGET_LSB = 6;
 localparam CGO_FINAL_LSB = 12;
 localparam CGO_OFFSET_LSB = 13;
-localparam CGO_W = 16;
+localparam CGO_CODE_LSB = 16;
+localparam CGO_W = 17;
 localparam CDONE_SLOT_LSB = 0;
 localparam CDONE_CONVERGED_LSB = 3;
 localparam CDONE_ITERS_LSB = 4;
@@ -191,7 +202,8 @@ localparam CPL_DATA_LSB = 45;
 localparam CPL_VERSION_LSB = 46;
 localparam CPL_NORMAL_LSB = 54;
 localparam CPL_MODE_LSB = 55;
-localparam CPL_W = 57;
+localparam CPL_CODE_LSB = 57;
+localparam CPL_W = 58;
 
 // released, out to sched
 localparam REL_SLOT_LSB = 0;
@@ -211,7 +223,8 @@ localparam REC_HELD_LSB = 32;
 localparam REC_SLOT_LSB = 33;
 localparam REC_TRAINED_LSB = 36;
 localparam REC_VERSION_LSB = 37;
-localparam REC_W = 45;
+localparam REC_CODE_LSB = 45;
+localparam REC_W = 46;
 
 // queued abort, reg to out
 localparam QAB_W = TAG_W;
@@ -241,6 +254,7 @@ localparam OU_TAG_LSB = 0;
 localparam OU_STATUS_LSB = 8;
 localparam OU_STATUS_ONLY_LSB = 11;
 localparam OU_PASSES_LSB = 12;
+localparam OU_CODE_LSB = 15;
 localparam OU_ITERS_LSB = 16;
 localparam OU_UNSAT_LSB = 24;
 localparam OUT_TUSER_W = 36;
@@ -272,13 +286,15 @@ localparam COL_LAST_LSB = 129;
 localparam COL_CUT_LSB = 130;
 localparam COL_GROUP_LSB = 131;
 localparam COL_INDEX_LSB = 146;
-localparam COL_W = 152;
+localparam COL_CODE_LSB = 152;
+localparam COL_W = 153;
 
 // rebuilt completion, oec to out
 localparam RCP_TAG_LSB = 0;
 localparam RCP_STATUS_LSB = 8;
 localparam RCP_STATUS_ONLY_LSB = 11;
-localparam RCP_W = 12;
+localparam RCP_CODE_LSB = 12;
+localparam RCP_W = 13;
 
 // rebuilt beat, oec to out
 localparam RBT_DATA_LSB = 0;
@@ -290,7 +306,8 @@ localparam OPN_GROUP_LSB = 0;
 localparam OPN_G_LSB = 15;
 localparam OPN_E_LSB = 21;
 localparam OPN_CTX_LSB = 23;
-localparam OPN_W = 25;
+localparam OPN_CODE_LSB = 25;
+localparam OPN_W = 26;
 
 // rebuild command, reg to oec
 localparam RBC_TAG_LSB = 0;
@@ -311,13 +328,15 @@ localparam CST_DROP_LSB = 32;
 localparam CST_FROZEN_LSB = 33;
 localparam CST_COLLECTING_LSB = 34;
 localparam CST_BITMAP_LSB = 35;
-localparam CST_W = 99;
+localparam CST_CODE_LSB = 99;
+localparam CST_W = 100;
 
 // write group setting, reg to enc
 localparam EGR_G_LSB = 0;
 localparam EGR_E_LSB = 6;
 localparam EGR_ENABLE_LSB = 8;
-localparam EGR_W = 9;
+localparam EGR_CODE_LSB = 9;
+localparam EGR_W = 10;
 
 // encoder output sideband
 localparam ENC_TUSER_PARITY = 0;
@@ -348,7 +367,8 @@ localparam LGO_MU_LSB = 5;
 localparam LGO_EPOCH_LSB = 8;
 localparam LGO_TAPS0_LSB = 24;
 localparam LGO_TAPS1_LSB = 54;
-localparam LGO_W = 84;
+localparam LGO_CODE_LSB = 84;
+localparam LGO_W = 85;
 
 // training done, lms to sched
 localparam LDN_W = SLOT_W;
