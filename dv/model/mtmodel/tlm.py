@@ -4,10 +4,13 @@ from typing import Optional
 
 import numpy as np
 
+from . import code as code_module
 from .code import INFO_COLS, PAYLOAD_BYTES, Z, bytes_from_bits
 from .lms import LMS_FRAC, LMS_MU_RESET, lms_publish, lms_statistics, lms_update, seed_state
-from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP,
-                  OuterModel, WriteGroups, decode_rebuild)
+from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, ENC_MEET, ENC_TUSER_LAST,
+                  ENC_TUSER_PARITY, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP, OuterModel, Rebuild, WriteGroups,
+                  decode_enc_group, decode_rebuild, group_fields_valid)
+from .outer import parity
 from .params import NP_SETS, RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
 from .sector import (ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, RECOVERED, RECOVERY_MISMATCH, STATUS_NAMES,
                      SectorResult, run_sector)
@@ -23,6 +26,15 @@ START_BIT = 8
 OUT_BEATS = 264
 BYTES_PER_BEAT = 16
 KEEP_ALL = 0xFFFF
+
+# codes, by the value of a code field
+CODE_A = 0
+CODE_B = 1
+CODE_NAMES = ("A", "B")
+INFO_BLOCKS_OF = (INFO_COLS, 129)
+PAYLOAD_OF = (PAYLOAD_BYTES, 4124)
+OUT_BEATS_OF = (OUT_BEATS, 258)
+ENC_PAYLOAD_BEATS_OF = (528, 516)
 
 # encoder streams
 ENC_BYTES_PER_BEAT = 8
@@ -41,7 +53,8 @@ RECORD_DELAY = 8
 MEET_WINDOW = 16
 
 ID_VALUE = 0x4D540100
-CAPS_VALUE = 2
+CAPS_CODE_B = 1 << 4
+CAPS_VALUE = 2 | CAPS_CODE_B
 
 # register map
 ID = 0x000
@@ -69,6 +82,7 @@ REC0 = 0x120
 REC1 = 0x124
 REC_POP = 0x128
 EW_READERS = 0x12C
+JOB_PUSH_B = 0x130
 COUNTERS = 0x140
 COUNT_CLEAR = 0x17C
 READER1_STAGING_NORMAL = 0x200
@@ -114,6 +128,7 @@ REC1_TRAINED_BIT = 12
 REC1_VERSION_LSB = 16
 REC1_VERSION_MASK = 0xFF
 TRAIN_BITS = INFO_COLS * Z
+TRAIN_BITS_OF = tuple(blocks * Z for blocks in INFO_BLOCKS_OF)
 
 # readers that each READER_MODE value selects for training; the unused value acts as reader 0
 SELECTED_READERS = (0b01, 0b10, 0b11, 0b01)
@@ -130,23 +145,38 @@ LMS_ANSWER_CYCLES = 2300
 
 # readable fields of the eight parameter registers
 PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
-               0x0F0F0707, 0x3F3F0707)
+               0x0F0F0707, 0x3F3F0777)
+
+# DEC_CTRL's offset of code B, beside the offset of code A in bits 2:0
+DEC_CTRL = 7
+OFFSET_B_LSB = 4
+OFFSET_B_MASK = 7
+OFFSET_B_RESET = 1
+TOP_RESET_REGS = RESET_REGS[:DEC_CTRL] + (RESET_REGS[DEC_CTRL] | OFFSET_B_RESET << OFFSET_B_LSB,)
 READER1_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
                  0x00000007, 0x00000003)
 
 # named bits of the registers that traffic changes; every other bit reads zero
-READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x813F77FF, REC1: 0x00FF1FFF,
+READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x833F77FF, REC1: 0x00FF1FFF,
               LMS_CTRL: LMS_CTRL_MASK, LMS_STATUS: 0x0007FFFF}
 
 RW, RO, WO = "RW", "RO", "WO"
 
 MASK32 = 0xFFFFFFFF
 
+# outcome of a GOOD member packet whose code is not its context's
+WRONG_CODE = "wrong_code"
+
 # JOB_PUSH membership fields
 MEMBER_BIT = 10
 INDEX_LSB = 11
 GROUP_LSB = 17
-ENC_GROUP_MASK = 0x1033F
+ENC_GROUP_CODE_BIT = 24
+ENC_GROUP_MASK = 0x1033F | 1 << ENC_GROUP_CODE_BIT
+OPEN_CODE_BIT = 31
+CTX_CODE_BIT = 31
+REC0_CODE_BIT = 25
+TUSER_CODE_BIT = 15
 
 
 def ctx_status(context):
@@ -172,12 +202,16 @@ def push_word(tag, in_order=False, hold=False, group=None, index=0):
     return word
 
 
-def enc_group_word(G, E, enable=True):
-    return (G & 0x3F) | (E & 3) << 8 | int(enable) << 16
+def enc_group_word(G, E, enable=True, code=CODE_A):
+    return (G & 0x3F) | (E & 3) << 8 | int(enable) << 16 | (code & 1) << ENC_GROUP_CODE_BIT
 
 
-def open_word(context, group, G, E):
-    return (group & 0x7FFF) | (G & 0x3F) << 16 | (E & 3) << 24 | (context & 3) << 28
+def open_word(context, group, G, E, code=CODE_A):
+    return (group & 0x7FFF) | (G & 0x3F) << 16 | (E & 3) << 24 | (context & 3) << 28 | (code & 1) << OPEN_CODE_BIT
+
+
+def push_address(code):
+    return JOB_PUSH_B if code == CODE_B else JOB_PUSH
 
 
 def rebuild_word(context, tag, a, b=None):
@@ -201,7 +235,7 @@ def register_access(addr):
         return RW
     if ACTIVE_NORMAL <= addr < APPLY or READER1_ACTIVE_NORMAL <= addr < READER1_END:
         return RO
-    if addr in (APPLY, JOB_PUSH, ABORT, RECOVER, RELEASE, TAG_UNRESERVE, REC_POP, COUNT_CLEAR):
+    if addr in (APPLY, JOB_PUSH, JOB_PUSH_B, ABORT, RECOVER, RELEASE, TAG_UNRESERVE, REC_POP, COUNT_CLEAR):
         return WO
     if addr in (REC0, REC1):
         return RO
@@ -224,13 +258,14 @@ def tuser_fields(tuser):
         "passes": (tuser >> 12) & 0x7,
         "iterations": (tuser >> 16) & 0x3F,
         "unsat": (tuser >> 24) & 0xFFF,
-        "reserved": ((tuser >> 15) & 1) | (((tuser >> 22) & 3) << 1),
+        "code": (tuser >> TUSER_CODE_BIT) & 1,
+        "reserved": (tuser >> 22) & 3,
     }
 
 
-def make_tuser(tag, status, status_only, passes, iterations, unsat):
-    return (tag | (status << 8) | (status_only << 11) | (passes << 12) | (iterations << 16)
-            | (unsat << 24))
+def make_tuser(tag, status, status_only, passes, iterations, unsat, code=CODE_A):
+    return (tag | (status << 8) | (status_only << 11) | (passes << 12) | (code << TUSER_CODE_BIT)
+            | (iterations << 16) | (unsat << 24))
 
 
 def unpack_beats(tdata, tuser, reader=0):
@@ -274,6 +309,7 @@ class Job:
     hold: bool
     cycle: int
     member: Optional[tuple] = None
+    code: int = CODE_A
 
 
 @dataclass
@@ -301,6 +337,12 @@ class Sector:
     versions: Optional[list] = None
     results: dict = field(default_factory=dict)
     seen_version: Optional[int] = None
+    code: int = CODE_A
+    offset_b: int = OFFSET_B_RESET
+
+    @property
+    def out_beats(self):
+        return OUT_BEATS_OF[self.code]
 
     @property
     def in_order(self):
@@ -347,6 +389,7 @@ class Record:
     trained: Optional[bool] = False
     update: object = None
     seen: bool = False
+    code: int = CODE_A
 
     @property
     def version(self):
@@ -418,8 +461,9 @@ def predictors_of(params, reader):
 class TopModel:
     """Transaction model of mt_top: registers, jobs and tags, framing, abort and delivery."""
 
-    def __init__(self, code=None, cover=None, trainer=None):
+    def __init__(self, code=None, cover=None, trainer=None, code_b=None):
         self.code = code
+        self.code_b = code_b
         self.cover = cover or (lambda kind, value: None)
         self.trainer = trainer
         self.errors = []
@@ -431,11 +475,12 @@ class TopModel:
     # state
 
     def reset(self, cycle):
-        self.staging = [list(RESET_REGS), list(RESET_REGS)]
-        self.active = [list(RESET_REGS), list(RESET_REGS)]
+        self.staging = [list(TOP_RESET_REGS), list(TOP_RESET_REGS)]
+        self.active = [list(TOP_RESET_REGS), list(TOP_RESET_REGS)]
         self.staging1 = [list(RESET_READER1_REGS), list(RESET_READER1_REGS)]
         self.active1 = [list(RESET_READER1_REGS), list(RESET_READER1_REGS)]
         self.active_history = [(-1, ParamSet.from_regs(RESET_REGS, RESET_READER1_REGS))]
+        self.offset_b_history = []
         self.irq_status = 0
         self.irq_maybe = 0
         self.irq_enable = 0
@@ -462,9 +507,10 @@ class TopModel:
         self.quiescent = False
         self.delivered = []
         self.enc_beats = []
-        self.outer = OuterModel(self.error, self.member_waiting)
+        self.outer = CodedOuterModel(self.error, self.member_waiting)
         self.outer.reset(cycle)
-        self.groups = WriteGroups(self.encode_codeword, self.error)
+        self.groups = CodedWriteGroups(self.encode_codeword, self.error)
+        self.last_codeword_code = None
         if self.untimed_records is not None:
             self.time_records()
         self.lms_reset()
@@ -476,9 +522,24 @@ class TopModel:
         return any(sector.job is not None and sector.job.member is not None and sector.job.member[0] == group
                    and sector.first_beat is None for sector in self.expected.values())
 
+    def code_of(self, select):
+        """The code object of a code field's value."""
+        if select == CODE_A:
+            return self.code
+        if self.code_b is None:
+            self.code_b = load_code_b()
+        return self.code_b
+
     def encode_codeword(self, payload):
-        bits, _ = self.code.encode_payload(payload)
+        bits, _ = self.code_of(payload_code(payload)).encode_payload(payload)
         return bytes_from_bits(bits)
+
+    def decoding_params(self, sector, params=None):
+        """The set a sector decodes with, its OFFSET taken from the field of the sector's code."""
+        params = sector.params if params is None else params
+        if sector.code == CODE_B:
+            return dataclasses.replace(params, offset=sector.offset_b)
+        return params
 
     @property
     def enc_expected(self):
@@ -509,6 +570,14 @@ class TopModel:
             if change < cycle:
                 params = value
         return params
+
+    def active_offset_b(self, cycle):
+        """OFFSET_B of the active normal set before the edge at cycle."""
+        value = OFFSET_B_RESET
+        for change, offset in self.offset_b_history:
+            if change < cycle:
+                value = offset
+        return value
 
     def tag_in_use(self, tag, cycle):
         """True, False, or None where the specification leaves the answer free."""
@@ -697,7 +766,7 @@ class TopModel:
             self.cover("lms_apply", "enabled")
 
     def lms_params(self, sector, version):
-        base = sector.params
+        base = self.decoding_params(sector)
         predictors = self.lms_predictors(sector.start_cycle, version)
         return dataclasses.replace(base, np=[list(pair) for pair in predictors[0]],
                                    np1=[list(pair) for pair in predictors[1]])
@@ -708,7 +777,8 @@ class TopModel:
             samples, erased = unpack_beats(sector.data, sector.user)
             samples1, erased1 = unpack_beats(sector.data, sector.user, reader=1)
             sector.results[predictors] = run_sector(
-                samples, erased, self.lms_params(sector, version), erasure_windows=sector.windows, code=self.code,
+                samples, erased, self.lms_params(sector, version), erasure_windows=sector.windows,
+                code=self.code_of(sector.code),
                 keep_debug=False, samples1=samples1, erased1=erased1)
         return sector.results[predictors]
 
@@ -755,15 +825,17 @@ class TopModel:
         stale = [write for write, _, _ in self.lms_writes if write >= cycle]
         update.stale_cycle = stale[0] if stale else None
         result = sector.result if sector.result is not None else self.result(sector)
-        bits = np.unpackbits(np.frombuffer(result.dataword, dtype=np.uint8), bitorder="little")[:TRAIN_BITS]
+        length = TRAIN_BITS_OF[sector.code]
+        bits = np.unpackbits(np.frombuffer(result.dataword, dtype=np.uint8), bitorder="little")[:length]
         for reader in range(2):
             if readers >> reader & 1:
                 samples, erased = unpack_beats(sector.data, sector.user, reader)
                 taps = sector.params.taps1 if reader else sector.params.taps
-                update.stats[reader] = self.get_trainer().statistics(samples[:TRAIN_BITS], erased[:TRAIN_BITS],
+                update.stats[reader] = self.get_trainer().statistics(samples[:length], erased[:length],
                                                                      bits.astype(np.int64), taps)
         self.lms_updates.append(update)
         self.cover("lms_train", "trained" if trained else "queue_full")
+        self.cover("code_train", CODE_NAMES[sector.code])
         return trained, update
 
     def lms_seed(self, limit):
@@ -1015,7 +1087,8 @@ class TopModel:
             return found
 
         wdata &= MASK32
-        self.quiescent = False if addr in (JOB_PUSH, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY, OEC_REBUILD) \
+        self.quiescent = False if addr in (JOB_PUSH, JOB_PUSH_B, ABORT, RECOVER, RELEASE, COUNT_CLEAR, APPLY,
+                                           OEC_REBUILD) \
             else self.quiescent
         if addr == IRQ_STATUS:
             self.irq_status &= ~wdata & MASK32
@@ -1050,14 +1123,15 @@ class TopModel:
                 self.active1[0] = list(self.staging1[0])
                 params = ParamSet.from_regs(self.active[0], self.active1[0])
                 self.active_history.append((cycle, params))
+                self.offset_b_history.append((cycle, self.active[0][DEC_CTRL] >> OFFSET_B_LSB & OFFSET_B_MASK))
                 self.cover("apply", "normal")
                 self.cover("apply_mode", params.mode)
             if wdata & 2:
                 self.active[1] = list(self.staging[1])
                 self.active1[1] = list(self.staging1[1])
                 self.cover("apply", "recovery")
-        elif addr == JOB_PUSH:
-            self.push(cycle, wdata, slverr, found)
+        elif addr in (JOB_PUSH, JOB_PUSH_B):
+            self.push(cycle, wdata, slverr, found, CODE_B if addr == JOB_PUSH_B else CODE_A)
             return found
         elif addr == ABORT:
             self.abort(cycle, wdata & 0xFF)
@@ -1188,7 +1262,8 @@ class TopModel:
                 record = self.records[0]
                 if addr == REC0:
                     expected = ((1 << 31) | record.tag | (record.status << 8) | (record.passes << 12)
-                                | (record.iterations << 16) | (int(record.held) << 24))
+                                | (record.iterations << 16) | (int(record.held) << 24)
+                                | (record.code << REC0_CODE_BIT))
                 else:
                     expected = record.unsat
                     version = record.version
@@ -1247,19 +1322,22 @@ class TopModel:
             return
         tag = fields["tag"]
         result = self.outer.rebuild_results()[0]
+        code = self.outer.context_code(fields["context"])
         sector = Sector(tag, None, None, None, cycle, state="filled", end_cycle=cycle, slotless=True,
-                        completed=True, rebuild=self.outer.last_rebuild)
-        sector.result = self.rebuild_result(result)
+                        completed=True, rebuild=self.outer.last_rebuild, code=code)
+        sector.result = self.rebuild_result(result, code)
+        self.cover("rebuild_code", CODE_NAMES[code])
         self.sectors.append(sector)
         self.expected[tag] = sector
 
     @staticmethod
-    def rebuild_result(rebuild):
+    def rebuild_result(rebuild, code=CODE_A):
+        rebuild = coded_rebuild(rebuild, code)
         return SectorResult(status=rebuild.status, passes=0, iterations=0, unsat=0, dataword=rebuild.dataword,
                             crc_ok=True)
 
     def predict_rebuild(self, context, a, b=None):
-        return self.outer.predict_rebuild(context, a, b)
+        return coded_rebuild(self.outer.predict_rebuild(context, a, b), self.outer.context_code(context))
 
     def open_outcomes(self, word, cycle=None):
         return self.outer.open_outcomes(word, cycle)
@@ -1296,7 +1374,7 @@ class TopModel:
 
     # jobs
 
-    def push(self, cycle, wdata, slverr, found):
+    def push(self, cycle, wdata, slverr, found, code=CODE_A):
         tag = wdata & 0xFF
         in_order = bool(wdata >> 8 & 1)
         hold = bool(wdata >> 9 & 1)
@@ -1311,10 +1389,11 @@ class TopModel:
         else:
             expected = False
         self.cover("push", "rejected" if slverr else "accepted")
+        self.cover("push_code", f"{CODE_NAMES[code]}_{'rejected' if slverr else 'accepted'}")
         if expected is not None and bool(slverr) != expected:
             reason = "in use" if in_use else ("queue full" if full else "free")
-            found.append(self.error(f"cycle {cycle}: push of tag {tag} ({reason}) PSLVERR {int(slverr)}, "
-                                    f"expected {int(expected)}"))
+            found.append(self.error(f"cycle {cycle}: push{'' if code == CODE_A else ' B'} of tag {tag} ({reason}) "
+                                    f"PSLVERR {int(slverr)}, expected {int(expected)}"))
         if expected is None:
             self.cover("push_meet", "rejected" if slverr else "accepted")
         if slverr:
@@ -1323,7 +1402,7 @@ class TopModel:
         member = None
         if wdata >> MEMBER_BIT & 1:
             member = (wdata >> GROUP_LSB & 0x7FFF, wdata >> INDEX_LSB & 0x3F)
-        self.queue[tag] = Job(tag, in_order, hold, cycle, member)
+        self.queue[tag] = Job(tag, in_order, hold, cycle, member, code)
         self.reserved.pop(tag, None)
         self.last_queue_change = cycle
 
@@ -1418,10 +1497,12 @@ class TopModel:
             return
         source = self.held_sectors[held_tag]
         self.free_held(held_tag, cycle)
-        job = Job(new_tag, False, True, cycle, source.job.member if source.job is not None else None)
+        job = Job(new_tag, False, True, cycle, source.job.member if source.job is not None else None, source.code)
         params = ParamSet.from_regs(self.active[1], self.active1[1])
         sector = Sector(new_tag, None, job, params, cycle, data=source.data, user=source.user, state="filled",
-                        end_cycle=cycle, recovery=True, windows=self.windows())
+                        end_cycle=cycle, recovery=True, windows=self.windows(), code=source.code,
+                        offset_b=self.active[1][DEC_CTRL] >> OFFSET_B_LSB & OFFSET_B_MASK)
+        self.cover("recover_code", CODE_NAMES[source.code])
         self.sectors.append(sector)
         self.expected[new_tag] = sector
         self.cover("recover_windows", len(sector.windows))
@@ -1471,13 +1552,15 @@ class TopModel:
         if job is not None:
             del self.queue[tag]
             self.last_queue_change = cycle
-            sector = Sector(tag, self.next_seq, job, self.active_params(cycle), cycle)
+            sector = Sector(tag, self.next_seq, job, self.active_params(cycle), cycle, code=job.code,
+                            offset_b=self.active_offset_b(cycle))
             self.next_seq += 1
             self.sectors.append(sector)
             self.expected[tag] = sector
             self.open = sector
             self.count("SECTORS", 1)
             self.cover("bind", "in_order" if job.in_order else "completion")
+            self.cover("bind_code", f"{CODE_NAMES[job.code]}_{'in_order' if job.in_order else 'completion'}")
             return
         if tag in self.reserved:
             race = cycle - self.reserved[tag] <= MEET_WINDOW
@@ -1517,15 +1600,16 @@ class TopModel:
         if sector.result is None:
             samples, erased = unpack_beats(sector.data, sector.user)
             samples1, erased1 = unpack_beats(sector.data, sector.user, reader=1)
-            sector.result = run_sector(samples, erased, sector.params, erasure_windows=sector.windows,
-                                       code=self.code, keep_debug=False, samples1=samples1, erased1=erased1)
+            sector.result = run_sector(samples, erased, self.decoding_params(sector), erasure_windows=sector.windows,
+                                       code=self.code_of(sector.code), keep_debug=False, samples1=samples1,
+                                       erased1=erased1)
         return sector.result
 
     def expected_tuser(self, sector):
         if sector.state == "format":
-            return make_tuser(sector.tag, FORMAT_ERROR, 1, 0, 0, 0)
+            return make_tuser(sector.tag, FORMAT_ERROR, 1, 0, 0, 0, sector.code)
         result = self.result(sector)
-        return make_tuser(sector.tag, result.status, 0, result.passes, result.iterations, result.unsat)
+        return make_tuser(sector.tag, result.status, 0, result.passes, result.iterations, result.unsat, sector.code)
 
     # output
 
@@ -1546,7 +1630,7 @@ class TopModel:
         sector.first_beat = cycle
         fields = tuser_fields(tuser)
         good = fields["status"] == GOOD and not fields["status_only"]
-        self.outer.first_beat(cycle, tag, sector.job.member, good)
+        self.outer.first_beat(cycle, tag, sector.job.member, good, sector.code)
         if not good:
             self.cover("member_outcome", "ignored")
         return found
@@ -1584,6 +1668,13 @@ class TopModel:
         if sector is None:
             fail("no job with this tag is expecting a packet")
             return found
+        # an abort that met the binding may have ended the job in the queue, whose packet has code A
+        codes = {sector.code, CODE_A} if sector.race else {sector.code}
+        if first["code"] not in codes:
+            fail(f"TUSER 0x{packet.user[0]:09X} code {CODE_NAMES[first['code']]}, expected "
+                 f"{CODE_NAMES[sector.code]}")
+        self.cover("packet_code", f"{CODE_NAMES[first['code']]}_{len(packet.data)}"
+                   if len(packet.data) in (1, *OUT_BEATS_OF) else f"{CODE_NAMES[first['code']]}_cut")
         if sector.first_cycle is None:
             sector.first_cycle = packet.first_cycle
         sector.left_cycle = packet.last_cycle
@@ -1627,7 +1718,8 @@ class TopModel:
             self.cover("hold", "recovery" if sector.recovery else "held")
         trained, update = self.lms_train(sector, packet, last)
         shadow = sector if self.adapted(sector) and not sector.slotless else None
-        record = Record(tag, status, last["passes"], last["iterations"], last["unsat"], held, shadow, trained, update)
+        record = Record(tag, status, last["passes"], last["iterations"], last["unsat"], held, shadow, trained, update,
+                        code=first["code"] if first["code"] in codes else sector.code)
         if self.untimed_records is not None:
             self.untimed_records.append((record, packet.last_cycle))
         else:
@@ -1662,7 +1754,7 @@ class TopModel:
         if first["status"] != GOOD or first["status_only"]:
             return
         cut = last["status"] == ABORTED
-        payload = self.result(sector).dataword[:PAYLOAD_BYTES]
+        payload = self.result(sector).dataword[:PAYLOAD_OF[sector.code]]
         self.outer.packet_end(packet.last_cycle, sector.tag, payload, cut)
         outcomes = self.outer.member_outcome(sector.tag)
         for outcome in outcomes:
@@ -1759,23 +1851,24 @@ class TopModel:
             fail(f"TUSER 0x{packet.user[0]:09X}, expected 0x{expected:09X} "
                  f"({result.status_name}, {result.passes} passes, {result.iterations} iterations, "
                  f"{result.unsat} unsatisfied)")
-        cut = beats < OUT_BEATS or last["status"] == ABORTED
+        out_beats = sector.out_beats
+        cut = beats < out_beats or last["status"] == ABORTED
         if cut:
             if abort is None:
-                fail(f"{beats} beats, expected {OUT_BEATS}, and no abort was written")
+                fail(f"{beats} beats, expected {out_beats}, and no abort was written")
             elif last["status"] != ABORTED:
                 fail(f"packet cut at {beats} beats with status {last['status']}, expected ABORTED")
             # the beat on the bus when the abort lands may still transfer before the ABORTED beat
             after = sum(1 for c in packet.cycles if c > abort + MEET_WINDOW)
             if after > 2:
                 fail(f"{after} beats left after the abort at cycle {abort}")
-        elif beats != OUT_BEATS:
-            fail(f"{beats} beats, expected {OUT_BEATS}")
+        elif beats != out_beats:
+            fail(f"{beats} beats, expected {out_beats}")
         elif abort is not None and packet.last_cycle > abort + MEET_WINDOW:
             fail(f"whole packet delivered, ending at cycle {packet.last_cycle}, after the abort at cycle {abort}")
         checked = beats - 1 if cut else beats
         dataword = result.dataword
-        for index in range(min(checked, OUT_BEATS)):
+        for index in range(min(checked, out_beats)):
             expected_data = int.from_bytes(dataword[BYTES_PER_BEAT * index:BYTES_PER_BEAT * (index + 1)], "little")
             if packet.data[index] != expected_data:
                 fail(f"beat {index} TDATA 0x{packet.data[index]:032X}, expected 0x{expected_data:032X}")
@@ -1787,7 +1880,7 @@ class TopModel:
     # encoder
 
     def enc_beat(self, cycle, tdata, tkeep, tlast):
-        """One accepted encoder input beat; a payload is judged at its TLAST."""
+        """One accepted encoder input beat; a payload is judged at its TLAST by the code of the group register."""
         self.quiescent = False
         found = self.groups.input_beat(cycle)
         if not self.enc_beats:
@@ -1796,20 +1889,18 @@ class TopModel:
         if not tlast:
             return found
         beats, self.enc_beats = self.enc_beats, []
-        keeps = [keep for _, keep in beats]
-        good = (len(beats) == ENC_PAYLOAD_BEATS and keeps[-1] == ENC_LAST_KEEP
-                and all(keep == ENC_KEEP_ALL for keep in keeps[:-1]))
-        if not good:
-            self.enc_errors += 1
-            self.set_irq(IRQ_ENC_ERROR)
-            kind = "short" if len(beats) < ENC_PAYLOAD_BEATS else ("long" if len(beats) > ENC_PAYLOAD_BEATS
-                                                                    else "keep")
+        kinds = self.groups.payload_end_beats(cycle, beats)
+        errors = {kind for _, kind in kinds if kind != "good"}
+        if errors:
+            if len(errors) == len(kinds):
+                self.enc_errors += 1
+                self.set_irq(IRQ_ENC_ERROR)
+            else:
+                # a write that met the payload's first beat leaves its code, so its length, free
+                self.irq_maybe |= IRQ_ENC_ERROR
+        for code, kind in kinds:
             self.cover("encoder", kind)
-            self.groups.payload_end(cycle, None, False)
-            return found
-        payload = b"".join(data.to_bytes(ENC_BYTES_PER_BEAT, "little") for data, _ in beats)[:PAYLOAD_BYTES]
-        self.groups.payload_end(cycle, payload, True)
-        self.cover("encoder", "good")
+            self.cover("encoder_code", f"{CODE_NAMES[code]}_{kind}")
         return found
 
     def enc_codeword(self, codeword: Codeword):
@@ -1823,6 +1914,7 @@ class TopModel:
         users = codeword.user
         user = users[0] if users else None
         (expected, expected_user), _ = self.groups.codeword_left(data, user)
+        self.last_codeword_code = self.groups.codes.get(expected, CODE_A)
         if len(codeword.data) != ENC_CODEWORD_BEATS:
             found.append(self.error(f"{where}: {len(codeword.data)} beats, expected {ENC_CODEWORD_BEATS}"))
         bad_keep = [index for index, keep in enumerate(codeword.keep) if keep != ENC_KEEP_ALL]
@@ -1869,3 +1961,167 @@ class TopModel:
                 continue
             found.append(self.error(f"tag {tag} ({sector.state}) never left m_axis"))
         return found
+
+
+def payload_code(payload):
+    """The code of a payload, which its length tells."""
+    return CODE_B if len(payload) == PAYLOAD_OF[CODE_B] else CODE_A
+
+
+def load_code_b():
+    return code_module.default_code_b()
+
+
+def padded(payload):
+    """A code-B payload zero-filled to code A's length, so the outer code's sums take it."""
+    return bytes(payload) + bytes(PAYLOAD_BYTES - len(payload))
+
+
+def coded_rebuild(rebuild, code):
+    """A rebuild of the padded sums cut to the payload of the context's code, with its own CRC."""
+    if code == CODE_A or rebuild is None:
+        return rebuild
+    return Rebuild(rebuild.status, rebuild.payload[:PAYLOAD_OF[code]])
+
+
+def judge_payload(beats, code):
+    """"good" or the length error of a payload's (data, keep) beats in a code."""
+    keeps = [keep for _, keep in beats]
+    length = ENC_PAYLOAD_BEATS_OF[code]
+    if len(beats) < length:
+        return "short"
+    if len(beats) > length:
+        return "long"
+    if keeps[-1] != ENC_LAST_KEEP or any(keep != ENC_KEEP_ALL for keep in keeps[:-1]):
+        return "keep"
+    return "good"
+
+
+class CodedWriteGroups(WriteGroups):
+    """Group mode with ENC_GROUP's code, which takes effect at a payload boundary like G and E."""
+
+    def reset(self, cycle):
+        super().reset(cycle)
+        self.codes = {}
+
+    def codeword(self, payload):
+        data = super().codeword(payload)
+        if len(self.codes) > 1024:
+            self.codes.clear()
+        self.codes[data] = payload_code(payload)
+        return data
+
+    def write(self, cycle, word, slverr):
+        fields = decode_enc_group(word)
+        fields["code"] = word >> ENC_GROUP_CODE_BIT & 1
+        accepted = not (fields["enable"] and not group_fields_valid(fields["G"], fields["E"]))
+        found = []
+        if bool(slverr) == accepted:
+            found.append(self.error(f"cycle {cycle}: ENC_GROUP write 0x{word:08X} "
+                                    f"{'rejected' if slverr else 'accepted'}, expected "
+                                    f"{'accepted' if accepted else 'rejected'}"))
+        if slverr:
+            return found
+        self.register = word & ENC_GROUP_MASK
+        worlds = []
+        for world in self.worlds:
+            if self.first_cycle is not None:
+                if cycle - self.first_cycle <= ENC_MEET:
+                    early = world.clone()
+                    self.apply(early, fields)
+                    worlds.append(early)
+                world.pending = fields
+                world.before_write = None
+                worlds.append(world)
+            else:
+                before = world.clone()
+                before.pending = fields
+                self.apply(world, fields)
+                world.before_write = before
+                world.write_cycle = cycle
+                worlds.append(world)
+        self.worlds = worlds[:16]
+        return found
+
+    def apply(self, world, fields):
+        WriteGroups.apply(world, fields)
+        world.code = fields.get("code", CODE_A)
+
+    def payload_end_beats(self, cycle, beats):
+        """TLAST of a payload, judged in each world by its code; returns the (code, kind) of every world."""
+        self.first_cycle = None
+        kinds = []
+        for world in self.worlds:
+            world.before_write = None
+            code = getattr(world, "code", CODE_A)
+            kind = judge_payload(beats, code)
+            kinds.append((code, kind))
+            if kind == "good":
+                payload = b"".join(data.to_bytes(ENC_BYTES_PER_BEAT, "little") for data, _ in beats)
+                self.take(world, payload[:PAYLOAD_OF[code]])
+            if world.pending is not None:
+                self.apply(world, world.pending)
+        return kinds
+
+    def take(self, world, payload):
+        world.expected.append((self.codeword(payload), 0))
+        world.queued += 1
+        if not world.enable:
+            return
+        world.data.append(payload)
+        world.count += 1
+        if world.count < world.G:
+            return
+        world.hold_until = world.queued
+        length = len(payload)
+        parities = [member[:length] for member in parity([padded(data) for data in world.data], world.E)]
+        for number, parity_payload in enumerate(parities):
+            last = number == len(parities) - 1
+            user = ENC_TUSER_PARITY | (ENC_TUSER_LAST if last else 0)
+            world.expected.append((self.codeword(parity_payload), user))
+            world.queued += 1
+        if world is self.worlds[0]:
+            self.groups.append((world.G, world.E, world.data + parities))
+        world.count = 0
+        world.data = []
+
+
+class CodedOuterModel(OuterModel):
+    """Contexts with the code of OEC_OPEN; a GOOD member packet of the other code is not collected."""
+
+    def open(self, cycle, word, slverr):
+        self.open_code = word >> OPEN_CODE_BIT & 1
+        return super().open(cycle, word, slverr)
+
+    def apply_open(self, world, cycle, fields):
+        world = super().apply_open(world, cycle, fields)
+        world.contexts[fields["context"]].code = self.open_code
+        return world
+
+    def context_code(self, number):
+        return getattr(self.worlds[0].contexts[number], "code", CODE_A)
+
+    def first_beat(self, cycle, tag, member, good, code=CODE_A):
+        super().first_beat(cycle, tag, member, good)
+        if good:
+            for world in self.worlds:
+                world.pending[-1].code = code
+
+    def decide_now(self, world, pending):
+        number = world.context_of(pending.group)
+        if number is not None and getattr(pending, "code", CODE_A) != getattr(world.contexts[number], "code", CODE_A):
+            self.drop(world, pending, WRONG_CODE, number)
+            return None
+        return super().decide_now(world, pending)
+
+    def packet_end(self, cycle, tag, payload, cut):
+        super().packet_end(cycle, tag, padded(payload), cut)
+
+    def context_values(self, world, number, decision):
+        codes = {}
+        for view in world.contexts[number].views(decision):
+            if view.open:
+                status = view.group | 1 << 15 | view.G << 16 | view.E << 22 | view.count << 24
+                codes[status] = getattr(view, "code", CODE_A)
+        return [(status | codes.get(status, CODE_A) << CTX_CODE_BIT if status else status, flags, bitmap)
+                for status, flags, bitmap in super().context_values(world, number, decision)]

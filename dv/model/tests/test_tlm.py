@@ -65,12 +65,13 @@ def test_new_register_map(bench):
     assert tlm.register_access(tlm.EW_READERS) == tlm.RW
     for base, access in ((0x200, tlm.RW), (0x220, tlm.RW), (0x240, tlm.RO), (0x260, tlm.RO)):
         assert all(tlm.register_access(base + 4 * i) == access for i in range(8))
-    for addr in (0x020, 0x03C, 0x0C4, 0x130, 0x13C, 0x170, 0x180, 0x1FC, 0x280, 0x2FC, 0x350, 0xFFC, 0x202):
+    for addr in (0x020, 0x03C, 0x0C4, 0x134, 0x13C, 0x170, 0x180, 0x1FC, 0x280, 0x2FC, 0x350, 0xFFC, 0x202):
         assert tlm.register_access(addr) is None
 
     assert bench.value(tlm.ID) == 0x4D540100
-    assert bench.value(tlm.CAPS) == 2
-    assert not bench.read(tlm.CAPS, 2)
+    assert bench.value(tlm.CAPS) == 0x12
+    assert not bench.read(tlm.CAPS, 0x12)
+    assert bench.read(tlm.CAPS, 2)
     assert bench.read(tlm.CAPS, 0)
     assert bench.value(tlm.EW_READERS) == 0
     for base in (0x200, 0x220, 0x240, 0x260):
