@@ -1906,6 +1906,7 @@ class TopModel:
     def enc_codeword(self, codeword: Codeword):
         """Check one codeword that left m_axis_enc against the next one of the model, with its sideband."""
         found = []
+        self.last_codeword_code = None
         where = f"codeword cycles {codeword.cycles[0]} to {codeword.cycles[-1]}"
         if not self.groups.expected():
             found.append(self.error(f"{where}: no good payload is waiting for a codeword"))

@@ -6,8 +6,8 @@ from pyuvm import (ConfigDB, uvm_agent, uvm_analysis_port, uvm_driver, uvm_monit
                    uvm_sequence_item, uvm_sequencer)
 
 from mtmodel import code_tables
-from mtmodel.code import PAYLOAD_BYTES
-from mtmodel.tlm import ENC_BYTES_PER_BEAT, ENC_KEEP_ALL, ENC_LAST_KEEP, ENC_PAYLOAD_BEATS, Codeword
+from mtmodel.tlm import (CODE_A, ENC_BYTES_PER_BEAT, ENC_KEEP_ALL, ENC_LAST_KEEP, ENC_PAYLOAD_BEATS_OF, PAYLOAD_OF,
+                         Codeword, payload_code)
 from timing import cycle_now
 
 # framing faults of a payload
@@ -35,30 +35,31 @@ class PayloadItem(uvm_sequence_item):
 
 
 def payload_beats(payload, fault=GOOD, rng=None):
-    """Splits a payload into 64-bit beats; bytes outside TKEEP carry random junk."""
+    """Splits a payload of either code into 64-bit beats; bytes outside TKEEP carry random junk."""
     rng = rng or random.Random(0)
     data = bytes(payload) + bytes(rng.getrandbits(8) for _ in range(4))
+    count = ENC_PAYLOAD_BEATS_OF[payload_code(payload)]
     beats = []
-    for index in range(ENC_PAYLOAD_BEATS):
+    for index in range(count):
         word = int.from_bytes(data[ENC_BYTES_PER_BEAT * index:ENC_BYTES_PER_BEAT * (index + 1)], "little")
-        keep = ENC_LAST_KEEP if index == ENC_PAYLOAD_BEATS - 1 else ENC_KEEP_ALL
+        keep = ENC_LAST_KEEP if index == count - 1 else ENC_KEEP_ALL
         beats.append([word, keep, 0])
     if fault == SHORT:
-        beats = beats[:rng.randint(1, ENC_PAYLOAD_BEATS - 1)]
+        beats = beats[:rng.randint(1, count - 1)]
     elif fault == LONG:
         beats = beats[:-1] + [[rng.getrandbits(64), ENC_KEEP_ALL, 0] for _ in range(rng.randint(1, 4))] + beats[-1:]
     elif fault == LAST_KEEP:
         beats[-1][1] = rng.choice((0x07, 0x1F, 0x01, 0x00))
     elif fault == MIDDLE_KEEP:
-        beats[rng.randint(0, ENC_PAYLOAD_BEATS - 2)][1] = rng.choice((0x7F, 0x0F, 0xFE))
+        beats[rng.randint(0, count - 2)][1] = rng.choice((0x7F, 0x0F, 0xFE))
     elif fault == FULL_LAST:
         beats[-1][1] = ENC_KEEP_ALL
     beats[-1][2] = 1
     return [tuple(beat) for beat in beats]
 
 
-def random_payload(rng):
-    return bytes(rng.getrandbits(8) for _ in range(PAYLOAD_BYTES))
+def random_payload(rng, code=CODE_A):
+    return bytes(rng.getrandbits(8) for _ in range(PAYLOAD_OF[code]))
 
 
 class PayloadSequence(uvm_sequence):
@@ -231,10 +232,10 @@ class EncoderAgent(uvm_agent):
 
 
 class ParityCheck:
-    """H c over GF(2) with H expanded from the base matrix, apart from the code model."""
+    """H c over GF(2) with H expanded from the base matrix of a code, apart from the code model."""
 
-    def __init__(self):
-        base = np.array(code_tables.BASE, dtype=np.int64)
+    def __init__(self, code=CODE_A):
+        base = np.array(code_tables.BASE if code == CODE_A else code_tables.BASE_B, dtype=np.int64)
         z = code_tables.Z
         rows, cols = np.nonzero(base >= 0)
         shifts = base[rows, cols]

@@ -42,7 +42,7 @@ COVER_BINS = {
     "write_group": ["parity", "E1", "E2", "write_before_last", "write_after_last", "write_between_parity",
                     "write_mid_payload", "reset"],
     "member_outcome": ["collected", "not_open", "out_of_range", "duplicate", "frozen", "detached", "broken",
-                       "ignored"],
+                       "ignored", "wrong_code"],
     "rebuild_status": ["RECOVERED", "RECOVERY_MISMATCH"],
     "reader_erasure": ["reader0", "reader1", "both"],
     "mode_change": ["to_reader0", "to_reader1", "to_joint"],
@@ -57,6 +57,13 @@ COVER_BINS = {
     "lms_landing_write": [-2, -1, 0, 1, 2],
     "lms_reset": ["training", "start_beat"],
     "lms_versions": ["several"],
+    "push_code": ["A_accepted", "A_rejected", "B_accepted", "B_rejected"],
+    "bind_code": ["A_completion", "A_in_order", "B_completion", "B_in_order"],
+    "packet_code": ["A_264", "A_1", "A_cut", "B_258", "B_1", "B_cut"],
+    "recover_code": ["A", "B"],
+    "rebuild_code": ["A", "B"],
+    "code_train": ["A", "B"],
+    "encoder_code": ["A_good", "B_good", "B_short", "B_long", "B_keep"],
 }
 
 # reader modes by READER_MODE value; the unused value 3 acts as reader 0 alone
@@ -89,6 +96,11 @@ cover = _make_sampler()
 
 MAX_ERRORS = 20
 
+# layer sequencer counters of each code's invocations, and the layers of an iteration
+PERF_COUNTERS = {tlm.CODE_A: ("perf_layer_cycles_q", "perf_layers_q"),
+                 tlm.CODE_B: ("perf_layer_cycles_b_q", "perf_layers_b_q")}
+CODE_LAYERS = {tlm.CODE_A: 12, tlm.CODE_B: 15}
+
 
 class _Forward(uvm_subscriber):
     def write(self, item):
@@ -114,7 +126,7 @@ class Scoreboard(uvm_component):
         self.reset_in.target = self.on_reset
         self.enc_in.target = self.on_enc_beat
         self.codeword_in.target = self.on_codeword
-        self.parity = ParityCheck()
+        self.parity = {}
         self.packets = []
         self.codewords = []
         self.codeword_items = []
@@ -179,10 +191,14 @@ class Scoreboard(uvm_component):
         self.codewords.append((codeword.cycles[0], codeword.cycles[-1]))
         self.codeword_items.append((data, codeword.user))
         found = self.model.enc_codeword(codeword)
-        unsatisfied = self.parity.unsatisfied(data)
+        code = self.model.last_codeword_code
+        if code is not None and code not in self.parity:
+            self.parity[code] = ParityCheck(code)
+        unsatisfied = self.parity[code].unsatisfied(data) if code is not None else None
         if unsatisfied != 0:
             found.append(self.model.error(f"codeword ending at cycle {codeword.cycles[-1]}: "
-                                          f"{unsatisfied} unsatisfied checks of H c"))
+                                          f"{unsatisfied} unsatisfied checks of H c of code "
+                                          f"{tlm.CODE_NAMES[code] if code is not None else 'unknown'}"))
         self.report(found)
 
     def describe(self):
@@ -350,18 +366,22 @@ class TopTest(uvm_test):
     async def read(self, addr, gap=None):
         return await self.apb.read(addr, gap)
 
-    async def push(self, tag, in_order=False, hold=False, expect=None):
-        item = await self.write(tlm.JOB_PUSH, tag | (int(in_order) << 8) | (int(hold) << 9))
+    async def push(self, tag, in_order=False, hold=False, expect=None, code=tlm.CODE_A):
+        item = await self.write(tlm.push_address(code), tag | (int(in_order) << 8) | (int(hold) << 9))
         if expect is not None:
-            self.expect(bool(item.slverr) == (not expect), f"push of tag {tag} {'accepted' if not item.slverr else 'rejected'}, "
-                        f"expected {'accepted' if expect else 'rejected'}")
+            self.expect(bool(item.slverr) == (not expect),
+                        f"push{'' if code == tlm.CODE_A else ' B'} of tag {tag} "
+                        f"{'accepted' if not item.slverr else 'rejected'}, expected {'accepted' if expect else 'rejected'}")
         return item
 
     async def abort(self, tag, gap=None):
         return await self.write(tlm.ABORT, tag, gap)
 
-    async def set_params(self, params, apply=True):
+    async def set_params(self, params, apply=True, offset_b=0):
+        """Writes a set into the normal staging set, OFFSET_B beside it, and applies it."""
         for index, value in enumerate(params.to_regs()):
+            if index == tlm.DEC_CTRL:
+                value |= offset_b << tlm.OFFSET_B_LSB
             await self.write(tlm.STAGING_NORMAL + 4 * index, value)
         if apply:
             await self.write(tlm.APPLY, 1)
@@ -442,10 +462,16 @@ class TopTest(uvm_test):
         self.expect(int(self.dut.irq.value) == 0, "irq stays high after IRQ_STATUS was cleared")
         await self.write(tlm.IRQ_ENABLE, 0)
 
-    def decoder_counters(self):
-        """Cycles and layers counted by the layer sequencer since reset."""
+    def decoder_counters(self, code=tlm.CODE_A):
+        """Cycles and layers of one code's invocations counted by the layer sequencer since reset."""
         sequencer = self.dut.u_dec.u_lseq
-        return (int(sequencer.perf_layer_cycles_q.value), int(sequencer.perf_layers_q.value))
+        cycles, layers = PERF_COUNTERS[code]
+        return (int(getattr(sequencer, cycles).value), int(getattr(sequencer, layers).value))
+
+    def code_iteration_cycles(self, code):
+        """(cycles, layers, cycles per iteration) of one code, an iteration being the code's own layer count."""
+        cycles, layers = self.decoder_counters(code)
+        return cycles, layers, (CODE_LAYERS[code] * cycles / layers if layers else None)
 
     def iteration_cycles(self):
         cycles, layers = self.decoder_counters()

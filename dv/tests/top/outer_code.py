@@ -5,6 +5,7 @@ import numpy as np
 POLY = 0x11D
 ALPHA = 2
 PAYLOAD_BYTES = 4220
+PAYLOAD_LENGTHS = (4220, 4124)
 
 
 def _bytes(data):
@@ -40,14 +41,16 @@ def gf_inv(x):
     return gf_pow(x, 254)
 
 
-def payload_of(codeword):
-    return bytes(codeword[:PAYLOAD_BYTES])
+def payload_of(codeword, length=PAYLOAD_BYTES):
+    return bytes(codeword[:length])
 
 
 def outer_sums(payloads):
     """(sum of d_i, sum of alpha^i d_i) over the payloads at indices 0, 1, ..."""
-    first = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
-    second = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
+    payloads = list(payloads)
+    length = len(payloads[0]) if payloads else PAYLOAD_BYTES
+    first = np.zeros(length, dtype=np.uint8)
+    second = np.zeros(length, dtype=np.uint8)
     # Horner's rule from the highest index down
     for payload in reversed(list(payloads)):
         data = _bytes(payload).astype(np.uint8)
@@ -57,7 +60,7 @@ def outer_sums(payloads):
 
 
 def outer_check(payloads, G, E):
-    if len(payloads) != G + E or any(len(p) != PAYLOAD_BYTES for p in payloads):
+    if len(payloads) != G + E or len({len(p) for p in payloads}) != 1 or len(payloads[0]) not in PAYLOAD_LENGTHS:
         return False
     first, second = outer_sums(payloads)
     if first.any():
@@ -73,7 +76,8 @@ def outer_solve(payloads, G, E):
     missing = [index for index, payload in enumerate(payloads) if payload is None]
     if not missing or len(missing) > E:
         raise ValueError(f"{len(missing)} missing payloads with E = {E}")
-    known = [bytes(PAYLOAD_BYTES) if payload is None else payload for payload in payloads]
+    length = next(len(payload) for payload in payloads if payload is not None)
+    known = [bytes(length) if payload is None else payload for payload in payloads]
     first, second = outer_sums(known)
     if len(missing) == 1:
         payloads[missing[0]] = first.tobytes()

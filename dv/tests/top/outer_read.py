@@ -97,7 +97,7 @@ def dataword_of(payload):
 
 def beats_of(dataword):
     return [int.from_bytes(dataword[tlm.BYTES_PER_BEAT * index:tlm.BYTES_PER_BEAT * (index + 1)], "little")
-            for index in range(tlm.OUT_BEATS)]
+            for index in range(len(dataword) // tlm.BYTES_PER_BEAT)]
 
 
 def group_parity(data, parity):
@@ -131,11 +131,12 @@ class MemberStimulus:
         self.stim = stim
         self.code = default_code()
 
-    def payload(self):
-        return self.stim.rng.integers(0, 256, 4220, dtype="uint8").tobytes()
+    def payload(self, code=tlm.CODE_A):
+        return self.stim.rng.integers(0, 256, tlm.PAYLOAD_OF[code], dtype="uint8").tobytes()
 
     def codeword_bits(self, payload):
-        return self.code.encode_payload(payload)[0]
+        code = tlm.payload_code(payload)
+        return (self.code if code == tlm.CODE_A else self.stim.code_of(code)).encode_payload(payload)[0]
 
     def sector(self, tag, payload=None, codeword=None, snr_db=None, asperity=None, label="member"):
         bits = bits_from_bytes(codeword) if codeword is not None else self.codeword_bits(payload)

@@ -9,7 +9,8 @@ from mtmodel.decoder import decode
 from mtmodel.detector import detect
 from mtmodel.params import EW_READER_MASKS, MODE_JOINT
 from mtmodel.sector import apply_erasure_windows, run_sector
-from mtmodel.tlm import SAMPLES_PER_BEAT, SECTOR_BEATS, pack_beats, unpack_beats
+from mtmodel.tlm import (CODE_A, INFO_BLOCKS_OF, PAYLOAD_OF, SAMPLES_PER_BEAT, SECTOR_BEATS, load_code_b, pack_beats,
+                         unpack_beats)
 from stream import SectorItem
 from stream_sweep import CORRELATION
 
@@ -58,6 +59,14 @@ class Stimulus:
         # reader 1's junk has its own generator, so reader 0 gets the draws of a one-reader stimulus
         self.junk = np.random.default_rng([seed, 1])
 
+    def code_of(self, code):
+        """The model's code object of a code field's value."""
+        if code == CODE_A:
+            return self.code
+        if getattr(self, "code_b", None) is None:
+            self.code_b = load_code_b()
+        return self.code_b
+
     def channel_at(self, snr_db):
         """A channel with the same target at another SNR, for hard sectors among easy ones."""
         if snr_db is None:
@@ -67,28 +76,28 @@ class Stimulus:
                                                  seed=self.seed + len(self.channels))
         return self.channels[snr_db]
 
-    def bits(self, kind):
+    def bits(self, kind, code=CODE_A):
         if kind == MISCORRECTED:
             # a codeword whose stored CRC is wrong, so a clean decode fails the CRC
-            info = self.rng.integers(0, 2, INFO_COLS * Z, dtype=np.uint8)
-            return self.code.encode_bits(info)
-        payload = self.rng.integers(0, 256, 4220, dtype=np.uint8).tobytes()
-        return self.code.encode_payload(payload)[0]
+            info = self.rng.integers(0, 2, INFO_BLOCKS_OF[code] * Z, dtype=np.uint8)
+            return self.code_of(code).encode_bits(info)
+        payload = self.rng.integers(0, 256, PAYLOAD_OF[code], dtype=np.uint8).tobytes()
+        return self.code_of(code).encode_payload(payload)[0]
 
-    def samples(self, kind=GOOD, snr_db=None, asperity=None):
+    def samples(self, kind=GOOD, snr_db=None, asperity=None, code=CODE_A):
         if kind == NOISE:
             samples = self.rng.integers(-32, 32, SECTOR_BEATS * 8)
             return samples, np.zeros(len(samples), dtype=bool)
-        bits = self.bits(kind)
+        bits = self.bits(kind, code)
         if kind == NOISELESS:
             samples = np.clip(np.round(self.channel.noiseless(bits)), -32, 31).astype(np.int64)
             return samples, np.zeros(len(samples), dtype=bool)
         return self.channel_at(snr_db).make_samples(bits, asperity)
 
     def sector(self, tag, kind=GOOD, beats=SECTOR_BEATS, start=True, last_at=None, label=None, snr_db=None,
-               asperity=None):
-        """One sector; beats and last_at give short, long or unterminated framing."""
-        samples, erased = self.samples(kind, snr_db, asperity)
+               asperity=None, code=CODE_A):
+        """One sector of either code; beats and last_at give short, long or unterminated framing."""
+        samples, erased = self.samples(kind, snr_db, asperity, code)
         data, flags = pack_beats(samples, erased)
         while len(data) < beats:
             data.append(int(self.rng.integers(0, 1 << 48)))
@@ -105,9 +114,9 @@ class Stimulus:
         flags = [int(value) for value in self.junk.integers(0, 1 << 8, count)]
         return data, flags
 
-    def asperity_sector(self, tag, first, length=2000, label="asperity"):
+    def asperity_sector(self, tag, first, length=2000, label="asperity", code=CODE_A):
         """A sector with an unflagged thermal asperity, which only an erasure window can mark."""
-        return self.sector(tag, label=label, asperity=ThermalAsperity(first, length, flagged=False))
+        return self.sector(tag, label=label, asperity=ThermalAsperity(first, length, flagged=False), code=code)
 
     def striped_erasures(self, tag, lanes, stretches, amplitude=28, label="striped erasures"):
         """A sector whose samples in the given lanes of each beat are hit inside the stretches and flagged."""
@@ -184,13 +193,13 @@ class JointStimulus(Stimulus):
             self.channels[snr_db] = self.two_readers(snr_db, self.channel.jitter, self.seed + len(self.channels))
         return self.channels[snr_db]
 
-    def readers(self, snr_db=None):
-        samples0, erased0, samples1, erased1 = self.channel_at(snr_db).make_samples(self.bits(GOOD))
+    def readers(self, snr_db=None, code=CODE_A):
+        samples0, erased0, samples1, erased1 = self.channel_at(snr_db).make_samples(self.bits(GOOD, code))
         return [[samples0, erased0], [samples1, erased1]]
 
-    def sector(self, tag, snr_db=None, junk=(), flagged=(), asperity=(), label="joint"):
+    def sector(self, tag, snr_db=None, junk=(), flagged=(), asperity=(), label="joint", code=CODE_A):
         """flagged and asperity list (reader, first sample, length) of flagged and unflagged hits."""
-        readers = self.readers(snr_db)
+        readers = self.readers(snr_db, code)
         for hits, is_flagged in ((flagged, True), (asperity, False)):
             for reader, first, length in hits:
                 readers[reader] = list(hit(*readers[reader], first, length, is_flagged))

@@ -378,7 +378,7 @@ class ReaderRegisters(ReaderTest):
         await self.read_expect(tlm.ID, tlm.ID_VALUE, "after a write")
 
         # neighbours of the new registers stay unmapped
-        for addr in (0x020, 0x130, 0x1FC, 0x280, 0x2FC, 0x211, 0x600, 0xA40, 0x012):
+        for addr in (0x020, 0x134, 0x1FC, 0x280, 0x2FC, 0x211, 0x600, 0xA40, 0x012):
             await self.read(addr)
             await self.write(addr, 0xFFFFFFFF)
 

@@ -10,7 +10,7 @@ from encoder import FULL_LAST, LAST_KEEP, LONG, MIDDLE_KEEP, SHORT, PayloadItem,
 from env import TopTest, cover, save_metrics
 from gating import GateMonitor
 from mtmodel import tlm
-from mtmodel.params import RESET_REGS, ParamSet
+from mtmodel.params import ParamSet
 from mtmodel.sector import FAILED, GOOD, run_sector
 from stimulus import MISCORRECTED, NOISE, NOISELESS, Stimulus
 from stream import FULL, LINE, RANDOM, SectorItem
@@ -659,7 +659,7 @@ class Registers(SectorTest):
             await self.write(addr, 0xFFFFFFFF)
         for addr in (tlm.APPLY, tlm.JOB_PUSH, tlm.ABORT, tlm.REC_POP, tlm.COUNT_CLEAR, tlm.TAG_UNRESERVE):
             await self.read(addr)
-        for addr in (0x020, 0x03C, 0x0C4, 0x130, 0x170, 0x180, 0xFFC, 0x002):
+        for addr in (0x020, 0x03C, 0x0C4, 0x134, 0x170, 0x180, 0xFFC, 0x002):
             await self.read(addr)
             await self.write(addr, 0)
         await self.read(tlm.ID)
@@ -1434,7 +1434,7 @@ class ResetAccessEdge(SectorTest):
         await self.quiesce()
         item = await self.read(tlm.STATUS)
         self.expect(item.rdata & 0x1F == 0, f"STATUS 0x{item.rdata:08X} after reset, expected no queued job")
-        for addr, value in zip(normal, RESET_REGS):
+        for addr, value in zip(normal, tlm.TOP_RESET_REGS):
             item = await self.read(addr)
             self.expect(item.rdata == value, f"register 0x{addr:03X} 0x{item.rdata:08X}, expected 0x{value:08X}")
         item = await self.read(tlm.IRQ_ENABLE)
