@@ -22,6 +22,17 @@ the dual-diagonal parity part. Column 132 has shift s_p in rows 0 and 11 and
 shift 0 in the middle row given by the tables, and column 132 + j
 (j = 1 to 11) has shift 0 in rows j - 1 and j. There are 421 circulants.
 
+A second code, code B, serves the recovery format. It has the same circulant
+size and a 15 x 144 base matrix, with m = 3,840. Its columns 0 to 128 carry
+information and have weight 3, and columns 129 to 143 form a dual-diagonal
+parity part of the same form: column 129 has shift s_p in rows 0 and 14 and
+shift 0 in a middle row, and column 129 + j (j = 1 to 14) has shift 0 in
+rows j - 1 and j. There are 418 circulants, and every row has 27 or 28. The
+same generator writes both codes' tables, code B's under names of its own,
+and checks that neither base matrix lifts to a 4-cycle. Everything below
+holds for both codes with code B's own tables, counts and sizes, and a
+sector is decoded with the code of its job.
+
 A circulant with shift s at row r and column c connects check j (0 to 255)
 of layer r to bit (j + s) mod 256 of column block c. Codeword bit n, in
 channel order, is bit l = n mod 256 of block c = n div 256.
@@ -45,6 +56,11 @@ initial value 0xFFFFFFFF, reflected input and output and a final XOR with
 significant byte first in bytes 4,220 to 4,223. The check value of the ASCII
 string ``123456789`` is 0xCBF43926. A received dataword passes its CRC when
 the CRC of bytes 0 to 4,219 equals the stored value.
+
+The dataword of code B is 4,128 bytes: the same 4,096 user bytes, 28
+metadata bytes and the CRC-32 of bytes 0 to 4,123 in bytes 4,124 to 4,127.
+It fills blocks 0 to 128, so the user bytes occupy the same codeword bits in
+both codes.
 
 Detector
 --------
@@ -215,7 +231,8 @@ The posterior P is 8 bits and is kept in [-127, 127]. A check message R has
 a sign and a 5-bit magnitude. The compressed check state of a layer and lane
 is min1, min2 (5 bits each), the index of the min1 column within the layer's
 column order, and the parity of the signs. The sign of each message is kept
-per circulant. OFFSET (0 to 7) is a field of the parameter set.
+per circulant. OFFSET (0 to 7) is a field of the parameter set, and a
+code-B sector uses the set's OFFSET_B in its place.
 
 An invocation starts with P = Lc for every bit and every message equal to
 zero.
@@ -240,7 +257,7 @@ column c at position i and each lane:
 5. P_new = sat(Q_i + R_new, 127) is written back for column c.
 
 Layers are processed in the layer order of the code tables. An iteration is
-one visit of all 12 layers. Writes land in column order, and a read of a
+one visit of all layers of the code, 12 for code A and 15 for code B. Writes land in column order, and a read of a
 column always sees every earlier write to it in processing order. The decoder
 may overlap layers only where this holds.
 
@@ -251,7 +268,7 @@ The hard decision of a bit is 1 when its posterior is negative. During
 iteration i, each layer computes the parity of every check on the hard
 decisions as read in step 2, and the iteration records whether any write in
 step 5 changed a hard decision (the sign of P_new against the sign of P as
-read). When every check of all 12 layers was satisfied and no write changed
+read). When every check of all layers was satisfied and no write changed
 a hard decision, the decisions held at the start of iteration i form a
 codeword. The invocation then stops after iteration i, and i - 1 iterations
 are counted. A detector output that is already a codeword therefore costs
@@ -269,7 +286,7 @@ Read-only sweep
 
 A final invocation that does not stop runs one more visit of all layers that
 only reads. It computes every check's parity on the final hard decisions and
-counts the unsatisfied checks (0 to 3,072). A count of zero means the final
+counts the unsatisfied checks (0 to m). A count of zero means the final
 decisions form a codeword, and the invocation is treated as converged with
 B counted iterations.
 
@@ -277,7 +294,7 @@ Results
 ~~~~~~~
 
 - Converged (stopped, or a sweep count of zero): the sector is done. The
-  hard decisions of blocks 0 to 131 form the dataword, and its CRC decides
+  hard decisions of the information blocks form the dataword, and its CRC decides
   between GOOD and MISCORRECTED. The unsatisfied count is 0.
 - Not converged and final: the sector is done as FAILED with the sweep's
   unsatisfied count, and the final hard decisions are delivered.
@@ -309,6 +326,11 @@ row j is the middle row. Here rot(v, s) is the block whose bit j is bit (j + s) 
 v, so a circulant applied to a block is a rotation. The codeword is
 u followed by p_0 to p_11 in channel order.
 
+For code B the encoder takes 4,124 bytes and forms the 4,128-byte dataword u
+(blocks 0 to 128), and the same steps give p_0 to p_14 (blocks 129 to 143)
+from code B's rows and its s_p, with p_{j+1} = lambda_j + p_j for
+j = 1 to 13.
+
 Outer erasure code
 ------------------
 
@@ -332,9 +354,10 @@ Group
 A group has G data payloads at indices 0 to G - 1 and E parity payloads
 (E = 1 or 2) at indices G and G + 1, with G >= 1 and G + E <= 64. d_i[j] is
 byte j (0 to 4,219) of the payload of member i, which is byte j of its
-dataword. On ``s_axis_enc`` and ``m_axis_enc`` byte j is byte j mod 8 of
+dataword. Every member of a group has the group's code, and in a code-B group
+j runs from 0 to 4,123. On ``s_axis_enc`` and ``m_axis_enc`` byte j is byte j mod 8 of
 beat j div 8, and on ``m_axis`` byte j mod 16 of beat j div 16. The CRC bytes
-4,220 to 4,223 and the LDPC parity are not part of the code.
+and the LDPC parity are not part of the code.
 
 For every byte position j the members of a group satisfy
 
@@ -419,9 +442,10 @@ and the model takes the same values.
 Contributing bits
 ~~~~~~~~~~~~~~~~~
 
-The bits a_k (k = 0 to 33,791) are the final hard decisions of information
-blocks 0 to 131, in channel order as in Code, which form the sector's
-dataword, and x_k = 1 - 2 a_k. r_k and E_k are reader r's received sample
+The bits a_k (k = 0 to 33,791, or 0 to 33,023 in code B) are the final hard
+decisions of the information blocks (0 to 131, or 0 to 128 in code B), in
+channel order as in Code, which form the sector's dataword, and
+x_k = 1 - 2 a_k. r_k and E_k are reader r's received sample
 of bit k and its erasure flag. Bit k contributes when k >= 4 and E_k,
 E_{k-1} and E_{k-2} are all clear. The samples of the parity blocks are not
 used.

@@ -217,7 +217,8 @@ Jobs and tags
 -------------
 
 Firmware pushes a read job (tag, in-order flag, hold-on-fail flag) to the
-16-entry job queue before the sector's start beat arrives. A sector binds to
+16-entry job queue before the sector's start beat arrives, with JOB_PUSH for
+a sector of code A and JOB_PUSH_B for a sector of code B (see Codes). A sector binds to
 the queued job with its tag, whatever its place in the queue. A push
 completes before a start beat if its APB access ends at least 16 cycles
 before the start beat is accepted. For a push closer to the start beat the
@@ -236,6 +237,53 @@ reader 1 block, as it stands before the clock edge that accepts the start
 beat. An APPLY write changes the active set on the clock edge that ends its
 access phase, so a start beat accepted on that edge still gets the old set,
 and one accepted on any later edge gets the new set.
+
+Codes
+~~~~~
+
+The block reads and writes two LDPC codes, defined in the algorithm
+specification. Code A is the code of release 1.0 and the default everywhere.
+Code B is the recovery format, with 15 parity blocks instead of 12 in the same
+36,864 channel bits. Sectors of either code follow each other in any mix at
+the full rate, with no reset or reconfiguration between them.
+
+A job's code is fixed by the register that pushes it. JOB_PUSH and JOB_PUSH_B
+have the same fields, checks and rejections and feed the one job queue in
+push order, so a push is one write in either code. A recovery job made by
+RECOVER keeps the held job's code. The sample frame is 4,608 beats in both
+codes, and only the decoding, the packet and the record follow the code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - code A
+     - code B
+   * - payload (user data and metadata)
+     - 4,220 bytes
+     - 4,124 bytes
+   * - dataword (payload and CRC-32)
+     - 4,224 bytes
+     - 4,128 bytes
+   * - data packet on ``m_axis``
+     - 264 beats
+     - 258 beats
+   * - payload on ``s_axis_enc``
+     - 527 beats and a last beat with TKEEP 0x0F
+     - 515 beats and a last beat with TKEEP 0x0F
+   * - decoder offset
+     - OFFSET
+     - OFFSET_B
+   * - CODE field (TUSER bit 15, REC0 bit 25)
+     - 0
+     - 1
+
+Every parameter set holds an offset for each code. A sector is decoded with
+the offset of its code from its shadow. CODE is the job's code in every
+packet and record of a bound sector or a recovery job, status-only packets
+included, the context's code in a rebuilt packet, and 0 in the status-only
+packet of a job aborted in the queue. CAPS bit 4 reads 1 to show that the
+block has code B.
 
 Processing
 ~~~~~~~~~~
@@ -256,15 +304,15 @@ scheduling, traffic or backpressure.
    * - converged, CRC passes
      - GOOD
      - 0
-     - 264 data beats, the decoded dataword
+     - data beats, the decoded dataword
    * - final invocation not converged
      - FAILED
      - 1
-     - 264 data beats, the final hard decisions
+     - data beats, the final hard decisions
    * - converged, CRC fails
      - MISCORRECTED
      - 2
-     - 264 data beats, the hard decisions, never marked good
+     - data beats, the hard decisions, never marked good
    * - aborted
      - ABORTED
      - 3
@@ -276,11 +324,11 @@ scheduling, traffic or backpressure.
    * - payload rebuilt by the outer code, check passed or not made
      - RECOVERED
      - 5
-     - 264 data beats, the rebuilt payload and its CRC-32
+     - data beats, the rebuilt payload and its CRC-32
    * - payload rebuilt by the outer code, check failed
      - RECOVERY_MISMATCH
      - 6
-     - 264 data beats, the rebuilt payload and its CRC-32
+     - data beats, the rebuilt payload and its CRC-32
 
 A sector whose job asked for hold-on-fail and that ends FAILED or
 MISCORRECTED is delivered as usual, and its slot is then held with its
@@ -289,8 +337,9 @@ samples until firmware recovers or releases it.
 Output packets
 --------------
 
-A data packet carries the 4,224-byte dataword in 264 beats, bytes 16b to
-16b + 15 in beat b, with TLAST on beat 264. A status-only packet is one beat
+A data packet carries the dataword of its code in 264 beats (code A) or 258
+beats (code B), bytes 16b to 16b + 15 in beat b, with TLAST on the last
+beat. A status-only packet is one beat
 with TDATA zero and TLAST set. ``m_axis_tuser`` is the same on every beat of
 a packet, except the status of a packet cut short by an abort.
 
@@ -308,7 +357,7 @@ a packet, except the status of a packet cut short by an abort.
    * - 14:12
      - detector passes run (0 for status-only packets without decoding)
    * - 15
-     - zero
+     - CODE, 1 for code B (see Codes)
    * - 21:16
      - counted LDPC iterations, summed over the passes
    * - 23:22
@@ -389,7 +438,8 @@ Recovery
 A held sector can be decoded again from its slot. A RECOVER write names the
 held tag and a new tag. It is rejected with PSLVERR, and has no effect, when
 the held tag is not held or the new tag is in use. Otherwise the held tag is
-freed, the slot starts again at pass 1 under the new tag with the active
+freed, the slot starts again at pass 1 under the new tag, in the held job's code,
+with the active
 recovery parameter set as it stands before the write's last edge, including
 its reader mode and reader 1's parameters, and the two erasure windows of
 EW0, EW1, EW_CTRL and EW_READERS as they stand then. Samples inside an
@@ -422,10 +472,14 @@ that of release 1.0.
 Encoder
 -------
 
-A payload is 4,220 bytes: 527 beats with TKEEP 0xFF and a last beat with
-TKEEP 0x0F and TLAST. The encoder appends the CRC-32 and the parity of the
+A payload of code A is 4,220 bytes: 527 beats with TKEEP 0xFF and a last
+beat with TKEEP 0x0F and TLAST. A payload of code B is 4,124 bytes: 515 beats
+with TKEEP 0xFF and a last beat with TKEEP 0x0F and TLAST. ENC_GROUP.CODE
+selects the code of every payload, whether ENABLE is set or clear, under the
+rule of Write groups below, and a payload takes the code that is in force
+when its first beat is taken. The encoder appends the CRC-32 and the parity of the
 algorithm specification and sends the 4,608-byte codeword in 576 beats with
-TLAST on the last. A payload of any other length or TKEEP pattern produces no
+TLAST on the last, in both codes. A payload of any other length or TKEEP pattern produces no
 codeword. Its beats are discarded up to and including TLAST, and
 IRQ_STATUS.ENC_ERROR is set. The encoder takes the next payload while it
 sends the previous codeword.
@@ -464,13 +518,14 @@ the last parity codeword of the group. Data codewords and every codeword
 written with ENABLE clear have ``m_axis_enc_tuser`` zero. The next group
 starts with the next good payload, with the same settings.
 
-An accepted write to ENC_GROUP takes effect at the next payload boundary of
-the encoder input: at once when no payload is partly taken, otherwise after
+An accepted write to ENC_GROUP, CODE included, takes effect at the next
+payload boundary of the encoder input: at once when no payload is partly taken, otherwise after
 the TLAST of the payload being taken. At that point, a group that has fewer
 than G good payloads is dropped (its data codewords leave without parity),
 and the next good payload is index 0 of a new group with the new settings.
 A group whose G-th good payload has been taken sends its parity codewords
-first, and the new settings apply from the next payload. Reset clears
+first, and the new settings apply from the next payload. Every payload of a
+group, data and parity, therefore has the group's code. Reset clears
 ENC_GROUP and drops a partly written group, and a parity codeword in
 progress on ``m_axis_enc`` is cut off like any other.
 
@@ -486,11 +541,11 @@ Contexts
 ~~~~~~~~
 
 The read path has four group contexts. A context is open for one group
-number, with its G and E, and holds a bitmap of the indices collected, a
+number, with its G, E and code, and holds a bitmap of the indices collected, a
 member count, and the flags BROKEN, NOT_COLLECTED, FROZEN and COLLECTING.
 All contexts are closed after reset.
 
-An OEC_OPEN write opens context c for a group number with G and E. It is
+An OEC_OPEN write opens context c for a group number with G, E and code. It is
 rejected with PSLVERR and has no effect when context c has a rebuild in
 progress, when another open context has the same group number, or when
 G = 0, E is not 1 or 2, or G + E > 64. An accepted open takes effect on the
@@ -506,16 +561,17 @@ Collection
 A packet is a member packet when its job is a member. A member packet with
 status GOOD is collected when, at its first beat, its group number is open
 in a context, its index is below that context's G + E, the index is not yet
-in the bitmap, and the context is not frozen. Its payload bytes (bytes 0 to
-4,219 of the dataword) are added into the context's sums, and when its last
+in the bitmap, the context is not frozen, and the packet's code is the
+context's code. Its payload bytes (bytes 0 to 4,219 of the dataword, or 0 to
+4,123 in code B) are added into the context's sums, and when its last
 beat has left, its index is set in the bitmap and the count goes up by one,
 within 8 cycles after the edge that transfers the last beat. COLLECTING is
 set from the first beat of a collected packet until its bit is set.
 Collection never delays a beat of ``m_axis``.
 
 A member packet with status GOOD that is not collected (its group is not
-open, its index is out of range or already in the bitmap, or its context is
-frozen) changes no sums and sets IRQ_STATUS.MEMBER_DROP, and, where its
+open, its index is out of range or already in the bitmap, its context is
+frozen, or its code is not the context's code) changes no sums and sets IRQ_STATUS.MEMBER_DROP, and, where its
 group is open in a context, that context's NOT_COLLECTED flag. A member
 packet of any other status is ignored. A collected packet that is cut short
 by an ABORT marks its context BROKEN and sets IRQ_STATUS.GROUP_BROKEN. A
@@ -551,9 +607,10 @@ exchanged.
 With E = 2 and b not named, the rebuild first checks the second sum at
 every byte (the check of the algorithm specification). The packet carries
 the new tag, status RECOVERY_MISMATCH when that check fails and RECOVERED
-otherwise, zero passes, iterations and unsatisfied checks, and 264 data
-beats: the rebuilt payload d_a in bytes 0 to 4,219 and the CRC-32 of those
-bytes in bytes 4,220 to 4,223. With the output idle, its first beat is
+otherwise, zero passes, iterations and unsatisfied checks, the context's
+code, and the data beats of that code: the rebuilt payload d_a and the
+CRC-32 of its bytes after it (bytes 4,220 to 4,223 in 264 beats for code A,
+4,124 to 4,127 in 258 beats for code B). With the output idle, its first beat is
 offered at most 600 cycles after the edge that accepted the command. It
 pushes one completion record, with the held flag clear.
 
@@ -780,7 +837,7 @@ the bits that drove ``irq`` in the cycle before that edge.
    * - 0x010
      - CAPS
      - RO
-     - 3:0 number of readers supported, reads 2
+     - 3:0 number of readers supported, reads 2, 4 CODE_B, reads 1
    * - 0x014
      - CLOCK_CTRL
      - RW
@@ -853,7 +910,7 @@ the bits that drove ``irq`` in the cycle before that edge.
      - REC0
      - RO
      - 31 valid, 7:0 tag, 10:8 status, 14:12 passes, 21:16 iterations,
-       24 held
+       24 held, 25 CODE
    * - 0x124
      - REC1
      - RO
@@ -866,6 +923,10 @@ the bits that drove ``irq`` in the cycle before that edge.
      - EW_READERS
      - RW
      - 1:0 readers of EW0, 3:2 readers of EW1 (see Recovery), reset 0
+   * - 0x130
+     - JOB_PUSH_B
+     - WO
+     - as JOB_PUSH, for a job of code B
    * - 0x140 to 0x16C
      - counters
      - RO
@@ -894,11 +955,11 @@ the bits that drove ``irq`` in the cycle before that edge.
    * - 0x300
      - ENC_GROUP
      - RW
-     - 5:0 G, 9:8 E, 16 ENABLE, reset 0 (see Write groups)
+     - 5:0 G, 9:8 E, 16 ENABLE, 24 CODE, reset 0 (see Write groups)
    * - 0x304
      - OEC_OPEN
      - WO
-     - 14:0 group number, 21:16 G, 25:24 E, 29:28 context
+     - 14:0 group number, 21:16 G, 25:24 E, 29:28 context, 31 CODE
    * - 0x308
      - OEC_REBUILD
      - WO
@@ -910,7 +971,8 @@ the bits that drove ``irq`` in the cycle before that edge.
    * - 0x310 + 0x10 c
      - CTX_STATUS of context c (0 to 3)
      - RO
-     - 14:0 group number, 15 open, 21:16 G, 23:22 E, 30:24 member count
+     - 14:0 group number, 15 open, 21:16 G, 23:22 E, 30:24 member count,
+       31 CODE
    * - 0x314 + 0x10 c
      - CTX_FLAGS of context c
      - RO
@@ -933,7 +995,11 @@ bits 7:6 of IRQ_STATUS and IRQ_ENABLE, were unmapped or reserved before the
 outer erasure code and now hold its registers and fields. The addresses
 0x018 and 0x01C, and bits 12 and 23:16 of REC1, were unmapped or reserved
 before the noise-predictor adaptation and now hold its registers and fields.
-Every other address that was unmapped stays unmapped.
+The address 0x130, bit 4 of CAPS, bits 6:4 of DEC_CTRL in every parameter
+set, bit 25 of REC0, bit 24 of ENC_GROUP, bit 31 of OEC_OPEN and CTX_STATUS
+and bit 15 of ``m_axis_tuser`` were unmapped, reserved or zero before code B
+and now hold its register and fields. Every other address that was unmapped
+stays unmapped.
 
 CLOCK_CTRL.ENGINE_CLOCKS_ON set to 1 keeps the clock of every detector engine
 running. At its reset value of 0 the clock of each engine is gated while the
@@ -974,13 +1040,13 @@ Each set is eight registers at offsets 0x00 to 0x1C from its base.
      - 0x01040302
    * - 0x1C
      - DEC_CTRL
-     - 2:0 OFFSET, 10:8 PASS_CAP, 21:16 ITER_CAP, 29:24 BUDGET
-     - 0x0A280601
+     - 2:0 OFFSET, 6:4 OFFSET_B, 10:8 PASS_CAP, 21:16 ITER_CAP, 29:24 BUDGET
+     - 0x0A280611
 
 PASS_CAP is 1 to 7, ITER_CAP 1 to 63 and BUDGET 1 to 63. A value of zero in
 one of them is treated as one by the schedule, and it reads back as zero
 from the staging set and, after APPLY, from the active set. The reset values give a target of
-(10, 12, 2, 0, 0), offset 1, six passes, 40 iterations and a budget of 10.
+(10, 12, 2, 0, 0), offset 1 for both codes, six passes, 40 iterations and a budget of 10.
 
 Reader 1 block
 ~~~~~~~~~~~~~~
@@ -1040,7 +1106,7 @@ Completion records
 ~~~~~~~~~~~~~~~~~~
 
 Every packet that leaves ``m_axis`` pushes one record (tag, status, passes,
-iterations, unsatisfied count, held flag, TRAINED, VERSION) into a 16-entry
+iterations, unsatisfied count, held flag, CODE, TRAINED, VERSION) into a 16-entry
 FIFO and sets IRQ_STATUS.RECORD, both on one edge at most 8 cycles after the edge that
 transfers the last beat of the packet. When the FIFO is full on
 that edge the record is dropped, IRQ_STATUS.RECORD_OVERFLOW is set and
