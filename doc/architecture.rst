@@ -994,3 +994,83 @@ fails in both simulators. The wrapper testbenches run on both builds. On the
 macro build they compare read data only in the cycle after a read, check that
 the four-state models show X wherever the table says undefined, and make
 collisions without comparing their data.
+
+Code B
+------
+
+Code B changes no unit's place in the block. The job's code enters at the
+push and travels as one bit with the binding, the slot, every decoder go,
+the completion, the record and the packet, and the encoder takes its code
+from ENC_GROUP. The sample frame, the slot arrays, ``mt_rec``'s windows and
+the detector are the same for both codes. The decoder units hold the tables
+of both codes as constants, generated into ``rtl/include/mt_code.vh`` under
+names of their own, and select them by the go's code bit for the whole
+invocation.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - part in code B
+   * - mt_reg
+     - JOB_PUSH_B, the code in each queue entry and in the binding answer,
+       OFFSET_B in every parameter set, CAPS bit 4, REC0 bit 25, the code
+       bits of ENC_GROUP, OEC_OPEN and CTX_STATUS
+   * - mt_sched
+     - the code of each slot, kept by a recovery job, the code and the
+       offset of that code in every decoder go, the code in the completion
+       and in the training go
+   * - mt_lseq
+     - both codes' layer tables, the check-state slot bit, termination over
+       the code's layers, the unload of 132 or 129 blocks, and counters of
+       layers and cycles kept apart for each code
+   * - mt_shf, mt_cnu, mt_synd
+     - a magnitude store of 15 layers, a sign store by circulant, degrees
+       up to 36, and the CRC over 4,220 or 4,124 bytes
+   * - mt_out
+     - packets of 264 or 258 beats, CODE in the sideband and the record
+   * - mt_oec
+     - the code of each context, collection only of packets of that code,
+       and rebuilt packets of that code
+   * - mt_enc
+     - code B's parity from its own tables, the payload length of each
+       code, and one code for every payload of a group
+   * - mt_lms
+     - training over 132 or 129 information blocks
+
+Check-state slot
+~~~~~~~~~~~~~~~~
+
+The decoder keeps two check-state slots, and consecutive layers must take
+different ones, because the writer of one layer and the finalize of the next
+share the pair. A slot taken from the low bit of the layer's position
+alternates only for an even layer count. With 15 layers, position 14 and
+the next iteration's position 0 would take the same slot, and the read of
+position 1 would wait for a block that position 0 holds pending, so the
+invocation would never end. The slot is therefore a bit that flips at every
+layer issued and carries on across the iteration wrap. It travels with the
+layer through the read, the prefetch, the finalize, the Q buffer and the
+write, and a checker asserts that consecutive layers take different slots.
+
+Invocations
+~~~~~~~~~~~
+
+Nothing in the decoder carries code state from one invocation to the next.
+The hazard scoreboard is empty at every load, and every magnitude, sign and
+posterior is written in an invocation before it is read. Invocations of
+different codes therefore follow each other with the same gap as two of
+one code.
+
+Budgets
+~~~~~~~
+
+A code-B iteration has 418 circulant cycles and hazard stalls of its own and
+must average at most 480 cycles, as code A's. The generator's layer-pipeline
+model predicts both codes, and the code tables state both predictions. The
+decoder counts layers and cycles apart for each code, and each code's
+iteration figure is its own layer count times its cycles per layer. A code-B
+unload is 129 blocks and its packet 258 beats, so neither the decoder nor the
+output needs more time than for code A.
