@@ -1041,12 +1041,12 @@ Each set is eight registers at offsets 0x00 to 0x1C from its base.
    * - 0x1C
      - DEC_CTRL
      - 2:0 OFFSET, 6:4 OFFSET_B, 10:8 PASS_CAP, 21:16 ITER_CAP, 29:24 BUDGET
-     - 0x0A280611
+     - 0x0A280621
 
 PASS_CAP is 1 to 7, ITER_CAP 1 to 63 and BUDGET 1 to 63. A value of zero in
 one of them is treated as one by the schedule, and it reads back as zero
 from the staging set and, after APPLY, from the active set. The reset values give a target of
-(10, 12, 2, 0, 0), offset 1 for both codes, six passes, 40 iterations and a budget of 10.
+(10, 12, 2, 0, 0), offset 1 for code A and 2 for code B, six passes, 40 iterations and a budget of 10.
 
 Reader 1 block
 ~~~~~~~~~~~~~~

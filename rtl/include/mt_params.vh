@@ -28,7 +28,7 @@ localparam [CODE_SEL_W-1:0] CODE_SEL_A = 1'b0;
 localparam [CODE_SEL_W-1:0] CODE_SEL_B = 1'b1;
 localparam INFO_BLOCKS_B = 129;
 localparam OUT_BEATS_B = 258;
-localparam OFFSET_B_RESET = 1;
+localparam OFFSET_B_RESET = 2;
 
 // number formats
 localparam SAMPLE_W = 6;
