@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the LDPC code tables: base matrix, layer order and column order.
+"""Generate the LDPC code tables of codes A and B: base matrix, layer order and column order.
 
 Writes rtl/include/mt_code.vh and dv/model/mtmodel/code_tables.py below the
 output folder (the repository root by default).
@@ -13,16 +13,9 @@ import sys
 import numpy as np
 
 Z = 256
-ROWS = 12
 COLS = 144
-INFO_COLS = 132
 INFO_WEIGHT = 3
-INFO_PER_ROW = INFO_COLS * INFO_WEIGHT // ROWS
-PARITY_COLS = COLS - INFO_COLS
-MIDDLE_ROW = 5
-CIRCS = INFO_COLS * INFO_WEIGHT + 2 * PARITY_COLS + 1
 
-SEED = 20261220
 SHIFT_TRIES = 400
 PLACEMENT_SWEEPS = 20000
 LAYER_ORDER_RESTARTS = 24
@@ -45,27 +38,53 @@ DEG_W = 6
 ENTRIES_PER_LINE = 8
 
 
+class Spec:
+    def __init__(self, name, rows, info_cols, middle_row, seed, short_rows=()):
+        self.name = name
+        self.rows = rows
+        self.info_cols = info_cols
+        self.parity_cols = COLS - info_cols
+        self.middle_row = middle_row
+        self.seed = seed
+        self.prefix = "CODE_" if name == "A" else "CODE_%s_" % name
+
+        # information circulants of each row, one fewer in the short rows
+        total = info_cols * INFO_WEIGHT
+        full = (total + len(short_rows)) // rows
+        self.info_per_row = [full - (r in short_rows) for r in range(rows)]
+        if sum(self.info_per_row) != total:
+            raise ValueError("row degrees of code %s do not add up" % name)
+        self.circs = total + 2 * self.parity_cols + 1
+
+
+CODE_A = Spec("A", rows=12, info_cols=132, middle_row=5, seed=20261220)
+
+# the middle row is one of the short rows, so every row has 27 or 28 circulants
+CODE_B = Spec("B", rows=15, info_cols=129, middle_row=7, seed=20261221, short_rows=(2, 7, 12))
+
+
 # row placement of the information columns
 
-def place_information_rows(rng):
-    slots = np.repeat(np.arange(ROWS), INFO_PER_ROW)
+def place_information_rows(spec, rng):
+    slots = np.repeat(np.arange(spec.rows), spec.info_per_row)
     while True:
         rng.shuffle(slots)
-        triples = slots.reshape(INFO_COLS, INFO_WEIGHT).copy()
+        triples = slots.reshape(spec.info_cols, INFO_WEIGHT).copy()
         if repair_duplicates(triples, rng):
             break
-    balance_pairs(triples, rng)
+    balance_pairs(spec, triples, rng)
     return [tuple(sorted(int(r) for r in t)) for t in triples]
 
 
 def repair_duplicates(triples, rng):
+    columns = len(triples)
     for _ in range(100000):
-        bad = [c for c in range(INFO_COLS) if len(set(triples[c])) < INFO_WEIGHT]
+        bad = [c for c in range(columns) if len(set(triples[c])) < INFO_WEIGHT]
         if not bad:
             return True
         c = bad[0]
         i = next(i for i in range(INFO_WEIGHT) if list(triples[c]).count(triples[c][i]) > 1)
-        d = int(rng.integers(INFO_COLS))
+        d = int(rng.integers(columns))
         j = int(rng.integers(INFO_WEIGHT))
         a, b = triples[c][i], triples[d][j]
         if d == c or a in triples[d] or b in triples[c]:
@@ -74,8 +93,8 @@ def repair_duplicates(triples, rng):
     return False
 
 
-def pair_counts(triples):
-    counts = np.zeros((ROWS, ROWS), dtype=np.int64)
+def pair_counts(spec, triples):
+    counts = np.zeros((spec.rows, spec.rows), dtype=np.int64)
     for t in triples:
         for a, b in itertools.combinations(t, 2):
             counts[a, b] += 1
@@ -83,11 +102,11 @@ def pair_counts(triples):
     return counts
 
 
-def balance_pairs(triples, rng):
+def balance_pairs(spec, triples, rng):
     # swap rows between columns to even out how many columns each row pair shares
-    counts = pair_counts(triples)
+    counts = pair_counts(spec, triples)
     for _ in range(PLACEMENT_SWEEPS):
-        c, d = (int(x) for x in rng.choice(INFO_COLS, 2, replace=False))
+        c, d = (int(x) for x in rng.choice(spec.info_cols, 2, replace=False))
         i, j = (int(x) for x in rng.integers(INFO_WEIGHT, size=2))
         a, b = int(triples[c][i]), int(triples[d][j])
         if a == b or a in triples[d] or b in triples[c]:
@@ -115,39 +134,41 @@ def balance_pairs(triples, rng):
 
 # shifts
 
-def parity_part(base, s_p):
-    base[0, INFO_COLS] = s_p
-    base[MIDDLE_ROW, INFO_COLS] = 0
-    base[ROWS - 1, INFO_COLS] = s_p
-    for j in range(1, PARITY_COLS):
-        base[j - 1, INFO_COLS + j] = 0
-        base[j, INFO_COLS + j] = 0
+def parity_part(spec, base, s_p):
+    first = spec.info_cols
+    base[0, first] = s_p
+    base[spec.middle_row, first] = 0
+    base[spec.rows - 1, first] = s_p
+    for j in range(1, spec.parity_cols):
+        base[j - 1, first + j] = 0
+        base[j, first + j] = 0
 
 
-def assign_shifts(rows_of_col, rng):
-    base = -np.ones((ROWS, COLS), dtype=np.int64)
+def assign_shifts(spec, rows_of_col, rng):
+    rows_total = spec.rows
+    base = -np.ones((rows_total, COLS), dtype=np.int64)
     s_p = int(rng.integers(1, Z))
-    parity_part(base, s_p)
+    parity_part(spec, base, s_p)
 
     # diff[x][y]: s(x,c) - s(y,c) of every assigned column c on rows x and y
-    diff = [[set() for _ in range(ROWS)] for _ in range(ROWS)]
+    diff = [[set() for _ in range(rows_total)] for _ in range(rows_total)]
 
     def add_column(c):
-        rows = [r for r in range(ROWS) if base[r, c] >= 0]
+        rows = [r for r in range(rows_total) if base[r, c] >= 0]
         for x, y in itertools.permutations(rows, 2):
             diff[x][y].add(int(base[x, c] - base[y, c]) % Z)
 
-    for c in range(INFO_COLS, COLS):
+    for c in range(spec.info_cols, COLS):
         add_column(c)
 
-    for c in range(INFO_COLS):
+    for c in range(spec.info_cols):
         rows = rows_of_col[c]
 
         # two-column paths y -> z -> x closing a 6-cycle with this column
         closing = {}
         for x, y in itertools.permutations(rows, 2):
             sums = set()
-            for z in range(ROWS):
+            for z in range(rows_total):
                 if z in (x, y):
                     continue
                 for u in diff[y][z]:
@@ -186,7 +207,7 @@ def assign_shifts(rows_of_col, rng):
 
 def four_cycles(base):
     found = []
-    for r1, r2 in itertools.combinations(range(ROWS), 2):
+    for r1, r2 in itertools.combinations(range(base.shape[0]), 2):
         cols = [c for c in range(COLS) if base[r1, c] >= 0 and base[r2, c] >= 0]
         for c1, c2 in itertools.combinations(cols, 2):
             d1 = (base[r1, c1] - base[r2, c1]) % Z
@@ -198,7 +219,7 @@ def four_cycles(base):
 
 def six_cycles(base):
     count = 0
-    for r1, r2, r3 in itertools.combinations(range(ROWS), 3):
+    for r1, r2, r3 in itertools.combinations(range(base.shape[0]), 3):
         def links(x, y):
             return [(c, int(base[x, c] - base[y, c]))
                     for c in range(COLS) if base[x, c] >= 0 and base[y, c] >= 0]
@@ -310,14 +331,15 @@ def order_proxy(base, order):
 
 
 def search_layer_orders(base, rng):
+    rows = base.shape[0]
     candidates = []
     for _ in range(LAYER_ORDER_RESTARTS):
-        order = [0] + [int(r) for r in rng.permutation(np.arange(1, ROWS))]
+        order = [0] + [int(r) for r in rng.permutation(np.arange(1, rows))]
         cost = order_proxy(base, order)
         improved = True
         while improved:
             improved = False
-            for i, j in itertools.combinations(range(1, ROWS), 2):
+            for i, j in itertools.combinations(range(1, rows), 2):
                 trial = list(order)
                 trial[i], trial[j] = trial[j], trial[i]
                 t = order_proxy(base, trial)
@@ -346,7 +368,7 @@ def improve_column_orders(layers, rng, steps):
 def choose_orders(base, rng):
     best = None
     for order in search_layer_orders(base, rng):
-        layers = [heuristic_column_order(base, order, p) for p in range(ROWS)]
+        layers = [heuristic_column_order(base, order, p) for p in range(len(order))]
         cycles = improve_column_orders(layers, rng, COLUMN_SEARCH_STEPS // 4)
         if best is None or cycles < best[0]:
             best = (cycles, order, layers)
@@ -406,14 +428,30 @@ def vector(name, count_name, width_name, width, values):
     return lines
 
 
-def write_vh(path, base, s_p, order, tables, report):
+def encoder_tables(spec, base):
     enc_col = []
     enc_shift = []
-    for r in range(ROWS):
-        for c in range(INFO_COLS):
+    row_start = []
+    row_deg = []
+    for r in range(spec.rows):
+        row_start.append(len(enc_col))
+        for c in range(spec.info_cols):
             if base[r, c] >= 0:
                 enc_col.append(c)
                 enc_shift.append(int(base[r, c]))
+        row_deg.append(len(enc_col) - row_start[-1])
+    return enc_col, enc_shift, row_start, row_deg
+
+
+def prediction_lines(report):
+    return ["// predicted %.1f cycles per iteration in steady state (%.1f raw and" % report[:2],
+            "// %.1f structural stall cycles) and %d in the first iteration" % report[2:]]
+
+
+def code_a_lines(a):
+    spec = a["spec"]
+    tables = a["tables"]
+    enc_col, enc_shift, _, _ = encoder_tables(spec, a["base"])
     out = []
     out.append("// generated by scripts/gen_code_tables.py, do not edit by hand")
     out.append("")
@@ -431,15 +469,15 @@ def write_vh(path, base, s_p, order, tables, report):
     out.append("// code size")
     for name, value in (
         ("CODE_Z", Z),
-        ("CODE_ROWS", ROWS),
+        ("CODE_ROWS", spec.rows),
         ("CODE_COLS", COLS),
-        ("CODE_INFO_COLS", INFO_COLS),
-        ("CODE_PARITY_COLS", PARITY_COLS),
-        ("CODE_CIRCS", CIRCS),
+        ("CODE_INFO_COLS", spec.info_cols),
+        ("CODE_PARITY_COLS", spec.parity_cols),
+        ("CODE_CIRCS", spec.circs),
         ("CODE_MAX_DEG", max(tables["layer_deg"])),
         ("CODE_INFO_WEIGHT", INFO_WEIGHT),
-        ("CODE_ENC_ROW_CIRCS", INFO_PER_ROW),
-        ("CODE_ENC_CIRCS", INFO_COLS * INFO_WEIGHT),
+        ("CODE_ENC_ROW_CIRCS", spec.info_per_row[0]),
+        ("CODE_ENC_CIRCS", spec.info_cols * INFO_WEIGHT),
     ):
         out.append("localparam integer %s = %d;" % (name, value))
     out.append("")
@@ -454,75 +492,150 @@ def write_vh(path, base, s_p, order, tables, report):
         out.append("localparam integer %s = %d;" % (name, value))
     out.append("")
     out.append("// parity part")
-    out.append("localparam [CODE_SHIFT_W-1:0] CODE_SP = %d'd%d;" % (SHIFT_W, s_p))
-    out.append("localparam [CODE_ROW_W-1:0] CODE_MIDDLE_ROW = %d'd%d;" % (ROW_W, MIDDLE_ROW))
+    out.append("localparam [CODE_SHIFT_W-1:0] CODE_SP = %d'd%d;" % (SHIFT_W, a["s_p"]))
+    out.append("localparam [CODE_ROW_W-1:0] CODE_MIDDLE_ROW = %d'd%d;" % (ROW_W, spec.middle_row))
     out.append("")
     out.append("// layer pipeline model")
-    out.append("// predicted %.1f cycles per iteration in steady state (%.1f raw and"
-               % report[:2])
-    out.append("// %.1f structural stall cycles) and %d in the first iteration" % report[2:])
+    out += prediction_lines(a["report"])
     out.append("localparam integer CODE_MODEL_W = %d;" % MODEL_W)
     out.append("localparam integer CODE_MODEL_RAW = %d;" % MODEL_RAW)
     out.append("localparam integer CODE_MODEL_F = %d;" % MODEL_F)
     out.append("")
-    out.append("// layers, indexed by processing position")
-    out += vector("CODE_LAYER_ORDER", "CODE_ROWS", "CODE_ROW_W", ROW_W, order)
-    out += vector("CODE_LAYER_START", "CODE_ROWS", "CODE_CIRC_W", CIRC_W, tables["layer_start"])
-    out += vector("CODE_LAYER_DEG", "CODE_ROWS", "CODE_DEG_W", DEG_W, tables["layer_deg"])
-    out.append("")
-    out.append("// circulants, indexed by k in processing order")
-    out += vector("CODE_CIRC_COL", "CODE_CIRCS", "CODE_COL_W", COL_W, tables["circ_col"])
-    out += vector("CODE_CIRC_SHIFT", "CODE_CIRCS", "CODE_SHIFT_W", SHIFT_W, tables["circ_shift"])
-    out.append("")
-    out.append("// shift from the orientation of the previous layer holding the column")
-    out += vector("CODE_CIRC_REL_SHIFT", "CODE_CIRCS", "CODE_SHIFT_W", SHIFT_W, tables["rel_shift"])
-    out.append("")
-    out.append("// shift from the orientation of the last layer holding the column")
-    out += vector("CODE_CIRC_SWEEP_SHIFT", "CODE_CIRCS", "CODE_SHIFT_W", SHIFT_W,
-                  tables["sweep_shift"])
-    out.append("")
-    out.append("// column blocks, indexed by column")
-    out += vector("CODE_COL_PRE_ROT", "CODE_COLS", "CODE_SHIFT_W", SHIFT_W, tables["col_pre_rot"])
-    out += vector("CODE_COL_LAST_CIRC", "CODE_COLS", "CODE_CIRC_W", CIRC_W, tables["col_last_circ"])
+    out += table_lines(a, "CODE_ROWS", "CODE_CIRCS")
     out.append("")
     out.append("// encoder, information circulants of row r at 33*r to 33*r+32, ascending column")
     out += vector("CODE_ENC_COL", "CODE_ENC_CIRCS", "CODE_COL_W", COL_W, enc_col)
     out += vector("CODE_ENC_SHIFT", "CODE_ENC_CIRCS", "CODE_SHIFT_W", SHIFT_W, enc_shift)
+    out.append("")
+    return out
+
+
+def table_lines(code, rows_name, circs_name):
+    prefix = code["spec"].prefix
+    tables = code["tables"]
+    out = []
+    out.append("// layers, indexed by processing position")
+    out += vector(prefix + "LAYER_ORDER", rows_name, "CODE_ROW_W", ROW_W, code["order"])
+    out += vector(prefix + "LAYER_START", rows_name, "CODE_CIRC_W", CIRC_W, tables["layer_start"])
+    out += vector(prefix + "LAYER_DEG", rows_name, "CODE_DEG_W", DEG_W, tables["layer_deg"])
+    out.append("")
+    out.append("// circulants, indexed by k in processing order")
+    out += vector(prefix + "CIRC_COL", circs_name, "CODE_COL_W", COL_W, tables["circ_col"])
+    out += vector(prefix + "CIRC_SHIFT", circs_name, "CODE_SHIFT_W", SHIFT_W, tables["circ_shift"])
+    out.append("")
+    out.append("// shift from the orientation of the previous layer holding the column")
+    out += vector(prefix + "CIRC_REL_SHIFT", circs_name, "CODE_SHIFT_W", SHIFT_W, tables["rel_shift"])
+    out.append("")
+    out.append("// shift from the orientation of the last layer holding the column")
+    out += vector(prefix + "CIRC_SWEEP_SHIFT", circs_name, "CODE_SHIFT_W", SHIFT_W,
+                  tables["sweep_shift"])
+    out.append("")
+    out.append("// column blocks, indexed by column")
+    out += vector(prefix + "COL_PRE_ROT", "CODE_COLS", "CODE_SHIFT_W", SHIFT_W, tables["col_pre_rot"])
+    out += vector(prefix + "COL_LAST_CIRC", "CODE_COLS", "CODE_CIRC_W", CIRC_W, tables["col_last_circ"])
+    return out
+
+
+def code_b_lines(b):
+    spec = b["spec"]
+    tables = b["tables"]
+    enc_col, enc_shift, row_start, row_deg = encoder_tables(spec, b["base"])
+    out = []
+    out.append("// code B, the recovery format, in the same packing and widths as code A")
+    for name, value in (
+        ("CODE_B_ROWS", spec.rows),
+        ("CODE_B_INFO_COLS", spec.info_cols),
+        ("CODE_B_PARITY_COLS", spec.parity_cols),
+        ("CODE_B_CIRCS", spec.circs),
+        ("CODE_B_MAX_DEG", max(tables["layer_deg"])),
+        ("CODE_B_ENC_CIRCS", spec.info_cols * INFO_WEIGHT),
+    ):
+        out.append("localparam integer %s = %d;" % (name, value))
+    out.append("")
+    out.append("// parity part of code B")
+    out.append("localparam [CODE_SHIFT_W-1:0] CODE_B_SP = %d'd%d;" % (SHIFT_W, b["s_p"]))
+    out.append("localparam [CODE_ROW_W-1:0] CODE_B_MIDDLE_ROW = %d'd%d;" % (ROW_W, spec.middle_row))
+    out.append("")
+    out.append("// layer pipeline model of code B, same W, RAW and F")
+    out += prediction_lines(b["report"])
+    out.append("")
+    out += table_lines(b, "CODE_B_ROWS", "CODE_B_CIRCS")
+    out.append("")
+    out.append("// encoder, information circulants of row r at CODE_B_ENC_ROW_START[r] to")
+    out.append("// CODE_B_ENC_ROW_START[r]+CODE_B_ENC_ROW_DEG[r]-1, ascending column")
+    out += vector("CODE_B_ENC_ROW_START", "CODE_B_ROWS", "CODE_CIRC_W", CIRC_W, row_start)
+    out += vector("CODE_B_ENC_ROW_DEG", "CODE_B_ROWS", "CODE_DEG_W", DEG_W, row_deg)
+    out += vector("CODE_B_ENC_COL", "CODE_B_ENC_CIRCS", "CODE_COL_W", COL_W, enc_col)
+    out += vector("CODE_B_ENC_SHIFT", "CODE_B_ENC_CIRCS", "CODE_SHIFT_W", SHIFT_W, enc_shift)
+    out.append("")
+    return out
+
+
+def write_vh(path, a, b):
+    out = code_a_lines(a)
+    out += code_b_lines(b)
+    out.append("// sizes that cover both codes")
+    for name, value in (
+        ("CODE_ROWS_MAX", max(a["spec"].rows, b["spec"].rows)),
+        ("CODE_CIRCS_MAX", max(a["spec"].circs, b["spec"].circs)),
+        ("CODE_MAX_DEG_ALL", max(a["tables"]["layer_deg"] + b["tables"]["layer_deg"])),
+    ):
+        out.append("localparam integer %s = %d;" % (name, value))
     out.append("")
     out.append("// verilator lint_on UNUSEDPARAM")
     out.append("")
     write_text(path, "\n".join(out) + "\n")
 
 
-def write_py(path, base, order, layers):
-    out = []
-    out.append("# generated by scripts/gen_code_tables.py, do not edit by hand")
-    out.append("")
-    out.append("Z = %d" % Z)
-    out.append("")
-    out.append("# base matrix of shifts, BASE[row][column], -1 for a zero block")
-    out.append("BASE = (")
-    for r in range(ROWS):
+def matrix_lines(name, base):
+    out = ["%s = (" % name]
+    for r in range(base.shape[0]):
         values = [int(v) for v in base[r]]
         out.append("    (")
         for i in range(0, COLS, 16):
             out.append("        " + ", ".join("%d" % v for v in values[i:i + 16]) + ",")
         out.append("    ),")
     out.append(")")
-    out.append("")
-    out.append("# base-matrix row of each processing position")
-    out.append("LAYER_ORDER = (%s)" % ", ".join("%d" % r for r in order))
-    out.append("")
-    out.append("# column order of each base-matrix row, used for its reads and its writes")
-    by_row = {order[p]: layers[p] for p in range(ROWS)}
-    out.append("COLUMN_ORDER = (")
-    for r in range(ROWS):
+    return out
+
+
+def column_order_lines(name, order, layers):
+    by_row = {order[p]: layers[p] for p in range(len(order))}
+    out = ["%s = (" % name]
+    for r in range(len(order)):
         out.append("    (")
         columns = by_row[r]
         for i in range(0, len(columns), 16):
             out.append("        " + ", ".join("%d" % c for c in columns[i:i + 16]) + ",")
         out.append("    ),")
     out.append(")")
+    return out
+
+
+def write_py(path, a, b):
+    out = []
+    out.append("# generated by scripts/gen_code_tables.py, do not edit by hand")
+    out.append("")
+    out.append("Z = %d" % Z)
+    out.append("")
+    out.append("# base matrix of shifts, BASE[row][column], -1 for a zero block")
+    out += matrix_lines("BASE", a["base"])
+    out.append("")
+    out.append("# base-matrix row of each processing position")
+    out.append("LAYER_ORDER = (%s)" % ", ".join("%d" % r for r in a["order"]))
+    out.append("")
+    out.append("# column order of each base-matrix row, used for its reads and its writes")
+    out += column_order_lines("COLUMN_ORDER", a["order"], a["layers"])
+    out.append("")
+    out.append("# code B")
+    out += matrix_lines("BASE_B", b["base"])
+    out.append("")
+    out.append("LAYER_ORDER_B = (%s)" % ", ".join("%d" % r for r in b["order"]))
+    out.append("")
+    out += column_order_lines("COLUMN_ORDER_B", b["order"], b["layers"])
+    out.append("")
+    out.append("SP_B = %d" % b["s_p"])
+    out.append("MIDDLE_ROW_B = %d" % b["spec"].middle_row)
     write_text(path, "\n".join(out) + "\n")
 
 
@@ -532,34 +645,31 @@ def write_text(path, text):
         f.write(text)
 
 
-def main():
-    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--out", default=root, help="output folder (default: repository root)")
-    args = parser.parse_args()
-
-    rng = np.random.default_rng(SEED)
-    rows_of_col = place_information_rows(rng)
-    base, s_p = assign_shifts(rows_of_col, rng)
+def generate(spec):
+    rng = np.random.default_rng(spec.seed)
+    rows_of_col = place_information_rows(spec, rng)
+    base, s_p = assign_shifts(spec, rows_of_col, rng)
+    name = "code %s" % spec.name
 
     weights = (base >= 0).sum(axis=0)
     degrees = (base >= 0).sum(axis=1)
-    if int((base >= 0).sum()) != CIRCS or any(weights[:INFO_COLS] != INFO_WEIGHT):
-        sys.exit("column weights wrong")
-    if any(degrees[r] != INFO_PER_ROW + 2 + (r == MIDDLE_ROW) for r in range(ROWS)):
-        sys.exit("row degrees wrong")
+    if int((base >= 0).sum()) != spec.circs or any(weights[:spec.info_cols] != INFO_WEIGHT):
+        sys.exit("%s: column weights wrong" % name)
+    if any(degrees[r] != spec.info_per_row[r] + 2 + (r == spec.middle_row) for r in range(spec.rows)):
+        sys.exit("%s: row degrees wrong" % name)
 
     cycles4 = four_cycles(base)
     cycles6 = six_cycles(base)
-    print("girth: %d 4-cycles, %d 6-cycles in the base matrix lift" % (len(cycles4), cycles6))
+    print("%s girth: %d 4-cycles, %d 6-cycles in the base matrix lift" % (name, len(cycles4), cycles6))
     if cycles4:
-        print("girth check failed: %s" % cycles4[:8])
-        return 1
-    print("girth >= 6: pass")
+        print("%s girth check failed: %s" % (name, cycles4[:8]))
+        return None
+    print("%s girth >= 6: pass" % name)
+    print("%s girth >= 8: %s" % (name, "pass" if cycles6 == 0 else "not reached"))
 
     order, layers = choose_orders(base, rng)
     results = simulate(layers)
-    print("layer order: %s" % " ".join(str(r) for r in order))
+    print("%s layer order: %s" % (name, " ".join(str(r) for r in order)))
     print("iteration  cycles  raw_stall  structural_stall")
     for i, (cycles, raw, structural) in enumerate(results):
         print("%9d  %6d  %9d  %16d" % (i, cycles, raw, structural))
@@ -568,14 +678,35 @@ def main():
     raw_avg = sum(r[1] for r in tail) / len(tail)
     structural_avg = sum(r[2] for r in tail) / len(tail)
     report = (average, raw_avg, structural_avg, results[0][0])
-    print("predicted with W %d, RAW %d, F %d: %.1f cycles per iteration in steady state "
+    print("%s predicted with W %d, RAW %d, F %d: %.1f cycles per iteration in steady state "
           "(%.1f raw and %.1f structural stall cycles), %d in the first"
-          % (MODEL_W, MODEL_RAW, MODEL_F, average, raw_avg, structural_avg, results[0][0]))
+          % (name, MODEL_W, MODEL_RAW, MODEL_F, average, raw_avg, structural_avg, results[0][0]))
 
-    tables = derive(base, order, layers)
-    write_vh(os.path.join(args.out, "rtl", "include", "mt_code.vh"), base, s_p, order, tables,
-             report)
-    write_py(os.path.join(args.out, "dv", "model", "mtmodel", "code_tables.py"), base, order, layers)
+    return {
+        "spec": spec,
+        "base": base,
+        "s_p": s_p,
+        "order": order,
+        "layers": layers,
+        "tables": derive(base, order, layers),
+        "report": report,
+    }
+
+
+def main():
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", default=root, help="output folder (default: repository root)")
+    args = parser.parse_args()
+
+    # each code draws from its own seed, so code A's tables do not depend on code B
+    a = generate(CODE_A)
+    b = generate(CODE_B)
+    if a is None or b is None:
+        return 1
+
+    write_vh(os.path.join(args.out, "rtl", "include", "mt_code.vh"), a, b)
+    write_py(os.path.join(args.out, "dv", "model", "mtmodel", "code_tables.py"), a, b)
     return 0
 
 
