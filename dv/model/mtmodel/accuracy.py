@@ -6,8 +6,7 @@ import numpy as np
 
 from .channel import (READER1_TARGET, ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors,
                       pick_registers, pick_two_reader_registers)
-from .code import INFO_COLS, N, PAYLOAD_BYTES, Z, bytes_from_bits, default_code
-from .crc import check_dataword
+from .code import N, Z, get_code
 from .decoder import LLR_MAX, POST_MAX, CheckState, DecodeResult, decode
 from .detector import _bit, backward, forward, reader_metric, soft_output
 from .float_ref import FloatDecodeResult, FloatDetectorParams, float_detect, float_sectors
@@ -79,12 +78,12 @@ class Sectors:
 
 
 def draw_sectors(mode, snr, seeds, correlation=CORRELATION, code=None):
-    code = code or default_code()
+    code = get_code(code or "A")
     streams = ([], [], [], [])
     datawords = []
     for seed in seeds:
         rng = np.random.default_rng(seed)
-        codeword, dataword = code.encode_payload(rng.bytes(PAYLOAD_BYTES))
+        codeword, dataword = code.encode_payload(rng.bytes(code.payload_bytes))
         if mode == MODE_READER0:
             samples = ChannelModel(snr_db=snr, jitter=JITTER, seed=seed + 1).make_samples(codeword)
         else:
@@ -114,7 +113,7 @@ def reference_failures(sectors: Sectors, settings: Setup, scale, code=None):
 
 def hybrid_failures(sectors: Sectors, settings: Setup, code=None):
     """Failure flags of the reference's detector feeding the fixed-point decoder through the fixed-point scale."""
-    code = code or default_code()
+    code = get_code(code or "A")
     p = settings.registers
     scale = settings.fixed_point_scale
     reader1 = {}
@@ -135,14 +134,14 @@ def hybrid_failures(sectors: Sectors, settings: Setup, code=None):
             used += result.iterations
             if result.converged or final:
                 good = result.converged and result.crc_ok
-                flags.append(not (good and bytes_from_bits(result.hard[:INFO_COLS * Z]) == dataword))
+                flags.append(not (good and code.dataword(result.hard) == dataword))
                 break
             apriori = result.extrinsic / scale
     return flags
 
 
 def fixed_failures(sectors: Sectors, registers, code=None):
-    code = code or default_code()
+    code = get_code(code or "A")
     flags = []
     for index, dataword in enumerate(sectors.datawords):
         status, word, _, _ = fixed_sector(fixed_channel_metrics(sectors, index, registers), registers, code)
@@ -154,8 +153,8 @@ TARGET_RATE = 0.10
 GRID_STEP = 0.025
 
 
-def _batch(mode, snr, seeds, scale, fixed_too, correlation):
-    code = default_code()
+def _batch(mode, snr, seeds, scale, fixed_too, correlation, code="A"):
+    code = get_code(code)
     sectors = draw_sectors(mode, snr, seeds, correlation, code)
     settings = setup(mode, snr, correlation)
     reference = sum(reference_failures(sectors, settings, scale, code)) if scale is not None else None
@@ -163,13 +162,16 @@ def _batch(mode, snr, seeds, scale, fixed_too, correlation):
     return reference, fixed
 
 
-def failures(mode, snr, seeds, workers, scale=None, fixed_too=False, correlation=CORRELATION):
-    """Sector failures of the reference (with scale given) and of fixed point (with fixed_too) at one SNR."""
+def failures(mode, snr, seeds, workers, scale=None, fixed_too=False, correlation=CORRELATION, code="A"):
+    """Sector failures of the reference (with scale given) and of fixed point (with fixed_too) at one SNR.
+
+    code is the name of the code ("A" or "B"), which goes to the worker processes.
+    """
     workers = max(1, min(workers, len(seeds)))
     chunks = [seeds[i::workers] for i in range(workers)]
     with ProcessPoolExecutor(workers) as pool:
         results = list(pool.map(_batch, [mode] * workers, [snr] * workers, chunks, [scale] * workers,
-                                [fixed_too] * workers, [correlation] * workers))
+                                [fixed_too] * workers, [correlation] * workers, [code] * workers))
     reference = sum(r[0] for r in results) if scale is not None else None
     fixed = sum(r[1] for r in results) if fixed_too else None
     return reference, fixed
@@ -195,7 +197,8 @@ class Calibration:
         return self.fixed_failures / self.sectors
 
 
-def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6, scale=None, log=print):
+def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6, scale=None, log=print,
+              code="A"):
     """The reference's 10% point, then both models on other sectors at that point."""
     scale = REFERENCE_SCALE[mode] if scale is None else scale
     name = MODE_NAMES[mode]
@@ -203,7 +206,7 @@ def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6,
     # coarse bracket by bisection on the probe sectors
     for _ in range(steps):
         middle = (low + high) / 2
-        failed, _ = failures(mode, middle, probe, workers, scale=scale)
+        failed, _ = failures(mode, middle, probe, workers, scale=scale, code=code)
         log(f"{name}: bracket {middle:.4f} dB, reference fails {failed} of {len(probe)}")
         if failed / len(probe) > TARGET_RATE:
             low = middle
@@ -216,7 +219,7 @@ def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6,
     def rate_at(snr):
         key = round(snr, 6)
         if key not in rates:
-            failed, _ = failures(mode, key, grid_seeds, workers, scale=scale)
+            failed, _ = failures(mode, key, grid_seeds, workers, scale=scale, code=code)
             rates[key] = failed / len(grid_seeds)
             log(f"{name}: grid {key:.3f} dB, reference fails {failed} of {len(grid_seeds)}")
         return rates[key]
@@ -231,7 +234,7 @@ def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6,
     low_rate, high_rate = rate_at(lower), rate_at(upper)
     snr = round(lower + (upper - lower) * (low_rate - TARGET_RATE) / (low_rate - high_rate), 4)
 
-    reference, fixed = failures(mode, snr, other_seeds, workers, scale=scale, fixed_too=True)
+    reference, fixed = failures(mode, snr, other_seeds, workers, scale=scale, fixed_too=True, code=code)
     log(f"{name}: {snr:.4f} dB on {len(other_seeds)} other sectors, reference fails {reference}, "
         f"fixed point {fixed}")
     return Calibration(mode, scale, bracket, dict(sorted(rates.items())), snr, len(other_seeds), reference, fixed)
@@ -247,7 +250,7 @@ class QuantizedDecoder:
     def __init__(self, lsb, offset, code=None, decoder=None):
         self.lsb = lsb
         self.offset = offset
-        self.code = code or default_code()
+        self.code = get_code(code or "A")
         self.decoder = decoder or decode
 
     def __call__(self, x, budget, final):
@@ -270,7 +273,7 @@ def fixed_channel_metrics(sectors: Sectors, index, registers):
 
 def fixed_sector(d, registers, code=None, decoder=None, pass_offsets=None):
     """run_sector on cached metrics, with decoder(lc, budget, final, offset, code) standing in for decode."""
-    code = code or default_code()
+    code = get_code(code or "A")
     decoder = decoder or decode
     p = registers
     apriori = np.zeros(N, dtype=np.int64)
@@ -287,7 +290,7 @@ def fixed_sector(d, registers, code=None, decoder=None, pass_offsets=None):
         result = decoder(lc, min(p.budget_limit, remaining), final, offset, code)
         used += result.iterations
         if result.converged or final:
-            dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])
+            dataword = code.dataword(result.hard)
             status = (GOOD if result.crc_ok else MISCORRECTED) if result.converged else FAILED
             return status, dataword, pass_number, used
         apriori = result.extrinsic
@@ -335,7 +338,7 @@ class CandidateDecoder:
         return self.late_offset
 
     def __call__(self, lc, budget, final, offset, code=None):
-        code = code or default_code()
+        code = get_code(code or "A")
         lc = np.asarray(lc).astype(np.int64)
         posterior = lc.copy()
         states = [CheckState(len(code.column_order[r])) for r in range(len(code.column_order))]
@@ -384,7 +387,7 @@ class CandidateDecoder:
 
         if converged or final:
             extrinsic = None
-            crc_ok = check_dataword(bytes_from_bits(hard[:INFO_COLS * Z]))
+            crc_ok = code.check_dataword(code.dataword(hard))
         else:
             difference = posterior - lc
             if self.escale != 8:

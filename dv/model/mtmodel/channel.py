@@ -3,6 +3,7 @@ from typing import Optional
 
 import numpy as np
 
+from .code import get_code
 from .params import ParamSet
 
 SAMPLE_MIN = -32
@@ -82,6 +83,17 @@ class ChannelModel:
                 erased[first:last] = True
         samples = np.clip(np.round(signal), SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
         return samples, erased
+
+    def write_sector(self, payload, code=None, thermal_asperity: Optional[ThermalAsperity] = None):
+        """Samples and flags of a payload written in a code, with its codeword and dataword."""
+        codeword, dataword = get_code(code or "A").encode_payload(payload)
+        samples, erased = self.make_samples(codeword, thermal_asperity)
+        return samples, erased, codeword, dataword
+
+
+def random_payload(rng, code=None) -> bytes:
+    """A payload of random bytes of the code's length (4,220 bytes in code A, 4,124 in code B)."""
+    return rng.bytes(get_code(code or "A").payload_bytes)
 
 
 def _noise_terms(samples, bits, taps):
@@ -262,6 +274,11 @@ class TwoReaderChannel:
                     erased[first:last] = True
             out.append((np.clip(np.round(signal), SAMPLE_MIN, SAMPLE_MAX).astype(np.int64), erased))
         return out[0][0], out[0][1], out[1][0], out[1][1]
+
+    def write_sector(self, payload, code=None, thermal_asperity: Optional[ThermalAsperity] = None, reader=0):
+        """Samples and flags of both readers for a payload written in a code, then its codeword and dataword."""
+        codeword, dataword = get_code(code or "A").encode_payload(payload)
+        return self.make_samples(codeword, thermal_asperity, reader) + (codeword, dataword)
 
 
 def fit_two_reader_predictors(channel: TwoReaderChannel, training_sectors=2, seed=12345):

@@ -25,5 +25,7 @@ def crc_bytes(data: bytes) -> bytes:
     return crc32(data).to_bytes(4, "little")
 
 
-def check_dataword(dataword: bytes) -> bool:
-    return crc32(dataword[:4220]) == int.from_bytes(dataword[4220:4224], "little")
+def check_dataword(dataword: bytes, payload_bytes: int = 4220) -> bool:
+    """CRC of a dataword of code A, or of code B with payload_bytes 4124."""
+    end = payload_bytes + 4
+    return crc32(dataword[:payload_bytes]) == int.from_bytes(dataword[payload_bytes:end], "little")

@@ -3,8 +3,7 @@ from typing import Optional
 
 import numpy as np
 
-from .code import INFO_COLS, N, Z, bytes_from_bits, default_code
-from .crc import check_dataword
+from .code import N, Z, get_code
 
 POST_MAX = 127
 MAG_MAX = 31
@@ -54,7 +53,7 @@ class CheckState:
 
 
 def decode(lc, budget, final, offset, code=None):
-    code = code or default_code()
+    code = get_code(code or "A")
     lc = np.asarray(lc).astype(np.int64)
     if lc.shape != (N,):
         raise ValueError("decode takes 36,864 channel LLRs")
@@ -104,7 +103,7 @@ def decode(lc, budget, final, offset, code=None):
 
     if converged or final:
         extrinsic = None
-        crc_ok = check_dataword(bytes_from_bits(hard[:INFO_COLS * Z]))
+        crc_ok = code.check_dataword(code.dataword(hard))
     else:
         extrinsic = np.clip(posterior - lc, -LLR_MAX, LLR_MAX)
         crc_ok = None

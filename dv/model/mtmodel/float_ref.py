@@ -3,8 +3,7 @@ from typing import Optional
 
 import numpy as np
 
-from .code import INFO_COLS, N, Z, bytes_from_bits, default_code
-from .crc import check_dataword
+from .code import N, Z, get_code
 
 STATES = 16
 BRANCHES = 32
@@ -207,7 +206,7 @@ def float_decode(lc, budget, code=None, offset=None, messages=None, close=None, 
     second, when given, is the offset of the message built from min2. Check messages given from an earlier
     invocation are kept and added to the posteriors at the start.
     """
-    code = code or default_code()
+    code = get_code(code or "A")
     lc = np.asarray(lc, dtype=float)
     posterior = lc.copy()
     if messages is None:
@@ -269,7 +268,7 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
                   log_map=True, code=None, samples1=None, erased1=None, fp1: Optional[FloatDetectorParams] = None,
                   llr_scale=1.0, windows=False, decoder=None, group=16):
     """Turbo loop of every sector. decoder(x, budget, final) stands in for float_decode when given."""
-    code = code or default_code()
+    code = get_code(code or "A")
     decoder = decoder or (lambda x, this_budget, final: float_decode(x, this_budget, code))
     samples = np.atleast_2d(samples)
     erased = np.atleast_2d(erased)
@@ -283,16 +282,18 @@ def float_sectors(samples, erased, fp: FloatDetectorParams, pass_cap=6, iter_cap
         part = slice(first, first + group)
         reader1 = (samples1[part], erased1[part], fp1) if fp1 is not None else (None, None, None)
         channel = float_channel_metrics(samples[part], erased[part], fp, *reader1)
-        results += float_turbo(channel, decoder, pass_cap, iter_cap, budget, log_map, windows, llr_scale)
+        results += float_turbo(channel, decoder, pass_cap, iter_cap, budget, log_map, windows, llr_scale,
+                               code=code)
     return results
 
 
 def float_turbo(channel, decoder, pass_cap=6, iter_cap=40, budget=10, log_map=True, windows=False, llr_scale=1.0,
-                first=None, keep=False):
+                first=None, keep=False, code=None):
     """The turbo loop of float_sectors on cached channel metrics, optionally with pass 1's LLRs given.
 
     With keep, decoder takes the check messages of the sector's last invocation as a fourth argument.
     """
+    code = get_code(code or "A")
     count = channel.shape[0]
     kept = [None] * count
     apriori = np.zeros((count, N))
@@ -321,8 +322,8 @@ def float_turbo(channel, decoder, pass_cap=6, iter_cap=40, budget=10, log_map=Tr
                 result = decoder(lc_all[row], this_budget, final)
             used[sector] += result.iterations
             if result.converged or final:
-                dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])
-                good = result.converged and check_dataword(dataword)
+                dataword = code.dataword(result.hard)
+                good = result.converged and code.check_dataword(dataword)
                 results[sector] = FloatSectorResult(good, result.converged, pass_number, int(used[sector]),
                                                     dataword)
             else:

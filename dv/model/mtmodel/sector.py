@@ -3,7 +3,7 @@ from typing import Optional
 
 import numpy as np
 
-from .code import INFO_COLS, N, Z, bytes_from_bits, default_code
+from .code import N, get_code
 from .decoder import decode
 from .detector import detect
 
@@ -37,6 +37,7 @@ class SectorResult:
     channel_llrs: list = field(default_factory=list)
     extrinsics: list = field(default_factory=list)
     invocations: list = field(default_factory=list)
+    code: str = "A"
 
     @property
     def status_name(self):
@@ -63,7 +64,7 @@ def apply_erasure_windows(erased, windows, reader=0):
 
 def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=True, samples1=None,
                erased1=None):
-    code = code or default_code()
+    code = get_code(code or "A")
     erased = apply_erasure_windows(erased, erasure_windows, 0)
     if samples1 is not None:
         if erased1 is None:
@@ -89,7 +90,7 @@ def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=Tru
                 extrinsics.append(result.extrinsic)
 
         if result.converged or final:
-            dataword = bytes_from_bits(result.hard[:INFO_COLS * Z])
+            dataword = code.dataword(result.hard)
             if result.converged:
                 status = GOOD if result.crc_ok else MISCORRECTED
                 unsat = 0
@@ -106,6 +107,7 @@ def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=Tru
                 channel_llrs=channel_llrs,
                 extrinsics=extrinsics,
                 invocations=invocations,
+                code=code.name,
             )
         apriori = result.extrinsic
 
