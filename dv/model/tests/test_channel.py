@@ -2,7 +2,8 @@ import numpy as np
 import pytest
 
 from mtmodel.channel import (ChannelModel, ThermalAsperity, TwoReaderChannel, fit_predictors, fit_two_reader_predictors,
-                             pick_registers, pick_two_reader_registers)
+                             pick_registers, pick_two_reader_registers, random_payload)
+from mtmodel.code import get_code
 
 N = 36864
 
@@ -158,3 +159,31 @@ def test_two_reader_noise_change():
     assert (channel.readers[0].snr_db, channel.readers[1].snr_db) == (12.0, 10.0)
     with pytest.raises(ValueError):
         channel.change_noise(correlation=1.5)
+
+
+def test_write_sector_in_both_codes():
+    rng = np.random.default_rng(71)
+    for name, length in (("A", 4220), ("B", 4124)):
+        payload = random_payload(rng, name)
+        assert len(payload) == length
+        channel = ChannelModel(snr_db=30.0, seed=72)
+        samples, erased, codeword, dataword = channel.write_sector(payload, name)
+        assert dataword[:length] == payload and len(dataword) == length + 4
+        assert get_code(name).unsatisfied(codeword) == 0
+        assert samples.shape == erased.shape == (36864,) and not erased.any()
+
+        # the same draw as make_samples on the codeword
+        again = ChannelModel(snr_db=30.0, seed=72).make_samples(codeword)
+        assert np.array_equal(samples, again[0])
+
+
+def test_two_readers_write_sector():
+    rng = np.random.default_rng(73)
+    payload = random_payload(rng, "B")
+    burst = ThermalAsperity(first=100, length=50)
+    out = TwoReaderChannel(snr_db=25.0, seed=74).write_sector(payload, "B", burst, reader=1)
+    samples0, erased0, samples1, erased1, codeword, dataword = out
+    assert get_code("B").unsatisfied(codeword) == 0 and len(dataword) == 4128
+    assert not erased0.any() and erased1[100:150].all()
+    expected = TwoReaderChannel(snr_db=25.0, seed=74).make_samples(codeword, burst, reader=1)
+    assert np.array_equal(samples0, expected[0]) and np.array_equal(samples1, expected[2])

@@ -1,23 +1,30 @@
+import zlib
+
 import numpy as np
 import pytest
 
 from mtmodel import code_tables
+from mtmodel.code import bits_from_bytes, code_b
 from mtmodel.decoder import decode
 
 N = 36864
 Z = 256
 
 
-def slow_decode(lc, budget, offset):
+TABLES_A = (code_tables.BASE, code_tables.LAYER_ORDER, code_tables.COLUMN_ORDER)
+TABLES_B = (code_tables.BASE_B, code_tables.LAYER_ORDER_B, code_tables.COLUMN_ORDER_B)
+
+
+def slow_decode(lc, budget, offset, tables=TABLES_A):
     # one check at a time, with the running minima of the specification
-    base = code_tables.BASE
+    base, layer_order, column_order = tables
     posterior = [int(v) for v in lc]
     state = {}
     for iteration in range(1, budget + 1):
         satisfied = True
         changed = False
-        for row in code_tables.LAYER_ORDER:
-            columns = code_tables.COLUMN_ORDER[row]
+        for row in layer_order:
+            columns = column_order[row]
             for lane in range(Z):
                 bits = [c * Z + (lane + base[row][c]) % Z for c in columns]
                 old = state.get((row, lane))
@@ -151,3 +158,113 @@ def test_sweep_finds_late_codeword(code):
     not_final = decode(lc, 1, False, 1)
     assert not not_final.converged
     assert not_final.extrinsic is not None
+
+
+# code B
+
+def _codeword_b(seed):
+    rng = np.random.default_rng(seed)
+    codeword, dataword = code_b().encode_payload(rng.bytes(4124))
+    return codeword, dataword, rng
+
+
+def _syndrome_b(word):
+    base = np.array(code_tables.BASE_B)
+    out = np.zeros((base.shape[0], Z), dtype=np.int64)
+    lanes = np.arange(Z)
+    for r, c in zip(*np.nonzero(base >= 0)):
+        out[r] ^= np.asarray(word)[c * Z + (lanes + base[r, c]) % Z]
+    return out.ravel()
+
+
+def test_code_b_codeword_converges_at_zero_iterations():
+    codeword, dataword, _ = _codeword_b(101)
+    result = decode(np.where(codeword == 1, -9, 9), 10, False, 1, code_b())
+    assert result.converged and result.stopped
+    assert result.iterations == 0 and result.unsat == 0
+    assert result.crc_ok is True
+    assert np.array_equal(result.hard, codeword)
+    assert code_b().dataword(result.hard) == dataword
+
+
+def test_code_b_code_by_select():
+    codeword, _, rng = _codeword_b(102)
+    lc = np.where(codeword == 1, -12, 12)
+    flips = rng.choice(N, 30, replace=False)
+    lc[flips] = -np.sign(lc[flips]) * rng.integers(1, 6, 30)
+    by_code = decode(lc, 10, False, 2, code_b())
+    by_name = decode(lc, 10, False, 2, "B")
+    by_select = decode(lc, 10, False, 2, 1)
+    assert by_code.converged and 1 <= by_code.iterations < 10
+    assert np.array_equal(by_code.hard, codeword) and by_code.crc_ok is True
+    for other in (by_name, by_select):
+        assert other.iterations == by_code.iterations
+        assert np.array_equal(other.posterior, by_code.posterior)
+
+
+@pytest.mark.parametrize("offset", [0, 2])
+def test_code_b_against_slow_reference(offset):
+    codeword, _, rng = _codeword_b(110 + offset)
+    lc = np.clip(np.where(codeword == 1, -6, 6) + np.round(rng.normal(0, 4.5, N)), -31, 31).astype(np.int64)
+    result = decode(lc, 2, False, offset, code_b())
+    converged, iterations, posterior = slow_decode(lc, 2, offset, TABLES_B)
+    assert result.converged == converged
+    assert result.iterations == iterations
+    assert np.array_equal(result.posterior, posterior)
+    if not converged:
+        assert np.array_equal(result.extrinsic, np.clip(posterior - lc, -31, 31))
+
+
+def test_code_b_slow_reference_counts_converging_run():
+    codeword, _, rng = _codeword_b(120)
+    lc = np.clip(np.where(codeword == 1, -7, 7) + np.round(rng.normal(0, 3.0, N)), -31, 31).astype(np.int64)
+    result = decode(lc, 8, False, 1, code_b())
+    converged, iterations, posterior = slow_decode(lc, 8, 1, TABLES_B)
+    assert converged and result.converged
+    assert result.iterations == iterations >= 1
+    assert np.array_equal(result.posterior, posterior)
+    assert np.array_equal(result.hard, codeword)
+
+
+def test_code_b_termination_sees_the_last_layers():
+    # a weak wrong bit checked only by rows late in the layer order keeps the first iteration from being clean
+    codeword, _, _ = _codeword_b(130)
+    order = list(code_tables.LAYER_ORDER_B)
+    base = np.array(code_tables.BASE_B)
+    earliest = {c: min(order.index(r) for r in np.flatnonzero(base[:, c] >= 0)) for c in range(129)}
+    late = max(earliest, key=earliest.get)
+    assert earliest[late] >= 11
+    lc = np.where(codeword == 1, -20, 20)
+    bit = late * Z + 77
+    lc[bit] = 1 if codeword[bit] else -1
+    result = decode(lc, 5, False, 1, code_b())
+    assert result.converged and result.stopped
+    assert result.iterations == 1
+    assert np.array_equal(result.hard, codeword)
+
+
+def test_code_b_failure_reports_unsatisfied():
+    codeword, _, rng = _codeword_b(140)
+    lc = np.clip(np.where(codeword == 1, -4, 4) + np.round(rng.normal(0, 8, N)), -31, 31).astype(np.int64)
+    result = decode(lc, 4, True, 1, code_b())
+    assert not result.converged and result.swept
+    assert result.iterations == 4
+    assert result.unsat == int(_syndrome_b(result.hard).sum()) > 0
+    assert result.crc_ok is False
+
+    partial = decode(lc, 3, False, 1, code_b())
+    assert not partial.converged and partial.unsat is None and partial.crc_ok is None
+    assert np.array_equal(partial.extrinsic, np.clip(partial.posterior - lc, -31, 31))
+
+
+def test_code_b_crc_at_its_own_position():
+    rng = np.random.default_rng(150)
+    payload = rng.bytes(4124)
+    good = payload + zlib.crc32(payload).to_bytes(4, "little")
+    bad = payload + (zlib.crc32(payload) ^ 1).to_bytes(4, "little")
+    for dataword, expected in ((good, True), (bad, False)):
+        codeword = code_b().encode_bits(bits_from_bytes(dataword))
+        result = decode(np.where(codeword == 1, -9, 9), 3, True, 1, code_b())
+        assert result.converged and result.iterations == 0
+        assert result.crc_ok is expected
+        assert len(code_b().dataword(result.hard)) == 4128

@@ -4,10 +4,10 @@ import numpy as np
 import pytest
 
 from mtmodel import code_tables, float_ref
-from mtmodel.accuracy import (FIRMWARE, REFERENCE_SCALE, Setup, calibrate, draw_sectors, hybrid_failures,
-                              reference_failures, setup)
+from mtmodel.accuracy import (FIRMWARE, REFERENCE_SCALE, Setup, calibrate, draw_sectors, fixed_failures,
+                              hybrid_failures, reference_failures, setup)
 from mtmodel.channel import ChannelModel, TwoReaderChannel, fit_predictors, fit_two_reader_predictors
-from mtmodel.code import default_code
+from mtmodel.code import code_b, default_code
 from mtmodel.detector import detect_debug
 from mtmodel.float_ref import FloatDetectorParams, float_branch_metrics, float_decode, float_detect, float_sectors
 from mtmodel.params import MODE_JOINT, MODE_READER0, ParamSet
@@ -40,14 +40,14 @@ def test_float_decoder():
     assert np.array_equal(result.hard, codeword)
 
 
-def _layered_sum_product(parity_check, llr, iterations):
+def _layered_sum_product(parity_check, llr, iterations, layer_order=code_tables.LAYER_ORDER):
     # one message an edge, layers of the base matrix in the code's layer order
     checks = parity_check.check
     bits = parity_check.bit
     messages = np.zeros(len(checks))
     posterior = np.array(llr, dtype=float)
     for _ in range(iterations):
-        for row in code_tables.LAYER_ORDER:
+        for row in layer_order:
             edges = np.flatnonzero(checks // 256 == row)
             q = posterior[bits[edges]] - messages[edges]
             log_t = np.log(np.tanh(np.abs(q) / 2.0))
@@ -236,3 +236,61 @@ def test_accuracy_setup():
     fp = joint.reference[0]
     p = joint.registers
     assert joint.fixed_point_scale == pytest.approx(2.0 * fp.variances[0] * p.oscale / 2.0 ** (p.dshift + p.oshift))
+
+
+# code B
+
+class _ChecksB:
+    def __init__(self):
+        base = np.array(code_tables.BASE_B)
+        rows, cols = np.nonzero(base >= 0)
+        lanes = np.arange(256)
+        self.check = (rows[:, None] * 256 + lanes[None, :]).ravel()
+        self.bit = (cols[:, None] * 256 + (lanes[None, :] + base[rows, cols][:, None]) % 256).ravel()
+        self.checks = base.shape[0] * 256
+
+
+def test_code_b_float_decoder():
+    rng = np.random.default_rng(301)
+    codeword, _ = code_b().encode_payload(rng.bytes(4124))
+    sigma = 0.45
+    llr = 2.0 * ((1.0 - 2.0 * codeword) + rng.normal(0, sigma, N)) / sigma ** 2
+    assert ((llr < 0) != codeword).sum() > 100
+    for offset in (None, 0.5):
+        result = float_decode(llr, 20, code_b(), offset=offset)
+        assert result.converged and result.iterations >= 1
+        assert np.array_equal(result.hard, codeword)
+
+
+def test_code_b_float_decoder_is_layered_sum_product():
+    rng = np.random.default_rng(302)
+    codeword, _ = code_b().encode_payload(rng.bytes(4124))
+    sigma = 0.9
+    llr = 2.0 * ((1.0 - 2.0 * codeword) + rng.normal(0, sigma, N)) / sigma ** 2
+    checks = _ChecksB()
+    for iterations in (1, 2):
+        result = float_decode(llr, iterations, "B")
+        assert not result.converged
+        assert len(result.messages) == 15
+        expected = _layered_sum_product(checks, llr, iterations, code_tables.LAYER_ORDER_B)
+        assert np.allclose(result.posterior, expected, rtol=1e-9, atol=1e-9)
+
+
+def test_code_b_float_sector_round_trip():
+    rng = np.random.default_rng(303)
+    channel = ChannelModel(snr_db=14.0, jitter=JITTER, seed=304)
+    fp = FloatDetectorParams.from_fit(fit_predictors(channel, training_sectors=1))
+    samples, erased, _, dataword = channel.write_sector(rng.bytes(4124), "B")
+    for log_map in (True, False):
+        result = float_sectors(samples, erased, fp, log_map=log_map, code=code_b())[0]
+        assert result.good and result.converged
+        assert result.dataword == dataword and len(result.dataword) == 4128
+
+
+def test_code_b_accuracy_sectors():
+    sectors = draw_sectors(MODE_READER0, 12.0, [7, 8], code=code_b())
+    assert all(len(d) == 4128 and code_b().check_dataword(d) for d in sectors.datawords)
+    settings = setup(MODE_READER0, 12.0)
+    assert fixed_failures(sectors, settings.registers, code_b()) == [False, False]
+    assert reference_failures(sectors, settings, REFERENCE_SCALE[MODE_READER0], code_b()) == [False, False]
+    assert fixed_failures(sectors, settings.registers) == [True, True]

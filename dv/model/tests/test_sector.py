@@ -3,6 +3,7 @@ import zlib
 import numpy as np
 
 from mtmodel.channel import ChannelModel, ThermalAsperity, pick_registers
+from mtmodel.code import code_b
 from mtmodel.detector import detect
 from mtmodel.params import ParamSet
 from mtmodel.sector import FAILED, GOOD, MISCORRECTED, apply_erasure_windows, run_sector
@@ -133,3 +134,70 @@ def test_joint_recovery_erases_one_reader(code):
     alone = ParamSet(**{**p.__dict__, "mode": 1})
     one = run_sector(samples, erased, alone, samples1=samples1, erased1=erased1)
     assert one.status == GOOD and one.dataword == dataword
+
+
+# code B
+
+def test_code_b_round_trip():
+    rng = np.random.default_rng(41)
+    channel = ChannelModel(snr_db=20.0, jitter=0.03, seed=42)
+    p = pick_registers(channel)
+    for _ in range(3):
+        payload = rng.bytes(4124)
+        samples, erased, codeword, dataword = channel.write_sector(payload, "B")
+        result = run_sector(samples, erased, p, code="B")
+        assert result.status == GOOD and result.code == "B"
+        assert result.passes == 1 and result.unsat == 0 and result.crc_ok is True
+        assert result.dataword == payload + zlib.crc32(payload).to_bytes(4, "little")
+        assert len(result.dataword) == 4128 == 258 * 16
+
+
+def test_code_b_mild_noise():
+    rng = np.random.default_rng(43)
+    channel = ChannelModel(snr_db=9.5, jitter=0.03, seed=44)
+    p = pick_registers(channel)
+    iterations = []
+    for _ in range(3):
+        samples, erased, codeword, dataword = channel.write_sector(rng.bytes(4124), code_b())
+        lc = detect(samples, erased, np.zeros(N, dtype=np.int64), p)
+        assert ((lc < 0) != codeword).sum() > 0
+        result = run_sector(samples, erased, p, code=code_b())
+        assert result.status == GOOD and result.dataword == dataword
+        iterations.append(result.iterations)
+    assert min(iterations) >= 1
+
+
+def test_code_b_miscorrection():
+    rng = np.random.default_rng(45)
+    payload = rng.bytes(4124)
+    dataword = payload + (zlib.crc32(payload) ^ 0x00800000).to_bytes(4, "little")
+    codeword = code_b().encode_bits(np.unpackbits(np.frombuffer(dataword, dtype=np.uint8), bitorder="little"))
+    p = ParamSet.reset()
+    result = run_sector(_noiseless(codeword, p.taps), np.zeros(N, bool), p, code="B")
+    assert result.status == MISCORRECTED and result.crc_ok is False
+    assert result.passes == 1 and result.iterations == 0
+    assert result.dataword == dataword
+
+
+def test_code_b_failure_and_counts():
+    rng = np.random.default_rng(46)
+    channel = ChannelModel(snr_db=6.0, jitter=0.03, seed=47)
+    p = pick_registers(channel, pass_cap=6, iter_cap=10, budget=4)
+    samples, erased, codeword, _ = channel.write_sector(rng.bytes(4124), "B")
+    result = run_sector(samples, erased, p, code="B")
+    assert result.status == FAILED
+    assert result.passes == 3 and result.iterations == 10
+    assert [r.iterations for r in result.invocations] == [4, 4, 2]
+    last = result.invocations[-1]
+    assert result.unsat == code_b().unsatisfied(last.hard) > 0
+    assert result.dataword == np.packbits(last.hard[:33024], bitorder="little").tobytes()
+
+
+def test_code_a_sector_does_not_decode_as_code_b(code):
+    rng = np.random.default_rng(48)
+    channel = ChannelModel(snr_db=20.0, jitter=0.03, seed=49)
+    p = pick_registers(channel, pass_cap=1, iter_cap=3, budget=3)
+    codeword, _ = code.encode_payload(rng.bytes(4220))
+    samples, erased = channel.make_samples(codeword)
+    assert run_sector(samples, erased, p).status == GOOD
+    assert run_sector(samples, erased, p, code="B").status == FAILED
