@@ -27,10 +27,11 @@ PS_OFFSET_LSB = 239
 PS_PASS_CAP_LSB = 242
 PS_ITER_CAP_LSB = 245
 PS_BUDGET_LSB = 251
-PSET_W = 257
+PS_OFFSET_B_LSB = 257
+PSET_W = 260
 DET_PARAM_W = 239
 
-RESET_REGS = (0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280601)
+RESET_REGS = (0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280621)
 
 # reader 1 block: R1_TARGET0, R1_TARGET1, R1_NP0 to R1_NP3, R1_DET_SCALE, READER_MODE
 READER1_REGS = 8
@@ -127,6 +128,7 @@ class ParamSet:
     taps1: list = field(default_factory=lambda: [10, 12, 2, 0, 0])
     np1: list = field(default_factory=lambda: [[0, 0] for _ in range(NP_SETS)])
     dshift1: int = 2
+    offset_b: int = 2
 
     def __post_init__(self):
         self.taps = [int(t) for t in self.taps]
@@ -151,6 +153,7 @@ class ParamSet:
         _check_unsigned(self.oshift, 4, "OSHIFT")
         _check_unsigned(self.oscale, 4, "OSCALE")
         _check_unsigned(self.offset, 3, "OFFSET")
+        _check_unsigned(self.offset_b, 3, "OFFSET_B")
         _check_unsigned(self.pass_cap, 3, "PASS_CAP")
         _check_unsigned(self.iter_cap, 6, "ITER_CAP")
         _check_unsigned(self.budget, 6, "BUDGET")
@@ -177,6 +180,14 @@ class ParamSet:
     def readers_used(self):
         mode = self.detector_mode
         return (0, 1) if mode == MODE_JOINT else (mode,)
+
+    def for_code(self, code):
+        """The set as a sector of the given code decodes with it (OFFSET_B in OFFSET for code B)."""
+        from dataclasses import replace
+        from .code import get_code
+        if get_code(code).name == "B":
+            return replace(self, offset=self.offset_b)
+        return self
 
     def reader(self, index):
         """Target, predictor sets and DSHIFT of one reader."""
@@ -212,6 +223,7 @@ class ParamSet:
             oshift=_field(regs[6], 16, 4),
             oscale=_field(regs[6], 24, 4),
             offset=_field(regs[7], 0, 3),
+            offset_b=_field(regs[7], 4, 3),
             pass_cap=_field(regs[7], 8, 3),
             iter_cap=_field(regs[7], 16, 6),
             budget=_field(regs[7], 24, 6),
@@ -221,7 +233,7 @@ class ParamSet:
         self.validate()
         regs = _target_to_regs(self.taps, self.np)
         regs.append(self.dshift | (self.ashift << 8) | (self.oshift << 16) | (self.oscale << 24))
-        regs.append(self.offset | (self.pass_cap << 8) | (self.iter_cap << 16) | (self.budget << 24))
+        regs.append(self.offset | (self.offset_b << 4) | (self.pass_cap << 8) | (self.iter_cap << 16) | (self.budget << 24))
         return regs
 
     def reader1_regs(self):
@@ -246,6 +258,7 @@ class ParamSet:
         bus |= self.pass_cap << PS_PASS_CAP_LSB
         bus |= self.iter_cap << PS_ITER_CAP_LSB
         bus |= self.budget << PS_BUDGET_LSB
+        bus |= self.offset_b << PS_OFFSET_B_LSB
         return bus
 
     @classmethod
@@ -268,6 +281,7 @@ class ParamSet:
             pass_cap=_field(bus, PS_PASS_CAP_LSB, 3),
             iter_cap=_field(bus, PS_ITER_CAP_LSB, 6),
             budget=_field(bus, PS_BUDGET_LSB, 6),
+            offset_b=_field(bus, PS_OFFSET_B_LSB, 3),
         )
 
 

@@ -11,7 +11,8 @@ def test_reset_values():
     assert p.np == [[0, 0]] * 8
     assert (p.dshift, p.ashift, p.oshift, p.oscale) == (2, 3, 4, 1)
     assert (p.offset, p.pass_cap, p.iter_cap, p.budget) == (1, 6, 40, 10)
-    assert p.to_regs() == [0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280601]
+    assert p.offset_b == 2
+    assert p.to_regs() == [0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280621]
     assert p.mode == 0 and p.readers_used == (0,)
     assert p.taps1 == [10, 12, 2, 0, 0] and p.np1 == [[0, 0]] * 8 and p.dshift1 == 2
     assert p.reader1_regs() == [0x00020C0A, 0, 0, 0, 0, 0, 0x00000002, 0]
@@ -59,7 +60,7 @@ def test_register_fields():
 
 def _bare(**fields):
     values = dict(taps=[0] * 5, dshift=0, ashift=0, oshift=0, oscale=0, offset=0, pass_cap=0, iter_cap=0,
-                  budget=0, taps1=[0] * 5, dshift1=0)
+                  budget=0, offset_b=0, taps1=[0] * 5, dshift1=0)
     values.update(fields)
     return ParamSet(**values)
 
@@ -79,7 +80,8 @@ def test_reader1_bus_layout():
     assert _bare(dshift1=7).to_bus() == 7 << 236
     p = _bare(mode=2, dshift1=7, offset=7, budget=63)
     assert p.to_bus() >> DET_PARAM_W == 7 | (63 << 12)
-    assert _bare(budget=63).to_bus() >> (PSET_W - 6) == 63
+    assert _bare(budget=63).to_bus() >> (PSET_W - 9) == 63
+    assert _bare(offset_b=7).to_bus() == 7 << (PSET_W - 3)
 
 
 def test_reader1_register_fields():
@@ -131,3 +133,11 @@ def test_erasure_window_fields():
     assert bus < 1 << EWIN_W
     assert bus == (1 | (100 << 1) | (200 << 17) | (2 << 33)) | (((300 << 1) | (0xFFFF << 17) | (1 << 33)) << 35)
     assert ewin_from_bus(bus) == fields
+
+
+def test_offset_b_fields():
+    p = ParamSet.from_regs([0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280651])
+    assert (p.offset, p.offset_b) == (1, 5)
+    assert ParamSet.from_bus(p.to_bus()) == p
+    assert p.for_code("A").offset == 1 and p.for_code("B").offset == 5
+    assert p.for_code("B").offset_b == 5 and p.offset == 1
