@@ -151,8 +151,8 @@ PARAM_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1
 DEC_CTRL = 7
 OFFSET_B_LSB = 4
 OFFSET_B_MASK = 7
-OFFSET_B_RESET = 1
-TOP_RESET_REGS = RESET_REGS[:DEC_CTRL] + (RESET_REGS[DEC_CTRL] | OFFSET_B_RESET << OFFSET_B_LSB,)
+OFFSET_B_RESET = RESET_REGS[DEC_CTRL] >> OFFSET_B_LSB & OFFSET_B_MASK
+TOP_RESET_REGS = RESET_REGS
 READER1_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F,
                  0x00000007, 0x00000003)
 
@@ -480,7 +480,6 @@ class TopModel:
         self.staging1 = [list(RESET_READER1_REGS), list(RESET_READER1_REGS)]
         self.active1 = [list(RESET_READER1_REGS), list(RESET_READER1_REGS)]
         self.active_history = [(-1, ParamSet.from_regs(RESET_REGS, RESET_READER1_REGS))]
-        self.offset_b_history = []
         self.irq_status = 0
         self.irq_maybe = 0
         self.irq_enable = 0
@@ -571,13 +570,6 @@ class TopModel:
                 params = value
         return params
 
-    def active_offset_b(self, cycle):
-        """OFFSET_B of the active normal set before the edge at cycle."""
-        value = OFFSET_B_RESET
-        for change, offset in self.offset_b_history:
-            if change < cycle:
-                value = offset
-        return value
 
     def tag_in_use(self, tag, cycle):
         """True, False, or None where the specification leaves the answer free."""
@@ -826,13 +818,17 @@ class TopModel:
         update.stale_cycle = stale[0] if stale else None
         result = sector.result if sector.result is not None else self.result(sector)
         length = TRAIN_BITS_OF[sector.code]
-        bits = np.unpackbits(np.frombuffer(result.dataword, dtype=np.uint8), bitorder="little")[:length]
+        bits = np.zeros(TRAIN_BITS, dtype=np.int64)
+        bits[:length] = np.unpackbits(np.frombuffer(result.dataword, dtype=np.uint8), bitorder="little")[:length]
         for reader in range(2):
             if readers >> reader & 1:
                 samples, erased = unpack_beats(sector.data, sector.user, reader)
+                erased = erased[:TRAIN_BITS].copy()
+                # The statistics take code A's length. Flags set after a code-B sector's 129 blocks keep every
+                # later bit out of the sums and leave the earlier ones as they are.
+                erased[length:] = True
                 taps = sector.params.taps1 if reader else sector.params.taps
-                update.stats[reader] = self.get_trainer().statistics(samples[:length], erased[:length],
-                                                                     bits.astype(np.int64), taps)
+                update.stats[reader] = self.get_trainer().statistics(samples[:TRAIN_BITS], erased, bits, taps)
         self.lms_updates.append(update)
         self.cover("lms_train", "trained" if trained else "queue_full")
         self.cover("code_train", CODE_NAMES[sector.code])
@@ -1123,7 +1119,6 @@ class TopModel:
                 self.active1[0] = list(self.staging1[0])
                 params = ParamSet.from_regs(self.active[0], self.active1[0])
                 self.active_history.append((cycle, params))
-                self.offset_b_history.append((cycle, self.active[0][DEC_CTRL] >> OFFSET_B_LSB & OFFSET_B_MASK))
                 self.cover("apply", "normal")
                 self.cover("apply_mode", params.mode)
             if wdata & 2:
@@ -1501,7 +1496,7 @@ class TopModel:
         params = ParamSet.from_regs(self.active[1], self.active1[1])
         sector = Sector(new_tag, None, job, params, cycle, data=source.data, user=source.user, state="filled",
                         end_cycle=cycle, recovery=True, windows=self.windows(), code=source.code,
-                        offset_b=self.active[1][DEC_CTRL] >> OFFSET_B_LSB & OFFSET_B_MASK)
+                        offset_b=params.offset_b)
         self.cover("recover_code", CODE_NAMES[source.code])
         self.sectors.append(sector)
         self.expected[new_tag] = sector
@@ -1552,8 +1547,8 @@ class TopModel:
         if job is not None:
             del self.queue[tag]
             self.last_queue_change = cycle
-            sector = Sector(tag, self.next_seq, job, self.active_params(cycle), cycle, code=job.code,
-                            offset_b=self.active_offset_b(cycle))
+            params = self.active_params(cycle)
+            sector = Sector(tag, self.next_seq, job, params, cycle, code=job.code, offset_b=params.offset_b)
             self.next_seq += 1
             self.sectors.append(sector)
             self.expected[tag] = sector
@@ -1970,7 +1965,7 @@ def payload_code(payload):
 
 
 def load_code_b():
-    return code_module.default_code_b()
+    return code_module.code_b()
 
 
 def padded(payload):

@@ -130,13 +130,13 @@ def test_register_map(bench):
 
     # DEC_CTRL carries OFFSET_B in 6:4 of every set, and APPLY copies it
     for base in (tlm.STAGING_NORMAL, tlm.STAGING_RECOVERY, tlm.ACTIVE_NORMAL, tlm.ACTIVE_RECOVERY):
-        assert not bench.read(base + 0x1C, 0x0A280611)
+        assert not bench.read(base + 0x1C, 0x0A280621)
     bench.write(tlm.STAGING_NORMAL + 0x1C, 0xFFFFFFFF)
     assert not bench.read(tlm.STAGING_NORMAL + 0x1C, 0x3F3F0777)
-    assert not bench.read(tlm.ACTIVE_NORMAL + 0x1C, 0x0A280611)
+    assert not bench.read(tlm.ACTIVE_NORMAL + 0x1C, 0x0A280621)
     bench.write(tlm.APPLY, 1)
     assert not bench.read(tlm.ACTIVE_NORMAL + 0x1C, 0x3F3F0777)
-    assert not bench.read(tlm.ACTIVE_RECOVERY + 0x1C, 0x0A280611)
+    assert not bench.read(tlm.ACTIVE_RECOVERY + 0x1C, 0x0A280621)
 
     # ENC_GROUP keeps CODE in bit 24 whether ENABLE is set or not
     bench.write(tlm.ENC_GROUP, tlm.enc_group_word(2, 1, enable=False, code=tlm.CODE_B))
@@ -295,6 +295,20 @@ def send_payload(bench, beats):
         assert not bench.model.enc_beat(bench.step(1), word, keep, int(index == len(beats) - 1))
 
 
+def drain(bench):
+    """Every expected codeword leaves as the model predicts; returns the codes the scoreboard would check."""
+    codes = []
+    for data, user in list(bench.model.enc_pending()):
+        words = [int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(tlm.ENC_CODEWORD_BEATS)]
+        cycles = list(range(bench.cycle + 1, bench.cycle + 1 + len(words)))
+        bench.cycle = cycles[-1]
+        found = bench.model.enc_codeword(tlm.Codeword(words, [tlm.ENC_KEEP_ALL] * len(words), cycles,
+                                                      [user] * len(words)))
+        assert not found, found
+        codes.append(bench.model.last_codeword_code)
+    return codes
+
+
 def test_encoder_lengths_follow_the_code(bench):
     rng = np.random.default_rng(4)
     payload_a = rng.integers(0, 256, 4220, dtype=np.uint8).tobytes()
@@ -341,6 +355,8 @@ def test_encoder_code_b_group(bench, parity_check_b):
         assert bits[:8 * (PAYLOAD_B + 4)].tobytes() == np.unpackbits(
             np.frombuffer(member + crc_bytes(member), dtype=np.uint8), bitorder="little").tobytes()
 
+    assert drain(bench) == [tlm.CODE_B] * 5
+
     # a write before the G-th payload drops the partial group and switches code at the boundary
     send_payload(bench, encoder_beats(data[0]))
     bench.write(tlm.ENC_GROUP, tlm.enc_group_word(2, 1))
@@ -349,8 +365,9 @@ def test_encoder_code_b_group(bench, parity_check_b):
     send_payload(bench, encoder_beats(payload_a))
     send_payload(bench, encoder_beats(payload_a))
     assert bench.model.enc_errors == 0
-    assert [user for _, user in bench.model.enc_pending()][5:] == [0, 0, 0, 3]
+    assert [user for _, user in bench.model.enc_pending()] == [0, 0, 0, 3]
     assert len(bench.model.enc_groups[-1][2][0]) == 4220
+    assert drain(bench) == [tlm.CODE_B, tlm.CODE_A, tlm.CODE_A, tlm.CODE_A]
 
 
 # read path with code B
@@ -407,7 +424,7 @@ def test_offset_b_taken_at_the_start_beat(bench):
 
 def test_recover_keeps_code_b(bench):
     rng = np.random.default_rng(8)
-    samples, erased, _ = code_b_sector(bench.model, rng, noise=3.0)
+    samples, erased, _ = code_b_sector(bench.model, rng, noise=5.0)
     fast = ParamSet(pass_cap=1, iter_cap=1, budget=1)
     bench.write(tlm.STAGING_NORMAL + 0x1C, fast.to_regs()[7])
     bench.write(tlm.APPLY, 1)
@@ -429,17 +446,21 @@ def test_recover_keeps_code_b(bench):
 def test_code_b_training_takes_129_blocks(bench):
     rng = np.random.default_rng(9)
     samples, erased, _ = code_b_sector(bench.model, rng, noise=2.0)
-    taken = []
-
-    class Recorder(tlm.Trainer):
-        @staticmethod
-        def statistics(samples, erased, bits, taps):
-            taken.append((len(samples), len(erased), len(bits)))
-            return tlm.Trainer.statistics(samples, erased, bits, taps)
-
-    bench.model.trainer = Recorder()
     bench.write(tlm.LMS_CTRL, 1 | 3 << tlm.LMS_MU_LSB)
-    bench.sector(16, tlm.CODE_B, samples, erased)
+    sector = bench.sector(16, tlm.CODE_B, samples, erased)
     bench.deliver(16)
-    assert taken == [(129 * 256,) * 3]
     assert bench.model.records[-1].trained is True
+    stats = bench.model.lms_updates[-1].stats[0]
+
+    # the statistics over bits 4 to 33,023, computed here from the decided bits and the samples
+    bits = np.unpackbits(np.frombuffer(bench.model.result(sector).dataword, dtype=np.uint8), bitorder="little")
+    x = 1 - 2 * bits[:129 * 256].astype(np.int64)
+    r = samples[:129 * 256].astype(np.int64)
+    taps = sector.params.taps
+    e0 = r[4:] - sum(taps[i] * x[4 - i:len(x) - i] for i in range(5))
+    e1 = r[3:-1] - sum(taps[i] * x[3 - i:len(x) - 1 - i] for i in range(4))
+    e2 = r[2:-2] - sum(taps[i] * x[2 - i:len(x) - 2 - i] for i in range(3))
+    sets = bits[4:129 * 256] + 2 * bits[3:129 * 256 - 1] + 4 * bits[2:129 * 256 - 2]
+    for j in range(8):
+        pick = sets == j
+        assert stats[j].r1 == int(e0[pick] @ e1[pick]) and stats[j].s22 == int(e2[pick] @ e2[pick])

@@ -377,11 +377,11 @@ class TopTest(uvm_test):
     async def abort(self, tag, gap=None):
         return await self.write(tlm.ABORT, tag, gap)
 
-    async def set_params(self, params, apply=True, offset_b=0):
-        """Writes a set into the normal staging set, OFFSET_B beside it, and applies it."""
+    async def set_params(self, params, apply=True, offset_b=None):
+        """Writes a set into the normal staging set, with another OFFSET_B if given, and applies it."""
         for index, value in enumerate(params.to_regs()):
-            if index == tlm.DEC_CTRL:
-                value |= offset_b << tlm.OFFSET_B_LSB
+            if index == tlm.DEC_CTRL and offset_b is not None:
+                value = value & ~(tlm.OFFSET_B_MASK << tlm.OFFSET_B_LSB) | offset_b << tlm.OFFSET_B_LSB
             await self.write(tlm.STAGING_NORMAL + 4 * index, value)
         if apply:
             await self.write(tlm.APPLY, 1)
