@@ -17,12 +17,14 @@ ROOT = HERE.parents[2]
 sys.path[:0] = [str(HERE), str(ROOT / "dv" / "model")]
 TOP = "mt_top"
 # test modules, each a group of pyuvm tests
-TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating", "test_outer_write", "test_outer", "test_lms")
+TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating", "test_outer_write", "test_outer", "test_lms",
+                "test_codeb")
 
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate", "WriteGroupsLarge", "OecStream", "LmsStream", "LmsJointStream",
              "LmsConvergence", "LmsTracking", "LmsHardSector", "LmsConvergenceJitter", "LmsJointConvergenceJitter",
-             "LmsJointTracking"}
+             "LmsJointTracking", "CodeBStream", "MixedStream", "MixedJointStream", "CodeBHardSector", "CodeBOuterLarge",
+             "CodeBNetlist"}
 
 # The longest tests of the CI set start first, so that they do not start last
 # and hold up the whole set. A run's own times, when there are any, order it.

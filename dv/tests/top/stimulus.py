@@ -232,11 +232,11 @@ class JointStimulus(Stimulus):
         return (samples0, apply_erasure_windows(erased0, masks, 0),
                 samples1, apply_erasure_windows(erased1, masks, 1))
 
-    def result(self, item, params, windows=()):
-        """The model's result for a sector, windows as (first, last, EW_READERS code)."""
+    def result(self, item, params, windows=(), code=CODE_A):
+        """The model's result for a sector of either code, windows as (first, last, EW_READERS code)."""
         samples0, erased0, samples1, erased1 = self.streams(item, windows)
-        return run_sector(samples0, erased0, params, code=self.code, keep_debug=False, samples1=samples1,
-                          erased1=erased1)
+        return run_sector(samples0, erased0, params.for_code(code), code=self.code_of(code), keep_debug=False,
+                          samples1=samples1, erased1=erased1)
 
     def later_passes_matter(self, item, first, later):
         """True when a sector whose passes after the first run with the later set gives another result."""
