@@ -313,7 +313,8 @@ class CodeBOuterGroup(OuterTest, CodeTest):
         self.expect(view.bitmap == sum(1 << index for index in collected) and not view.flags,
                     f"context {context}: {view}")
 
-        for a, b in ((failing[0], failing[1]), (failing[1], failing[0])) if len(failing) == 2 else ((failing[0], None),):
+        pairs = [(failing[0], failing[1]), (failing[1], failing[0])] if len(failing) == 2 else [(failing[0], None)]
+        for a, b in pairs:
             await self.rebuild_b(context, a, b, payloads[a])
 
         # a GOOD code-A packet pushed as a member of the code-B group is not collected
