@@ -9,7 +9,7 @@ from .code import INFO_COLS, PAYLOAD_BYTES, Z, bytes_from_bits
 from .lms import LMS_FRAC, LMS_MU_RESET, lms_publish, lms_statistics, lms_update, seed_state
 from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, ENC_MEET, ENC_TUSER_LAST,
                   ENC_TUSER_PARITY, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP, OuterModel, Rebuild, WriteGroups,
-                  decode_enc_group, decode_rebuild, group_fields_valid)
+                  decode_enc_group, decode_open, decode_rebuild, group_fields_valid)
 from .outer import parity
 from .params import NP_SETS, RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
 from .sector import (ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, RECOVERED, RECOVERY_MISMATCH, STATUS_NAMES,
@@ -2082,8 +2082,16 @@ class CodedWriteGroups(WriteGroups):
         world.data = []
 
 
+# whether the outer-code model keeps a code per context itself
+OUTER_CODED = "code" in decode_open(0)
+
+
 class CodedOuterModel(OuterModel):
-    """Contexts with the code of OEC_OPEN; a GOOD member packet of the other code is not collected."""
+    """Contexts with the code of OEC_OPEN; a GOOD member packet of the other code is not collected.
+
+    Where the outer-code model has no codes of its own, code-B payloads are kept zero-filled to code A's length
+    in its sums, and the code of a context and of a member are kept here.
+    """
 
     def open(self, cycle, word, slverr):
         self.open_code = word >> OPEN_CODE_BIT & 1
@@ -2098,6 +2106,9 @@ class CodedOuterModel(OuterModel):
         return getattr(self.worlds[0].contexts[number], "code", CODE_A)
 
     def first_beat(self, cycle, tag, member, good, code=CODE_A):
+        if OUTER_CODED:
+            super().first_beat(cycle, tag, member, good, code)
+            return
         super().first_beat(cycle, tag, member, good)
         if good:
             for world in self.worlds:
@@ -2105,15 +2116,18 @@ class CodedOuterModel(OuterModel):
 
     def decide_now(self, world, pending):
         number = world.context_of(pending.group)
-        if number is not None and getattr(pending, "code", CODE_A) != getattr(world.contexts[number], "code", CODE_A):
+        if not OUTER_CODED and number is not None \
+                and getattr(pending, "code", CODE_A) != getattr(world.contexts[number], "code", CODE_A):
             self.drop(world, pending, WRONG_CODE, number)
             return None
         return super().decide_now(world, pending)
 
     def packet_end(self, cycle, tag, payload, cut):
-        super().packet_end(cycle, tag, padded(payload), cut)
+        super().packet_end(cycle, tag, payload if OUTER_CODED else padded(payload), cut)
 
     def context_values(self, world, number, decision):
+        if OUTER_CODED:
+            return super().context_values(world, number, decision)
         codes = {}
         for view in world.contexts[number].views(decision):
             if view.open:
