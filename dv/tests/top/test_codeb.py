@@ -521,7 +521,10 @@ class StreamTest(CodeTest):
     async def coded_stream(self, codes, offset_b=None):
         count = len(codes)
         self.env.output.sink.ready_probability = 1.0
-        await self.set_params(self.stim.params, offset_b=offset_b)
+        if offset_b is None:
+            await self.set_params(self.stim.params)
+        else:
+            await self.set_params(self.stim.params, offset_b=offset_b)
         sectors = [self.stim.sector(tag, code=code) for tag, code in enumerate(codes)]
         planned = [self.model_result(sector, code=code) for sector, code in zip(sectors, codes)]
         passes = sum(result.passes for result in planned) / count
