@@ -1,6 +1,9 @@
 import numpy as np
 
-from .code import PAYLOAD_BYTES
+from .code import PAYLOAD_BYTES, code_b
+
+# payload lengths of code A and code B
+PAYLOAD_LENGTHS = (PAYLOAD_BYTES, code_b().payload_bytes)
 
 FIELD_POLY = 0x11D
 ALPHA = 0x02
@@ -45,27 +48,29 @@ def scale(constant, data):
     return np.where(data == 0, 0, product).astype(np.uint8)
 
 
-def as_array(payload):
+def as_array(payload, length=None):
     data = np.frombuffer(bytes(payload), dtype=np.uint8)
-    if data.size != PAYLOAD_BYTES:
-        raise ValueError(f"a payload is {PAYLOAD_BYTES} bytes, got {data.size}")
+    if data.size not in PAYLOAD_LENGTHS or (length is not None and data.size != length):
+        expected = length if length is not None else " or ".join(str(n) for n in PAYLOAD_LENGTHS)
+        raise ValueError(f"a payload is {expected} bytes, got {data.size}")
     return data
 
 
 class Sums:
     """The two sums A and B of a group over the members added so far."""
 
-    def __init__(self):
-        self.a = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
-        self.b = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
+    def __init__(self, length=PAYLOAD_BYTES):
+        self.length = length
+        self.a = np.zeros(length, dtype=np.uint8)
+        self.b = np.zeros(length, dtype=np.uint8)
 
     def add(self, index, payload):
-        data = as_array(payload)
+        data = as_array(payload, self.length)
         self.a ^= data
         self.b ^= scale(power(index), data)
 
     def copy(self):
-        other = Sums()
+        other = Sums(self.length)
         other.a = self.a.copy()
         other.b = self.b.copy()
         return other
@@ -93,7 +98,7 @@ def parity(data_payloads, redundancy):
     count = len(data_payloads)
     if count < 1 or redundancy not in (1, 2) or count + redundancy > MAX_MEMBERS:
         raise ValueError(f"no group with G = {count} and E = {redundancy}")
-    sums = Sums()
+    sums = Sums(as_array(data_payloads[0]).size)
     for index, payload in enumerate(data_payloads):
         sums.add(index, payload)
     if redundancy == 1:

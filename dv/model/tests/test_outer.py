@@ -799,3 +799,19 @@ def test_unexplained_rejection_is_reported(bench):
     bench.step(40)
     found = bench.model.outer.advance(bench.cycle)
     assert found and "rejected" in found[0]
+
+
+def test_code_b_group_sums():
+    rng = np.random.default_rng(34)
+    data = [rng.integers(0, 256, 4124, dtype=np.uint8).tobytes() for _ in range(5)]
+    first, second = outer.parity(data, 2)
+    assert len(first) == len(second) == 4124
+    group = [np.frombuffer(p, dtype=np.uint8) for p in data + [first, second]]
+    total = np.zeros(4124, dtype=np.uint8)
+    weighted = np.zeros(4124, dtype=np.uint8)
+    for index, payload in enumerate(group):
+        total ^= payload
+        weighted ^= outer.scale(outer.power(index), payload)
+    assert not total.any() and not weighted.any()
+    with pytest.raises(ValueError):
+        outer.parity(data[:2] + [bytes(4220)], 1)
