@@ -21,6 +21,7 @@ module mt_enc_chk #(
     input wire              write_buffer,
     input wire              read_buffer,
     input wire              write_valid,
+    input wire [       9:0] write_addr,
     input wire              read_enable,
     input wire              frame_done,
     input wire              parity_busy,
@@ -110,6 +111,11 @@ module mt_enc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> !full[write_buffer])
   else $error("%m: codeword committed to a full buffer");
 
+  // The parity of either code ends in the last word of the buffer.
+  a_parity_end :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> write_valid && write_addr == 10'(CODEWORD_BEATS - 1))
+  else $error("%m: codeword formed with the last write at word %0d", write_addr);
+
   a_write_sources_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(info_write && parity_busy))
   else $error("%m: information beat while the parity sequencer runs");
@@ -166,6 +172,7 @@ bind mt_enc mt_enc_chk #(
     .write_buffer(write_buffer_q),
     .read_buffer(read_buffer_q),
     .write_valid(write_valid),
+    .write_addr(write_addr),
     .read_enable(read_enable),
     .frame_done(frame_done),
     .parity_busy(u_acc.state_q == u_acc.ST_WRITE),

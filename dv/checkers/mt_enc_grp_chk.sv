@@ -15,6 +15,13 @@ module mt_enc_grp_chk (
     input wire       block,
     input wire       frame_done,
     input wire       commit_last_parity,
+    input wire       payload_good,
+    input wire       payload_code,
+    input wire       enable,
+    input wire       code,
+    input wire       sealed_code,
+    input wire       commit_code,
+    input wire       frame_code,
     input wire       parity_valid,
     input wire       parity_ready,
     input wire       parity_two,
@@ -74,6 +81,20 @@ module mt_enc_grp_chk (
   a_parity_formed_once :
   assert property (@(posedge clk) disable iff (!rst_n) frame_done && commit_last_parity |-> awaiting_q)
   else $error("%m: last parity codeword formed with no group awaiting it");
+
+  // One code per group. A data payload takes the code in force and a
+  // parity payload its group's code, whatever was written since the seal.
+  a_data_code :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_good && !block |-> payload_code == code)
+  else $error("%m: data payload of code %b while code %b is in force", payload_code, code);
+
+  a_parity_code :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_good && block |-> payload_code == sealed_code)
+  else $error("%m: parity payload of code %b in a group of code %b", payload_code, sealed_code);
+
+  a_commit_code :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> commit_code == frame_code)
+  else $error("%m: codeword of code %b tagged with code %b", frame_code, commit_code);
 
   // parity source
   a_parity_source_alone :
@@ -169,6 +190,12 @@ module mt_enc_grp_chk (
   c_write_while_held :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_enc_group_write && awaiting_q);
 
+  c_code_change_while_held :
+  cover property (@(posedge clk) disable iff (!rst_n) awaiting_q && code != sealed_code);
+
+  c_code_b_group :
+  cover property (@(posedge clk) disable iff (!rst_n) seal && enable && code);
+
   c_input_waits :
   cover property (@(posedge clk) disable iff (!rst_n) s_axis_enc_tvalid && awaiting_q);
 
@@ -192,6 +219,13 @@ bind mt_enc mt_enc_grp_chk u_mt_enc_grp_chk (
     .block(u_grp.block_q),
     .frame_done(frame_done),
     .commit_last_parity(u_grp.tag_q[1]),
+    .payload_good(u_grp.payload_good),
+    .payload_code(u_grp.payload_code),
+    .enable(u_grp.enable_q),
+    .code(u_grp.code_q),
+    .sealed_code(u_grp.sealed_code_q),
+    .commit_code(u_grp.tag_q[TAG_CODE]),
+    .frame_code(u_acc.code_q),
     .parity_valid(parity_valid),
     .parity_ready(parity_ready),
     .parity_two(parity_two),

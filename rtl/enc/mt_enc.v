@@ -27,7 +27,8 @@ module mt_enc #(
   localparam INDEX_W = 10;
   localparam BUFFERS = 2;
   localparam BUFFER_DEPTH = 576;
-  localparam CODEWORD_TAG_W = ENC_TUSER_W + 2 + OEC_INDEX_W;
+  localparam CODEWORD_TAG_W = ENC_TUSER_W + 3 + OEC_INDEX_W;
+  localparam TAG_CODE = CODEWORD_TAG_W - 1;
 
   input wire clk;
   input wire rst_n;
@@ -60,6 +61,7 @@ module mt_enc #(
   wire                      beat_valid;
   wire [       INDEX_W-1:0] beat_index;
   wire [        DATA_W-1:0] beat_word;
+  wire                      beat_code;
   wire                      write_valid;
   wire [       INDEX_W-1:0] write_addr;
   wire [        DATA_W-1:0] write_data;
@@ -75,6 +77,8 @@ module mt_enc #(
   wire                      payload_end;
   wire                      payload_good;
   wire                      payload_open;
+  wire                      payload_code;
+  wire                      code_next;
   wire                      parity_valid;
   wire                      parity_ready;
   wire [        DATA_W-1:0] parity_data;
@@ -87,6 +91,7 @@ module mt_enc #(
   wire                      readout_start;
   wire [       OEC_G_W-1:0] parity_size;
   wire                      parity_two;
+  wire                      parity_code;
 
   assign out_transfer = m_axis_enc_tvalid && m_axis_enc_tready;
   // The port data register has no reset, so the sideband is gated like tlast.
@@ -107,6 +112,8 @@ module mt_enc #(
       .buffer_free(!full_q[write_buffer_q]),
       .frame_done(frame_done),
       .input_block_next(input_block_next),
+      .code_next(code_next),
+      .parity_code(parity_code),
       .parity_valid(parity_valid),
       .parity_ready(parity_ready),
       .parity_data(parity_data),
@@ -114,9 +121,11 @@ module mt_enc #(
       .payload_end(payload_end),
       .payload_good(payload_good),
       .payload_open(payload_open),
+      .payload_code(payload_code),
       .beat_valid(beat_valid),
       .beat_index(beat_index),
       .beat_word(beat_word),
+      .beat_code(beat_code),
       .enc_error(enc_error)
   );
 
@@ -129,6 +138,7 @@ module mt_enc #(
       .beat_valid(beat_valid),
       .beat_index(beat_index),
       .beat_word(beat_word),
+      .beat_code(beat_code),
       .write_valid(write_valid),
       .write_addr(write_addr),
       .write_data(write_data),
@@ -165,7 +175,9 @@ module mt_enc #(
       .payload_end(payload_end),
       .payload_good(payload_good),
       .payload_open(payload_open),
+      .payload_code(payload_code),
       .input_block_next(input_block_next),
+      .code_next(code_next),
       .frame_done(frame_done),
       .commit_tag(commit_tag),
       .out_transfer(out_transfer),
@@ -175,7 +187,8 @@ module mt_enc #(
       .out_index(out_index),
       .readout_start(readout_start),
       .parity_size(parity_size),
-      .parity_two(parity_two)
+      .parity_two(parity_two),
+      .parity_code(parity_code)
   );
 
   mt_enc_sum #(
@@ -188,10 +201,12 @@ module mt_enc #(
       .out_last(m_axis_enc_tlast),
       .out_member(out_member),
       .out_index(out_index),
+      .out_code(port_tag[TAG_CODE]),
       .out_word(m_axis_enc_tdata),
       .readout_start(readout_start),
       .parity_size(parity_size),
       .parity_two(parity_two),
+      .parity_code(parity_code),
       .parity_valid(parity_valid),
       .parity_ready(parity_ready),
       .parity_data(parity_data),
@@ -228,7 +243,7 @@ module mt_enc #(
 
   assign read_data = ram_rdata[data_buffer_q];
 
-  // codeword buffers, parity in words 528 to 575
+  // codeword buffers, parity from word 528 (code A) or 516 (code B) to 575
   genvar buffer;
   generate
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_buffer

@@ -8,7 +8,9 @@ module mt_enc_grp (
     payload_end,
     payload_good,
     payload_open,
+    payload_code,
     input_block_next,
+    code_next,
     frame_done,
     commit_tag,
     out_transfer,
@@ -18,13 +20,15 @@ module mt_enc_grp (
     out_index,
     readout_start,
     parity_size,
-    parity_two
+    parity_two,
+    parity_code
 );
 
   `include "mt_params.vh"
 
   // codeword tag, the output sideband in its low bits
-  localparam CODEWORD_TAG_W = ENC_TUSER_W + 2 + OEC_INDEX_W;
+  localparam CODEWORD_TAG_W = ENC_TUSER_W + 3 + OEC_INDEX_W;
+  localparam GROUP_TAG_W = CODEWORD_TAG_W - 1;
   localparam TAG_MEMBER = ENC_TUSER_W;
   localparam TAG_LAST_DATA = ENC_TUSER_W + 1;
   localparam TAG_INDEX_LSB = ENC_TUSER_W + 2;
@@ -38,7 +42,9 @@ module mt_enc_grp (
   input wire payload_end;
   input wire payload_good;
   input wire payload_open;
+  input wire payload_code;
   output wire input_block_next;
+  output wire code_next;
 
   input wire frame_done;
   output wire [CODEWORD_TAG_W-1:0] commit_tag;
@@ -52,17 +58,20 @@ module mt_enc_grp (
   output wire readout_start;
   output wire [OEC_G_W-1:0] parity_size;
   output wire parity_two;
+  output wire parity_code;
 
   localparam [OEC_E_W-1:0] E_TWO = 2'd2;
 
   wire [       OEC_G_W-1:0] cfg_size = cfg_enc_group[EGR_G_LSB+:OEC_G_W];
   wire [       OEC_E_W-1:0] cfg_parity = cfg_enc_group[EGR_E_LSB+:OEC_E_W];
   wire                      cfg_enable = cfg_enc_group[EGR_ENABLE_LSB];
+  wire                      cfg_code = cfg_enc_group[EGR_CODE_LSB];
 
   // settings in force
   reg                       enable_q;
   reg  [       OEC_G_W-1:0] size_q;
   reg  [       OEC_E_W-1:0] parity_q;
+  reg                       code_q;
   reg                       pending_q;
 
   // open group and the sealed group awaiting its parity
@@ -70,6 +79,7 @@ module mt_enc_grp (
   reg                       block_q;
   reg  [       OEC_G_W-1:0] sealed_size_q;
   reg                       sealed_two_q;
+  reg                       sealed_code_q;
   reg                       parity_sent_q;
   reg  [CODEWORD_TAG_W-1:0] tag_q;
   reg                       start_q;
@@ -80,8 +90,8 @@ module mt_enc_grp (
   wire                      update;
   wire                      release_input;
   wire                      last_parity;
-  wire [CODEWORD_TAG_W-1:0] data_tag;
-  wire [CODEWORD_TAG_W-1:0] parity_tag;
+  wire [   GROUP_TAG_W-1:0] data_tag;
+  wire [   GROUP_TAG_W-1:0] parity_tag;
 
   assign commit_tag = tag_q;
   assign out_member = port_tag[TAG_MEMBER];
@@ -89,6 +99,7 @@ module mt_enc_grp (
   assign readout_start = start_q;
   assign parity_size = sealed_size_q;
   assign parity_two = sealed_two_q;
+  assign parity_code = sealed_code_q;
 
   // While the input is blocked, only parity payloads reach it.
   assign data_good = payload_good && !block_q;
@@ -98,14 +109,15 @@ module mt_enc_grp (
   // A new setting applies at a payload boundary of the input, after the
   // payload whose last beat is accepted on the same edge.
   assign update = (pending_q || cfg_enc_group_write) && (!payload_open || payload_end);
+  assign code_next = update ? cfg_code : code_q;
 
   // The block ends when the codeword of the last parity payload is formed.
   assign release_input = frame_done && tag_q[ENC_TUSER_LAST_PARITY];
   assign input_block_next = seal || (block_q && !release_input);
 
   assign last_parity = (parity_sent_q == sealed_two_q);
-  assign data_tag = enable_q ? {count_q, seal, 1'b1, {ENC_TUSER_W{1'b0}}} : {CODEWORD_TAG_W{1'b0}};
-  assign parity_tag = {{(CODEWORD_TAG_W - ENC_TUSER_W) {1'b0}}, last_parity, 1'b1};
+  assign data_tag = enable_q ? {count_q, seal, 1'b1, {ENC_TUSER_W{1'b0}}} : {GROUP_TAG_W{1'b0}};
+  assign parity_tag = {{(GROUP_TAG_W - ENC_TUSER_W) {1'b0}}, last_parity, 1'b1};
 
   // settings and group count
   always @(posedge clk or negedge rst_n) begin
@@ -113,6 +125,7 @@ module mt_enc_grp (
       enable_q  <= 1'b0;
       size_q    <= {OEC_G_W{1'b0}};
       parity_q  <= {OEC_E_W{1'b0}};
+      code_q    <= 1'b0;
       pending_q <= 1'b0;
       count_q   <= {OEC_G_W{1'b0}};
     end else begin
@@ -121,6 +134,7 @@ module mt_enc_grp (
         enable_q <= cfg_enable;
         size_q   <= cfg_size;
         parity_q <= cfg_parity;
+        code_q   <= cfg_code;
         count_q  <= {OEC_G_W{1'b0}};
       end else if (data_good && enable_q) begin
         count_q <= seal ? {OEC_G_W{1'b0}} : count_q + 1'b1;
@@ -134,6 +148,7 @@ module mt_enc_grp (
       block_q       <= 1'b0;
       sealed_size_q <= {OEC_G_W{1'b0}};
       sealed_two_q  <= 1'b0;
+      sealed_code_q <= 1'b0;
       parity_sent_q <= 1'b0;
       start_q       <= 1'b0;
     end else begin
@@ -142,6 +157,7 @@ module mt_enc_grp (
       if (seal) begin
         sealed_size_q <= size_q;
         sealed_two_q  <= (parity_q == E_TWO);
+        sealed_code_q <= code_q;
         parity_sent_q <= 1'b0;
       end else if (parity_good) begin
         parity_sent_q <= 1'b1;
@@ -154,7 +170,7 @@ module mt_enc_grp (
     if (!rst_n) begin
       tag_q <= {CODEWORD_TAG_W{1'b0}};
     end else if (payload_good) begin
-      tag_q <= block_q ? parity_tag : data_tag;
+      tag_q <= {payload_code, block_q ? parity_tag : data_tag};
     end
   end
 

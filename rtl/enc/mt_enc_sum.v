@@ -10,10 +10,12 @@ module mt_enc_sum #(
     out_last,
     out_member,
     out_index,
+    out_code,
     out_word,
     readout_start,
     parity_size,
     parity_two,
+    parity_code,
     parity_valid,
     parity_ready,
     parity_data,
@@ -26,7 +28,8 @@ module mt_enc_sum #(
   localparam SYMBOLS = DATA_W / GF_SYM_W;
   localparam HALF_W = DATA_W / 2;
   localparam WORDS = 528;
-  localparam [INDEX_W-1:0] LAST_WORD = 10'd527;
+  localparam [INDEX_W-1:0] LAST_WORD_A = 10'd527;
+  localparam [INDEX_W-1:0] LAST_WORD_B = 10'd515;
 
   // Beats in flight from a read to the input are bounded by credits, so the
   // fifo never overflows. Eight covers the five-cycle loop.
@@ -43,11 +46,13 @@ module mt_enc_sum #(
   input wire out_last;
   input wire out_member;
   input wire [OEC_INDEX_W-1:0] out_index;
+  input wire out_code;
   input wire [DATA_W-1:0] out_word;
 
   input wire readout_start;
   input wire [OEC_G_W-1:0] parity_size;
   input wire parity_two;
+  input wire parity_code;
 
   output wire parity_valid;
   input wire parity_ready;
@@ -113,6 +118,8 @@ module mt_enc_sum #(
   reg  [FIFO_PTR_W-1:0] read_ptr_q;
   reg  [   COUNT_W-1:0] fifo_count_q;
 
+  wire [   INDEX_W-1:0] out_last_word;
+  wire [   INDEX_W-1:0] parity_last_word;
   wire                  issue;
   wire                  read_last;
   wire                  pop;
@@ -135,15 +142,17 @@ module mt_enc_sum #(
     end
   end
 
-  // Only payload bytes of a data codeword count. The upper half of word 527
-  // holds the crc and is left out.
+  // Only payload bytes of a data codeword count. The upper half of the last
+  // payload word (527 in code A, 515 in code B) holds the crc and is left out.
+  assign out_last_word = out_code ? LAST_WORD_B : LAST_WORD_A;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       add_valid_q   <= 1'b0;
       mix_valid_q   <= 1'b0;
       write_valid_q <= 1'b0;
     end else begin
-      add_valid_q   <= out_transfer && out_member && (beat_q <= LAST_WORD);
+      add_valid_q   <= out_transfer && out_member && (beat_q <= out_last_word);
       mix_valid_q   <= add_valid_q;
       write_valid_q <= mix_valid_q;
     end
@@ -153,7 +162,7 @@ module mt_enc_sum #(
     if (out_transfer) begin
       add_first_q  <= (out_index == {OEC_INDEX_W{1'b0}});
       add_index_q  <= beat_q;
-      add_word_q   <= (beat_q == LAST_WORD) ? {{HALF_W{1'b0}}, out_word[HALF_W-1:0]} : out_word;
+      add_word_q   <= (beat_q == out_last_word) ? {{HALF_W{1'b0}}, out_word[HALF_W-1:0]} : out_word;
       add_weight_q <= gf_exp({{(GF_SYM_W - OEC_INDEX_W) {1'b0}}, out_index});
     end
   end
@@ -217,7 +226,8 @@ module mt_enc_sum #(
 
   // readout sequencer, one pass a parity payload
   assign issue = reading_q && (credit_q != CREDITS);
-  assign read_last = (read_index_q == LAST_WORD);
+  assign parity_last_word = parity_code ? LAST_WORD_B : LAST_WORD_A;
+  assign read_last = (read_index_q == parity_last_word);
   assign pop = parity_valid && parity_ready;
 
   always @(posedge clk or negedge rst_n) begin

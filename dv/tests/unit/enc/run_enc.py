@@ -53,7 +53,7 @@ def run_seed(runner, build_dir: Path, seed: int, payloads: int, testcase):
     sys.path[:0] = [model_path, str(HERE)]
     try:
         runner.test(
-            test_module=["test_mt_enc", "test_mt_enc_group"],
+            test_module=["test_mt_enc", "test_mt_enc_group", "test_mt_enc_code_b"],
             hdl_toplevel="mt_enc",
             testcase=testcase,
             seed=seed,

@@ -21,52 +21,58 @@ KEEP_FULL = 0xFF
 KEEP_LAST = 0x0F
 Z = 256
 
+# payload length and base matrix of each code
+PAYLOAD_BYTES_OF = {"A": 4220, "B": 4124}
+BASE_OF = {"A": code_tables.BASE, "B": code_tables.BASE_B}
+
 # payloads of the longer run, a handful otherwise
 PAYLOADS = int(os.environ.get("ENC_PAYLOADS", "4"))
 
-_code = None
-_checks = None
+_codes = {}
+_checks = {}
 
 
-def reference_code():
-    global _code
-    if _code is None:
-        _code = Code()
-    return _code
+def code_of(payload: bytes) -> str:
+    return "B" if len(payload) == PAYLOAD_BYTES_OF["B"] else "A"
 
 
-def check_index():
+def reference_code(name="A"):
+    if name not in _codes:
+        _codes[name] = Code(name)
+    return _codes[name]
+
+
+def check_index(name="A"):
     """Bit index of every edge, row by row, from the base matrix alone."""
-    global _checks
-    if _checks is None:
-        base = np.array(code_tables.BASE, dtype=np.int64)
+    if name not in _checks:
+        base = np.array(BASE_OF[name], dtype=np.int64)
         lanes = np.arange(Z)
         rows = []
         for row in range(base.shape[0]):
             columns = np.flatnonzero(base[row] >= 0)
             bits = columns[:, None] * Z + (lanes[None, :] + base[row, columns][:, None]) % Z
             rows.append(bits)
-        _checks = rows
-    return _checks
+        _checks[name] = rows
+    return _checks[name]
 
 
-def unsatisfied_checks(codeword: bytes) -> int:
+def unsatisfied_checks(codeword: bytes, name="A") -> int:
     bits = np.unpackbits(np.frombuffer(codeword, dtype=np.uint8), bitorder="little")
     count = 0
-    for bits_of_row in check_index():
+    for bits_of_row in check_index(name):
         count += int(np.bitwise_xor.reduce(bits[bits_of_row], axis=0).sum())
     return count
 
 
 def expected_codeword(payload: bytes) -> bytes:
-    bits, _ = reference_code().encode_payload(payload)
+    bits, _ = reference_code(code_of(payload)).encode_payload(payload)
     return bytes_from_bits(bits)
 
 
 def payload_beats(payload: bytes, rng: random.Random):
     """Beats of a good payload, with junk in the unused bytes of the last beat."""
     beats = []
-    for beat in range(PAYLOAD_BEATS):
+    for beat in range((len(payload) + BEAT_BYTES - 1) // BEAT_BYTES):
         chunk = payload[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES]
         if len(chunk) < BEAT_BYTES:
             chunk = chunk + rng.randbytes(BEAT_BYTES - len(chunk))
@@ -193,14 +199,18 @@ class EncBench:
         while self.beats:
             await RisingEdge(self.dut.clk)
 
-    def check_codeword(self, index, codeword, expected, payload=None):
+    def check_codeword(self, index, codeword, expected, payload=None, name="A"):
+        """A codeword against the model's, with its payload, CRC and H c = 0
+        checked apart from the model."""
         assert len(codeword) == CODEWORD_BYTES, f"codeword {index}: {len(codeword)} bytes"
         if payload is not None:
-            assert codeword[:PAYLOAD_BYTES] == payload, f"codeword {index}: payload bytes differ"
-            crc = int.from_bytes(codeword[PAYLOAD_BYTES:PAYLOAD_BYTES + 4], "little")
+            name = code_of(payload)
+            length = len(payload)
+            assert codeword[:length] == payload, f"codeword {index}: payload bytes differ"
+            crc = int.from_bytes(codeword[length:length + 4], "little")
             assert crc == zlib.crc32(payload), f"codeword {index}: crc {crc:08x}"
-        unsatisfied = unsatisfied_checks(codeword)
-        assert unsatisfied == 0, f"codeword {index}: {unsatisfied} unsatisfied checks"
+        unsatisfied = unsatisfied_checks(codeword, name)
+        assert unsatisfied == 0, f"codeword {index}: {unsatisfied} unsatisfied checks of code {name}"
         if codeword != expected:
             first = next(i for i in range(CODEWORD_BYTES) if codeword[i] != expected[i])
             raise AssertionError(f"codeword {index}: first difference at byte {first}")

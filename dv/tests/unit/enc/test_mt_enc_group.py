@@ -9,6 +9,7 @@ from test_mt_enc import (
     KEEP_LAST,
     PAYLOAD_BEATS,
     PAYLOAD_BYTES,
+    PAYLOAD_BYTES_OF,
     bench,
     expected_codeword,
     payload_beats,
@@ -18,6 +19,7 @@ from test_mt_enc import (
 G_LSB = 0
 E_LSB = 6
 ENABLE_LSB = 8
+CODE_LSB = 9
 
 USER_PARITY = 1
 USER_LAST_PARITY = 2
@@ -60,8 +62,9 @@ def as_vector(payload: bytes) -> np.ndarray:
 
 def parity_payloads(data, parity_count):
     """Parity payloads of a group from its data payloads by the code's sums."""
-    sum_a = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
-    sum_b = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
+    length = len(data[0])
+    sum_a = np.zeros(length, dtype=np.uint8)
+    sum_b = np.zeros(length, dtype=np.uint8)
     for index, payload in enumerate(data):
         vector = as_vector(payload)
         sum_a ^= vector
@@ -79,9 +82,11 @@ def parity_payloads(data, parity_count):
 def check_group_sums(payloads, parity_count, label):
     """Every byte position of a whole group sums to zero, and with E = 2 its
     alpha-weighted sum too."""
-    total = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
-    weighted = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
+    length = len(payloads[0])
+    total = np.zeros(length, dtype=np.uint8)
+    weighted = np.zeros(length, dtype=np.uint8)
     for index, payload in enumerate(payloads):
+        assert len(payload) == length, f"{label}: payloads of {length} and {len(payload)} bytes"
         vector = as_vector(payload)
         total ^= vector
         weighted ^= gf_mul_scalar(gf_pow_alpha(index), vector)
@@ -99,18 +104,24 @@ class Stream:
         self.enable = False
         self.size = 0
         self.parity_count = 0
+        self.code = "A"
         self.group = []
         self.codewords = []  # (payload, sideband)
         self.groups = []  # (positions in codewords, parity count)
         self.group_start = 0
 
-    def setting(self, size, parity_count, enable=True):
+    def setting(self, size, parity_count, enable=True, code="A"):
         self.enable = enable
         self.size = size
         self.parity_count = parity_count
+        self.code = code
         self.group = []
 
+    def payload_bytes(self):
+        return PAYLOAD_BYTES_OF[self.code]
+
     def payload(self, payload: bytes):
+        assert len(payload) == self.payload_bytes(), "a payload of the other code in the expected stream"
         if not self.enable:
             self.codewords.append((payload, 0))
             return
@@ -127,15 +138,15 @@ class Stream:
             self.group = []
 
 
-def group_word(size, parity_count, enable=True):
-    return (size << G_LSB) | (parity_count << E_LSB) | (int(enable) << ENABLE_LSB)
+def group_word(size, parity_count, enable=True, code="A"):
+    return (size << G_LSB) | (parity_count << E_LSB) | (int(enable) << ENABLE_LSB) | (int(code == "B") << CODE_LSB)
 
 
-async def write_group(tb, size, parity_count, enable=True):
+async def write_group(tb, size, parity_count, enable=True, code="A"):
     """One accepted write of ENC_GROUP: the value and a one-cycle pulse."""
     dut = tb.dut
     await RisingEdge(dut.clk)
-    dut.cfg_enc_group.value = group_word(size, parity_count, enable)
+    dut.cfg_enc_group.value = group_word(size, parity_count, enable, code)
     dut.cfg_enc_group_write.value = 1
     await RisingEdge(dut.clk)
     dut.cfg_enc_group_write.value = 0
@@ -168,7 +179,7 @@ def check_stream(tb, stream, first=0):
             f"codeword {label}: sideband {sorted(set(beat_users))}, expected {user} on every beat"
         tb.check_codeword(label, codeword, expected_codeword(payload), payload)
     for positions, parity_count in stream.groups:
-        payloads = [received[p][:PAYLOAD_BYTES] for p in positions]
+        payloads = [received[p][:len(expected[p][0])] for p in positions]
         check_group_sums(payloads, parity_count, f"group at codeword {first + positions[0]}")
 
 
