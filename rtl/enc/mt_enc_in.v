@@ -135,7 +135,7 @@ module mt_enc_in #(
   assign accept_last_index = accept_code_q ? LAST_INDEX_B : LAST_INDEX_A;
   assign accept_good = !accept_bad_q &&
       ((accept_index_q == accept_last_index) ? (in_last && (in_keep == KEEP_LAST)) :
-                                        (!in_last && (in_keep == KEEP_FULL)));
+                                               (!in_last && (in_keep == KEEP_FULL)));
   assign payload_end = accept && in_last;
   assign payload_good = payload_end && accept_good;
   assign payload_open = (accept_index_q != {INDEX_W{1'b0}}) || accept_bad_q;
