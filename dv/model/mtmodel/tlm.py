@@ -1885,7 +1885,7 @@ class TopModel:
             return found
         beats, self.enc_beats = self.enc_beats, []
         kinds = self.groups.payload_end_beats(cycle, beats)
-        errors = {kind for _, kind in kinds if kind != "good"}
+        errors = [kind for _, kind in kinds if kind != "good"]
         if errors:
             if len(errors) == len(kinds):
                 self.enc_errors += 1

@@ -464,3 +464,29 @@ def test_code_b_training_takes_129_blocks(bench):
     for j in range(8):
         pick = sets == j
         assert stats[j].r1 == int(e0[pick] @ e1[pick]) and stats[j].s22 == int(e2[pick] @ e2[pick])
+
+
+def test_length_error_in_every_world(bench):
+    rng = np.random.default_rng(10)
+    payload = rng.integers(0, 256, 4220, dtype=np.uint8).tobytes()
+    beats = encoder_beats(payload)[:300]
+    bench.write(tlm.ENC_GROUP, tlm.enc_group_word(3, 2))
+    bench.step(8)
+
+    # a write that meets the first beat leaves two encoder states, both of code A
+    assert not bench.model.enc_beat(bench.step(1), beats[0][0], beats[0][1], 0)
+    bench.write(tlm.ENC_GROUP, tlm.enc_group_word(2, 1))
+    assert len(bench.model.groups.worlds) == 2
+    for index, (word, keep) in enumerate(beats[1:], 1):
+        assert not bench.model.enc_beat(bench.step(1), word, keep, int(index == len(beats) - 1))
+    assert bench.model.enc_errors == 1 and bench.model.irq_status & tlm.IRQ_ENC_ERROR
+
+    # with the code free, the flag is too
+    bench.write(tlm.IRQ_STATUS, tlm.IRQ_MASK)
+    beats = encoder_beats(rng.integers(0, 256, PAYLOAD_B, dtype=np.uint8).tobytes())
+    assert not bench.model.enc_beat(bench.step(1), beats[0][0], beats[0][1], 0)
+    bench.write(tlm.ENC_GROUP, tlm.enc_group_word(2, 1, code=tlm.CODE_B))
+    for index, (word, keep) in enumerate(beats[1:], 1):
+        assert not bench.model.enc_beat(bench.step(1), word, keep, int(index == len(beats) - 1))
+    assert bench.model.enc_errors == 1 and not bench.model.irq_status & tlm.IRQ_ENC_ERROR
+    assert bench.model.irq_maybe & tlm.IRQ_ENC_ERROR

@@ -336,7 +336,13 @@ class WriteGroupReject(WriteGroupTest):
         item = await self.write(tlm.ENC_GROUP, 0xFFFEFFFF)
         self.expect(not item.slverr, "ENC_GROUP with ENABLE clear and every other bit set rejected")
         item = await self.read(tlm.ENC_GROUP)
-        self.expect(item.rdata == 0x33F, f"ENC_GROUP 0x{item.rdata:08X} after a write of 0xFFFEFFFF")
+        self.expect(item.rdata == 0x100033F, f"ENC_GROUP 0x{item.rdata:08X} after a write of 0xFFFEFFFF")
+
+        # CODE, bit 24, selects code B, so it is cleared before the code-A payload
+        item = await self.write(tlm.ENC_GROUP, 0xFEFEFFFF)
+        self.expect(not item.slverr, "ENC_GROUP with ENABLE and CODE clear and every other bit set rejected")
+        item = await self.read(tlm.ENC_GROUP)
+        self.expect(item.rdata == 0x33F, f"ENC_GROUP 0x{item.rdata:08X} after a write of 0xFEFEFFFF")
         await self.encode([self.good_payload()])
         await self.quiesce()
         runs = self.runs(start)
