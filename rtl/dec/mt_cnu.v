@@ -45,10 +45,10 @@ module mt_cnu (
   localparam INDEX_LSB = 2 * MAG_W;
   localparam PARITY_LSB = 2 * MAG_W + CODE_DEG_W;
   localparam QBUF_W = POSTS_W + LANES;
-  localparam QBUF_DEPTH = 2 * CODE_MAX_DEG;
+  localparam QBUF_DEPTH = 2 * CODE_MAX_DEG_ALL;
   localparam QBUF_ADDR_W = 7;
   localparam DIFF_W = POST_W + 1;
-  localparam [QBUF_ADDR_W-1:0] QBUF_HALF = CODE_MAX_DEG[QBUF_ADDR_W-1:0];
+  localparam [QBUF_ADDR_W-1:0] QBUF_HALF = CODE_MAX_DEG_ALL[QBUF_ADDR_W-1:0];
 
   // read tags: position, first, last, state slot, first iteration
   localparam CHECK_POS_LSB = 0;

@@ -205,10 +205,10 @@ module mt_shf (
       .out_data(shf_hard_data)
   );
 
-  // check sign store
+  // check sign store by circulant
   mt_ram_1r1w #(
       .WIDTH(LANES),
-      .DEPTH(CODE_CIRCS)
+      .DEPTH(CODE_CIRCS_MAX)
   ) u_sign (
       .clk(clk),
       .re(sign_re),
@@ -246,10 +246,10 @@ module mt_shf (
       .out_data(shf_sign_data)
   );
 
-  // check magnitude store, written when the finalized state arrives
+  // check magnitude store by layer position, written when the finalized state arrives
   mt_ram_sp #(
       .WIDTH(MAG_WORD_W),
-      .DEPTH(CODE_ROWS)
+      .DEPTH(CODE_ROWS_MAX)
   ) u_mag (
       .clk(clk),
       .ce(mag_re || cnu_state_valid),
