@@ -60,22 +60,74 @@ module mt_lseq_rd_chk #(
     input wire [BLOCK_W-1:0] w2_col,
     input wire [CIRC_W-1:0] rd_k,
     input wire [COL_W-1:0] rd_circ_col,
-    input wire [COL_W-1:0] rd_next_col
+    input wire [COL_W-1:0] rd_next_col,
+    input wire code,
+    input wire rd_first,
+    input wire [3:0] rd_layer,
+    input wire rd_slot,
+    input wire finalize,
+    input wire finalize_slot
 );
 
   `include "mt_code.vh"
 
-  // column of a circulant, zero past the last one
-  function automatic logic [CODE_COL_W-1:0] table_col(input int k);
+  // column of a circulant of the code, zero past the last one
+  function automatic logic [CODE_COL_W-1:0] table_col(input logic code_b, input int k);
+    if (code_b) begin
+      return (k < CODE_B_CIRCS) ? CODE_B_CIRC_COL[k*CODE_COL_W+:CODE_COL_W] : '0;
+    end
     return (k < CODE_CIRCS) ? CODE_CIRC_COL[k*CODE_COL_W+:CODE_COL_W] : '0;
   endfunction
 
   // the columns looked up ahead are those of the current and the next circulant
   a_circ_col_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_circ_col == table_col(int'(rd_k)) && rd_next_col == table_col(int'(rd_k) + 1))
-  else $error("%m: circulant %0d has columns %0d and %0d looked up ahead", rd_k, rd_circ_col,
-               rd_next_col);
+    rd_circ_col == table_col(code, int'(rd_k)) && rd_next_col == table_col(code, int'(rd_k) + 1))
+  else $error("%m: circulant %0d of code %0d has columns %0d and %0d looked up ahead", rd_k,
+               code, rd_circ_col, rd_next_col);
+
+  // slots of the last layer issued and the last layer finalized in this invocation
+  logic issued_any_q;
+  logic issued_slot_q;
+  logic finalized_any_q;
+  logic finalized_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_any_q <= 1'b0;
+      issued_slot_q <= 1'b0;
+      finalized_any_q <= 1'b0;
+      finalized_slot_q <= 1'b0;
+    end else if (cgo_take) begin
+      issued_any_q <= 1'b0;
+      finalized_any_q <= 1'b0;
+    end else begin
+      if (iter_issue && rd_first) begin
+        issued_any_q <= 1'b1;
+        issued_slot_q <= rd_slot;
+      end
+      if (finalize) begin
+        finalized_any_q <= 1'b1;
+        finalized_slot_q <= finalize_slot;
+      end
+    end
+  end
+
+  // consecutive layers take different check state slots, across the iteration wrap too
+  a_slot_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iter_issue && rd_first && issued_any_q |-> rd_slot != issued_slot_q)
+  else $error("%m: a layer issued in slot %0d after a layer of the same slot", rd_slot);
+
+  a_finalize_slot_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    finalize && finalized_any_q |-> finalize_slot != finalized_slot_q)
+  else $error("%m: a layer finalized in slot %0d after a layer of the same slot", finalize_slot);
+
+  // an odd layer count starts the next iteration in the second slot
+  c_first_layer_second_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    iter_issue && rd_first && (rd_layer == '0) && rd_slot);
 
   // the scoreboard is empty at every load
   a_scoreboard_empty_at_load :
@@ -360,14 +412,20 @@ bind mt_lseq_rd mt_lseq_rd_chk #(
     .w2_col(w2_col),
     .rd_k(rd_k_q),
     .rd_circ_col(rd_circ_col_q),
-    .rd_next_col(rd_next_col_q)
+    .rd_next_col(rd_next_col_q),
+    .code(code_q),
+    .rd_first(rd_first),
+    .rd_layer(rd_layer_q),
+    .rd_slot(rd_slot),
+    .finalize(finalize),
+    .finalize_slot(finalize_slot)
 );
 
 bind mt_lseq_wr mt_lseq_wr_chk u_mt_lseq_wr_chk (
     .clk(clk),
     .rst_n(rst_n),
     .finalize(finalize),
-    .finalize_slot(finalize_layer[0]),
+    .finalize_slot(finalize_slot),
     .wr_active_q(wr_active_q),
     .w2_valid(wp_valid_q[2]),
     .w2_drop(wp_drop_q[2]),

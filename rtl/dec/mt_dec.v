@@ -39,7 +39,7 @@ module mt_dec (
   localparam WRITE_W = CODE_DEG_W + 1;
   localparam SYND_W = 6;
   localparam WTAG_W = 2;
-  localparam CRC_IN_W = LANES + BLOCK_W;
+  localparam CRC_IN_W = LANES + 1;
 
   input wire clk;
   input wire rst_n;

@@ -83,7 +83,7 @@ module mt_lseq (
   localparam WRITE_W = CODE_DEG_W + 1;
   localparam SYND_W = 6;
   localparam WTAG_W = 2;
-  localparam CRC_IN_W = LANES + BLOCK_W;
+  localparam CRC_IN_W = LANES + 1;
 
   localparam PHASE_W = 3;
   localparam [PHASE_W-1:0] PH_IDLE = 3'd0;
@@ -177,14 +177,18 @@ module mt_lseq (
   reg crc_wait_q;
   reg crc_done_q;
   reg crc_ok_q;
+  reg code_q;
 
-  // cycles per layer
+  // cycles per layer, code A and code B apart
   reg [PERF_W-1:0] perf_layer_cycles_q;
   reg [PERF_W-1:0] perf_layers_q;
+  reg [PERF_W-1:0] perf_layer_cycles_b_q;
+  reg [PERF_W-1:0] perf_layers_b_q;
   reg [PERF_W-1:0] perf_gap_q;
   reg perf_started_q;
 
   wire cgo_take;
+  wire cgo_code;
   wire kill_hit;
   wire phase_load;
   wire phase_iter;
@@ -210,6 +214,7 @@ module mt_lseq (
   wire s4_unload;
   wire [BLOCK_W-1:0] s4_col;
   wire finalize;
+  wire finalize_slot;
   wire [LAYER_W-1:0] finalize_layer;
   wire [COUNT_W-1:0] finalize_iter;
   wire [1:0] old_ready;
@@ -238,6 +243,7 @@ module mt_lseq (
   // go and kill
   assign sch_cgo_stop = (phase_q != PH_IDLE);
   assign cgo_take = sch_cgo_valid && (phase_q == PH_IDLE);
+  assign cgo_code = sch_cgo_data[CGO_CODE_LSB];
   assign sch_kill_dec_stop = 1'b0;
   assign kill_hit = sch_kill_dec_valid && (phase_q != PH_IDLE) && !finish_ready &&
       (sch_kill_dec_data == slot_q);
@@ -254,6 +260,7 @@ module mt_lseq (
       .clk(clk),
       .rst_n(rst_n),
       .cgo_take(cgo_take),
+      .cgo_code(cgo_code),
       .phase_load(phase_load),
       .phase_iter(phase_iter),
       .phase_sweep(phase_sweep),
@@ -302,6 +309,7 @@ module mt_lseq (
       .s4_col(s4_col),
       .sign_waddr(sign_waddr),
       .finalize(finalize),
+      .finalize_slot(finalize_slot),
       .finalize_layer(finalize_layer),
       .finalize_iter(finalize_iter)
   );
@@ -311,12 +319,14 @@ module mt_lseq (
       .clk(clk),
       .rst_n(rst_n),
       .cgo_take(cgo_take),
+      .cgo_code(cgo_code),
       .killed(killed_q),
       .converged(converged_q),
       .decided_iter(decided_iter_q),
       .load_next(load_next),
       .load_next_col(load_next_col),
       .finalize(finalize),
+      .finalize_slot(finalize_slot),
       .finalize_layer(finalize_layer),
       .finalize_iter(finalize_iter),
       .wr_active(wr_active),
@@ -345,6 +355,7 @@ module mt_lseq (
       .clk(clk),
       .rst_n(rst_n),
       .cgo_take(cgo_take),
+      .cgo_code(cgo_code),
       .phase_iter(phase_iter),
       .killed(killed_q),
       .converged(converged_q),
@@ -369,6 +380,7 @@ module mt_lseq (
       .clk(clk),
       .rst_n(rst_n),
       .cgo_take(cgo_take),
+      .cgo_code(cgo_code),
       .load_finished(load_finished),
       .phase_load(phase_load),
       .phase_unload(phase_unload),
@@ -447,6 +459,7 @@ module mt_lseq (
     if (!rst_n) begin
       phase_q <= PH_IDLE;
       slot_q <= {SLOT_W{1'b0}};
+      code_q <= CODE_SEL_A;
       budget_q <= {ITER_W{1'b0}};
       final_q <= 1'b0;
       offset_q <= {OFFSET_W{1'b0}};
@@ -480,6 +493,7 @@ module mt_lseq (
           if (cgo_take) begin
             phase_q <= PH_LOAD;
             slot_q <= sch_cgo_data[CGO_SLOT_LSB+:SLOT_W];
+            code_q <= cgo_code;
             budget_q <= sch_cgo_data[CGO_BUDGET_LSB+:ITER_W];
             final_q <= sch_cgo_data[CGO_FINAL_LSB];
             offset_q <= sch_cgo_data[CGO_OFFSET_LSB+:OFFSET_W];
@@ -568,11 +582,14 @@ module mt_lseq (
       .out_data(dec_cdone_data)
   );
 
-  // cycles between the first reads of consecutive layers
+  // Cycles between the first reads of consecutive layers, summed apart for
+  // each code, because the codes have different layer counts and degrees.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       perf_layer_cycles_q <= {PERF_W{1'b0}};
       perf_layers_q <= {PERF_W{1'b0}};
+      perf_layer_cycles_b_q <= {PERF_W{1'b0}};
+      perf_layers_b_q <= {PERF_W{1'b0}};
       perf_gap_q <= {PERF_W{1'b0}};
       perf_started_q <= 1'b0;
     end else if (phase_q != PH_ITER) begin
@@ -581,7 +598,10 @@ module mt_lseq (
     end else if (iter_issue && rd_first) begin
       perf_gap_q <= {{(PERF_W - 1) {1'b0}}, 1'b1};
       perf_started_q <= 1'b1;
-      if (perf_started_q) begin
+      if (perf_started_q && (code_q == CODE_SEL_B)) begin
+        perf_layer_cycles_b_q <= perf_layer_cycles_b_q + perf_gap_q;
+        perf_layers_b_q <= perf_layers_b_q + 1'b1;
+      end else if (perf_started_q) begin
         perf_layer_cycles_q <= perf_layer_cycles_q + perf_gap_q;
         perf_layers_q <= perf_layers_q + 1'b1;
       end

@@ -4,6 +4,7 @@ module mt_lseq_pf (
     clk,
     rst_n,
     cgo_take,
+    cgo_code,
     phase_iter,
     killed,
     converged,
@@ -30,12 +31,15 @@ module mt_lseq_pf (
   localparam LAYER_W = CODE_ROW_W;
   localparam COUNT_W = ITER_W + 1;
 
-  localparam integer LAST_LAYER_INDEX = CODE_ROWS - 1;
-  localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
+  localparam integer LAST_LAYER_A_INDEX = CODE_ROWS - 1;
+  localparam integer LAST_LAYER_B_INDEX = CODE_B_ROWS - 1;
+  localparam [LAYER_W-1:0] LAST_LAYER_A = LAST_LAYER_A_INDEX[LAYER_W-1:0];
+  localparam [LAYER_W-1:0] LAST_LAYER_B = LAST_LAYER_B_INDEX[LAYER_W-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire cgo_take;
+  input wire cgo_code;
   input wire phase_iter;
   input wire killed;
   input wire converged;
@@ -57,7 +61,9 @@ module mt_lseq_pf (
   // check state slots
   reg [1:0] old_free_q;
   reg [1:0] old_ready_q;
+  reg code_q;
   reg [LAYER_W-1:0] pf_layer_q;
+  reg pf_slot_q;
   reg [COUNT_W-1:0] pf_iter_q;
   reg pf_load_q;
   reg pf_load_slot_q;
@@ -66,6 +72,7 @@ module mt_lseq_pf (
 
   wire pf_slot;
   wire pf_request;
+  wire [LAYER_W-1:0] last_layer;
 
   // The consumer never stops this channel, so the buffer never fills and its
   // input stop is not read.
@@ -77,8 +84,11 @@ module mt_lseq_pf (
 
   // Check state prefetch and write-back on the one-port store. The port is
   // registered, and a finalized layer's state arrives from the check node array
-  // in the next cycle, so a finalize takes the port from the prefetch.
-  assign pf_slot = pf_layer_q[0];
+  // in the next cycle, so a finalize takes the port from the prefetch. The
+  // prefetch follows the read stream's layers, so its slot flips at every
+  // layer and runs on across the iteration wrap as the read stream's does.
+  assign pf_slot = pf_slot_q;
+  assign last_layer = code_q ? LAST_LAYER_B : LAST_LAYER_A;
   assign pf_request = !finalize && phase_iter && !killed && !converged &&
       (pf_iter_q <= {1'b0, budget}) && old_free_q[pf_slot] && !old_ready_q[pf_slot];
 
@@ -97,7 +107,16 @@ module mt_lseq_pf (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      code_q <= 1'b0;
+    end else if (cgo_take) begin
+      code_q <= cgo_code;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pf_layer_q <= {LAYER_W{1'b0}};
+      pf_slot_q <= 1'b0;
       pf_iter_q <= {COUNT_W{1'b0}};
       pf_load_q <= 1'b0;
       pf_load_slot_q <= 1'b0;
@@ -105,6 +124,7 @@ module mt_lseq_pf (
       old_ready_q <= 2'b00;
     end else if (cgo_take) begin
       pf_layer_q  <= {LAYER_W{1'b0}};
+      pf_slot_q   <= 1'b0;
       pf_iter_q   <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       pf_load_q   <= 1'b0;
       old_free_q  <= 2'b11;
@@ -114,7 +134,8 @@ module mt_lseq_pf (
       pf_load_slot_q <= pf_slot;
       if (pf_request) begin
         old_free_q[pf_slot] <= 1'b0;
-        if (pf_layer_q == LAST_LAYER) begin
+        pf_slot_q <= !pf_slot_q;
+        if (pf_layer_q == last_layer) begin
           pf_layer_q <= {LAYER_W{1'b0}};
           pf_iter_q  <= pf_iter_q + 1'b1;
         end else begin

@@ -4,6 +4,7 @@ module mt_lseq_rd (
     clk,
     rst_n,
     cgo_take,
+    cgo_code,
     phase_load,
     phase_iter,
     phase_sweep,
@@ -52,6 +53,7 @@ module mt_lseq_rd (
     s4_col,
     sign_waddr,
     finalize,
+    finalize_slot,
     finalize_layer,
     finalize_iter
 );
@@ -70,9 +72,12 @@ module mt_lseq_rd (
   localparam [KIND_W-1:0] KIND_LOAD = 2'd3;
 
   localparam [BLOCK_W-1:0] LAST_BLOCK = BLOCKS - 1;
-  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK = INFO_BLOCKS - 1;
-  localparam integer LAST_LAYER_INDEX = CODE_ROWS - 1;
-  localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
+  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK_A = INFO_BLOCKS - 1;
+  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK_B = INFO_BLOCKS_B - 1;
+  localparam integer LAST_LAYER_A_INDEX = CODE_ROWS - 1;
+  localparam integer LAST_LAYER_B_INDEX = CODE_B_ROWS - 1;
+  localparam [LAYER_W-1:0] LAST_LAYER_A = LAST_LAYER_A_INDEX[LAYER_W-1:0];
+  localparam [LAYER_W-1:0] LAST_LAYER_B = LAST_LAYER_B_INDEX[LAYER_W-1:0];
 
   // shift command: channel llrs of a load, shift, load flag
   localparam SHIFT_WORD_LSB = 0;
@@ -100,6 +105,7 @@ module mt_lseq_rd (
   input wire clk;
   input wire rst_n;
   input wire cgo_take;
+  input wire cgo_code;
   input wire phase_load;
   input wire phase_iter;
   input wire phase_sweep;
@@ -148,73 +154,106 @@ module mt_lseq_rd (
   output wire [BLOCK_W-1:0] s4_col;
   output wire [CODE_CIRC_W-1:0] sign_waddr;
   output wire finalize;
+  output wire finalize_slot;
   output wire [LAYER_W-1:0] finalize_layer;
   output wire [COUNT_W-1:0] finalize_iter;
 
-  // code tables padded to a power of two, so no index reads past their end
+  // Code tables padded to a power of two, code B's above code A's, so that the
+  // code bit is the top bit of the index and no index reads past the end.
   localparam CIRC_SLOTS = 1 << CODE_CIRC_W;
   localparam COL_SLOTS = 1 << BLOCK_W;
   localparam LAYER_SLOTS = 1 << LAYER_W;
-  localparam [CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_TABLE = {
+  localparam [2*CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_TABLE = {
+    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_COL_W) {1'b0}}, CODE_B_CIRC_COL,
     {((CIRC_SLOTS - CODE_CIRCS) * CODE_COL_W) {1'b0}}, CODE_CIRC_COL
   };
-  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_REL_SHIFT_TABLE = {
+  localparam [2*CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_REL_SHIFT_TABLE = {
+    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_B_CIRC_REL_SHIFT,
     {((CIRC_SLOTS - CODE_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_CIRC_REL_SHIFT
   };
-  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_SWEEP_SHIFT_TABLE = {
+  localparam [2*CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_SWEEP_SHIFT_TABLE = {
+    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_B_CIRC_SWEEP_SHIFT,
     {((CIRC_SLOTS - CODE_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_CIRC_SWEEP_SHIFT
   };
-  localparam [COL_SLOTS*CODE_SHIFT_W-1:0] COL_PRE_ROT_TABLE = {
+  localparam [2*COL_SLOTS*CODE_SHIFT_W-1:0] COL_PRE_ROT_TABLE = {
+    {((COL_SLOTS - CODE_COLS) * CODE_SHIFT_W) {1'b0}}, CODE_B_COL_PRE_ROT,
     {((COL_SLOTS - CODE_COLS) * CODE_SHIFT_W) {1'b0}}, CODE_COL_PRE_ROT
   };
-  localparam [LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_TABLE = {
+  localparam [2*LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_TABLE = {
+    {((LAYER_SLOTS - CODE_B_ROWS) * CODE_DEG_W) {1'b0}}, CODE_B_LAYER_DEG,
     {((LAYER_SLOTS - CODE_ROWS) * CODE_DEG_W) {1'b0}}, CODE_LAYER_DEG
   };
 
-  localparam [CODE_COL_W-1:0] FIRST_CIRC_COL = CIRC_COL_TABLE[0+:CODE_COL_W];
-  localparam [CODE_COL_W-1:0] SECOND_CIRC_COL = CIRC_COL_TABLE[CODE_COL_W+:CODE_COL_W];
+  localparam [CODE_COL_W-1:0] FIRST_CIRC_COL_A = CODE_CIRC_COL[0+:CODE_COL_W];
+  localparam [CODE_COL_W-1:0] SECOND_CIRC_COL_A = CODE_CIRC_COL[CODE_COL_W+:CODE_COL_W];
+  localparam [CODE_COL_W-1:0] FIRST_CIRC_COL_B = CODE_B_CIRC_COL[0+:CODE_COL_W];
+  localparam [CODE_COL_W-1:0] SECOND_CIRC_COL_B = CODE_B_CIRC_COL[CODE_COL_W+:CODE_COL_W];
   localparam [CODE_CIRC_W-1:0] CIRC_AFTER_NEXT = 2;
 
   // table lookups
   function [CODE_COL_W-1:0] circ_col;
+    input code;
     input [CODE_CIRC_W-1:0] k;
     begin
-      circ_col = CIRC_COL_TABLE[k*CODE_COL_W+:CODE_COL_W];
+      circ_col = CIRC_COL_TABLE[{code, k}*CODE_COL_W+:CODE_COL_W];
     end
   endfunction
 
   function [CODE_SHIFT_W-1:0] circ_rel_shift;
+    input code;
     input [CODE_CIRC_W-1:0] k;
     begin
-      circ_rel_shift = CIRC_REL_SHIFT_TABLE[k*CODE_SHIFT_W+:CODE_SHIFT_W];
+      circ_rel_shift = CIRC_REL_SHIFT_TABLE[{code, k}*CODE_SHIFT_W+:CODE_SHIFT_W];
     end
   endfunction
 
   function [CODE_SHIFT_W-1:0] circ_sweep_shift;
+    input code;
     input [CODE_CIRC_W-1:0] k;
     begin
-      circ_sweep_shift = CIRC_SWEEP_SHIFT_TABLE[k*CODE_SHIFT_W+:CODE_SHIFT_W];
+      circ_sweep_shift = CIRC_SWEEP_SHIFT_TABLE[{code, k}*CODE_SHIFT_W+:CODE_SHIFT_W];
     end
   endfunction
 
   function [CODE_SHIFT_W-1:0] col_pre_rot;
+    input code;
     input [BLOCK_W-1:0] col;
     begin
-      col_pre_rot = COL_PRE_ROT_TABLE[col*CODE_SHIFT_W+:CODE_SHIFT_W];
+      col_pre_rot = COL_PRE_ROT_TABLE[{code, col}*CODE_SHIFT_W+:CODE_SHIFT_W];
     end
   endfunction
 
   function [CODE_DEG_W-1:0] layer_last_pos;
+    input code;
     input [LAYER_W-1:0] layer;
     begin
-      layer_last_pos = LAYER_DEG_TABLE[layer*CODE_DEG_W+:CODE_DEG_W] - 1'b1;
+      layer_last_pos = LAYER_DEG_TABLE[{code, layer}*CODE_DEG_W+:CODE_DEG_W] - 1'b1;
     end
   endfunction
+
+  // code of the invocation
+  reg code_q;
+  wire [CODE_COL_W-1:0] first_circ_col;
+  wire [CODE_COL_W-1:0] second_circ_col;
+  wire [LAYER_W-1:0] last_layer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_q <= 1'b0;
+    end else if (cgo_take) begin
+      code_q <= cgo_code;
+    end
+  end
+
+  assign first_circ_col = code_q ? FIRST_CIRC_COL_B : FIRST_CIRC_COL_A;
+  assign second_circ_col = code_q ? SECOND_CIRC_COL_B : SECOND_CIRC_COL_A;
+  assign last_layer = code_q ? LAST_LAYER_B : LAST_LAYER_A;
 
   // read stream
   reg [CODE_CIRC_W-1:0] rd_k_q;
   reg [LAYER_W-1:0] rd_layer_q;
   reg [CODE_DEG_W-1:0] rd_pos_q;
+  reg rd_slot_q;
   reg [COUNT_W-1:0] rd_iter_q;
   reg [BLOCK_W:0] ul_block_q;
   reg [CODE_COL_W-1:0] rd_circ_col_q;
@@ -227,6 +266,7 @@ module mt_lseq_rd (
   reg [CODE_CIRC_W-1:0] st_k_q[1:5];
   reg [LAYER_W-1:0] st_layer_q[1:5];
   reg [CODE_DEG_W-1:0] st_pos_q[1:3];
+  reg [5:1] st_slot_q;
   reg [3:1] st_first_q;
   reg [5:1] st_last_q;
   reg [COUNT_W-1:0] st_iter_q[1:5];
@@ -263,9 +303,9 @@ module mt_lseq_rd (
 
   // read stream candidates
   assign rd_col = phase_unload ? ul_block_q[BLOCK_W-1:0] : rd_circ_col_q;
-  assign rd_slot = rd_layer_q[0];
+  assign rd_slot = rd_slot_q;
   assign rd_first = (rd_pos_q == {CODE_DEG_W{1'b0}});
-  assign rd_last = (rd_pos_q == layer_last_pos(rd_layer_q));
+  assign rd_last = (rd_pos_q == layer_last_pos(code_q, rd_layer_q));
   assign rd_wr_ptr = wr_ptr[rd_slot*CODE_DEG_W+:CODE_DEG_W];
 
   // After a stop the current layer still reads to its end. Its writes then drop and clear
@@ -283,20 +323,21 @@ module mt_lseq_rd (
 
   assign issue = iter_issue || sweep_issue || unload_issue;
   assign issue_col = rd_col;
-  assign rel_shift = circ_rel_shift(rd_k_q);
-  assign sweep_shift = circ_sweep_shift(rd_k_q);
-  assign unload_shift = -col_pre_rot(rd_col);
+  assign rel_shift = circ_rel_shift(code_q, rd_k_q);
+  assign sweep_shift = circ_sweep_shift(code_q, rd_k_q);
+  assign unload_shift = -col_pre_rot(code_q, rd_col);
   assign issue_shift = phase_iter ? rel_shift : phase_sweep ? sweep_shift : unload_shift;
 
 
   // Read stream counters. The columns of the current and the next circulant
   // are looked up a cycle ahead and kept with the count, so the table stays out
-  // of the path from the hazard check to the counters.
+  // of the path from the hazard check to the counters. The code register is
+  // written at the go, so the go itself starts the columns from the go's code.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_circ_col_q <= FIRST_CIRC_COL;
-      rd_next_col_q <= SECOND_CIRC_COL;
+      rd_circ_col_q <= FIRST_CIRC_COL_A;
+      rd_next_col_q <= SECOND_CIRC_COL_A;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_iter_q <= {COUNT_W{1'b0}};
@@ -304,8 +345,13 @@ module mt_lseq_rd (
       ul_block_q <= {(BLOCK_W + 1) {1'b0}};
     end else if (cgo_take || phase_load || phase_finish) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_circ_col_q <= FIRST_CIRC_COL;
-      rd_next_col_q <= SECOND_CIRC_COL;
+      if (cgo_take) begin
+        rd_circ_col_q <= cgo_code ? FIRST_CIRC_COL_B : FIRST_CIRC_COL_A;
+        rd_next_col_q <= cgo_code ? SECOND_CIRC_COL_B : SECOND_CIRC_COL_A;
+      end else begin
+        rd_circ_col_q <= first_circ_col;
+        rd_next_col_q <= second_circ_col;
+      end
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_iter_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
@@ -313,19 +359,19 @@ module mt_lseq_rd (
       ul_block_q <= {(BLOCK_W + 1) {1'b0}};
     end else if (iter_finished || sweep_finished) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_circ_col_q <= FIRST_CIRC_COL;
-      rd_next_col_q <= SECOND_CIRC_COL;
+      rd_circ_col_q <= first_circ_col;
+      rd_next_col_q <= second_circ_col;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_done_q <= 1'b0;
     end else if (iter_issue || sweep_issue) begin
       if (rd_last) begin
         rd_pos_q <= {CODE_DEG_W{1'b0}};
-        if (rd_layer_q == LAST_LAYER) begin
+        if (rd_layer_q == last_layer) begin
           rd_layer_q <= {LAYER_W{1'b0}};
           rd_k_q <= {CODE_CIRC_W{1'b0}};
-          rd_circ_col_q <= FIRST_CIRC_COL;
-          rd_next_col_q <= SECOND_CIRC_COL;
+          rd_circ_col_q <= first_circ_col;
+          rd_next_col_q <= second_circ_col;
           rd_iter_q <= rd_iter_q + 1'b1;
           if (sweep_issue || (rd_iter_q == {1'b0, budget})) begin
             rd_done_q <= 1'b1;
@@ -334,19 +380,33 @@ module mt_lseq_rd (
           rd_layer_q <= rd_layer_q + 1'b1;
           rd_k_q <= rd_k_q + 1'b1;
           rd_circ_col_q <= rd_next_col_q;
-          rd_next_col_q <= circ_col(rd_k_q + CIRC_AFTER_NEXT);
+          rd_next_col_q <= circ_col(code_q, rd_k_q + CIRC_AFTER_NEXT);
         end
       end else begin
         rd_pos_q <= rd_pos_q + 1'b1;
         rd_k_q <= rd_k_q + 1'b1;
         rd_circ_col_q <= rd_next_col_q;
-        rd_next_col_q <= circ_col(rd_k_q + CIRC_AFTER_NEXT);
+        rd_next_col_q <= circ_col(code_q, rd_k_q + CIRC_AFTER_NEXT);
       end
     end else if (unload_issue) begin
       ul_block_q <= ul_block_q + 1'b1;
-      if (ul_block_q[BLOCK_W-1:0] == (hard_unload ? LAST_INFO_BLOCK : LAST_BLOCK)) begin
+      if (ul_block_q[BLOCK_W-1:0] == (!hard_unload ? LAST_BLOCK :
+                                      code_q ? LAST_INFO_BLOCK_B : LAST_INFO_BLOCK_A)) begin
         rd_done_q <= 1'b1;
       end
+    end
+  end
+
+  // The check state slot flips at every layer issued and runs on across the
+  // iteration wrap, because with an odd layer count the last layer and the
+  // next iteration's first would otherwise share a slot.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_slot_q <= 1'b0;
+    end else if (cgo_take) begin
+      rd_slot_q <= 1'b0;
+    end else if (iter_issue && rd_last) begin
+      rd_slot_q <= !rd_slot_q;
     end
   end
 
@@ -367,7 +427,7 @@ module mt_lseq_rd (
     if (load_take) begin
       st_kind_q[1] <= KIND_LOAD;
       st_col_q[1]  <= load_col;
-      s1_shift_q   <= col_pre_rot(load_col);
+      s1_shift_q   <= col_pre_rot(code_q, load_col);
     end else begin
       st_kind_q[1] <= phase_iter ? KIND_ITER : phase_sweep ? KIND_SWEEP : KIND_UNLOAD;
       st_col_q[1]  <= issue_col;
@@ -376,6 +436,7 @@ module mt_lseq_rd (
     st_k_q[1] <= rd_k_q;
     st_layer_q[1] <= rd_layer_q;
     st_pos_q[1] <= rd_pos_q;
+    st_slot_q[1] <= rd_slot_q;
     st_first_q[1] <= rd_first;
     st_last_q[1] <= rd_last;
     st_iter_q[1] <= rd_iter_q;
@@ -396,6 +457,7 @@ module mt_lseq_rd (
     st_layer_q[5] <= st_layer_q[4];
     st_pos_q[2] <= st_pos_q[1];
     st_pos_q[3] <= st_pos_q[2];
+    st_slot_q[5:2] <= st_slot_q[4:1];
     st_first_q[3:2] <= st_first_q[2:1];
     st_last_q[5:2] <= st_last_q[4:1];
     st_iter_q[2] <= st_iter_q[1];
@@ -438,7 +500,7 @@ module mt_lseq_rd (
   assign check_tags[CHECK_POS_LSB+:CODE_DEG_W] = st_pos_q[3];
   assign check_tags[CHECK_FIRST_LSB] = st_first_q[3];
   assign check_tags[CHECK_LAST_LSB] = st_last_q[3];
-  assign check_tags[CHECK_SLOT_LSB] = st_layer_q[3][0];
+  assign check_tags[CHECK_SLOT_LSB] = st_slot_q[3];
   assign check_tags[CHECK_FRESH_LSB] = (st_iter_q[3] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
 
   mt_eb #(
@@ -460,7 +522,7 @@ module mt_lseq_rd (
   assign synd_tags[SYND_LAST_LSB]  = st_last_q[3];
   assign synd_tags[SYND_SWEEP_LSB] = s3_sweep;
   assign synd_tags[SYND_SET_LSB]   = st_iter_q[3][0];
-  assign synd_tags[SYND_END_LSB]   = s3_sweep && st_last_q[3] && (st_layer_q[3] == LAST_LAYER);
+  assign synd_tags[SYND_END_LSB]   = s3_sweep && st_last_q[3] && (st_layer_q[3] == last_layer);
 
   mt_eb #(
       .WIDTH(SYND_W)
@@ -478,13 +540,14 @@ module mt_lseq_rd (
   assign load_next = st_valid_q[3] && (st_kind_q[3] == KIND_LOAD);
   assign load_next_col = st_col_q[3];
   assign s4_check_last = st_valid_q[4] && (st_kind_q[4] == KIND_ITER) && st_last_q[4];
-  assign s4_slot = st_layer_q[4][0];
+  assign s4_slot = st_slot_q[4];
   assign s4_unload = st_valid_q[4] && (st_kind_q[4] == KIND_UNLOAD);
   assign s4_col = st_col_q[4];
 
   // stage 5 stores the q signs and finalizes a layer's check state
   assign sign_waddr = st_k_q[5];
   assign finalize = st_valid_q[5] && (st_kind_q[5] == KIND_ITER) && st_last_q[5];
+  assign finalize_slot = st_slot_q[5];
   assign finalize_layer = st_layer_q[5];
   assign finalize_iter = st_iter_q[5];
 

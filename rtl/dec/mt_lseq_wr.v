@@ -4,12 +4,14 @@ module mt_lseq_wr (
     clk,
     rst_n,
     cgo_take,
+    cgo_code,
     killed,
     converged,
     decided_iter,
     load_next,
     load_next_col,
     finalize,
+    finalize_slot,
     finalize_layer,
     finalize_iter,
     wr_active,
@@ -39,8 +41,10 @@ module mt_lseq_wr (
   localparam LAYER_W = CODE_ROW_W;
   localparam COUNT_W = ITER_W + 1;
 
-  localparam integer LAST_LAYER_INDEX = CODE_ROWS - 1;
-  localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
+  localparam integer LAST_LAYER_A_INDEX = CODE_ROWS - 1;
+  localparam integer LAST_LAYER_B_INDEX = CODE_B_ROWS - 1;
+  localparam [LAYER_W-1:0] LAST_LAYER_A = LAST_LAYER_A_INDEX[LAYER_W-1:0];
+  localparam [LAYER_W-1:0] LAST_LAYER_B = LAST_LAYER_B_INDEX[LAYER_W-1:0];
 
   // write command to the check node array
   localparam WRITE_POS_LSB = 0;
@@ -55,12 +59,14 @@ module mt_lseq_wr (
   input wire clk;
   input wire rst_n;
   input wire cgo_take;
+  input wire cgo_code;
   input wire killed;
   input wire converged;
   input wire [COUNT_W-1:0] decided_iter;
   input wire load_next;
   input wire [BLOCK_W-1:0] load_next_col;
   input wire finalize;
+  input wire finalize_slot;
   input wire [LAYER_W-1:0] finalize_layer;
   input wire [COUNT_W-1:0] finalize_iter;
   output wire [1:0] wr_active;
@@ -83,40 +89,60 @@ module mt_lseq_wr (
   output wire decide_converged;
   output wire [COUNT_W-1:0] decide_iter;
 
-  // code tables padded to a power of two, so no index reads past their end
+  // code tables padded to a power of two, code B's above code A's
   localparam CIRC_SLOTS = 1 << CODE_CIRC_W;
   localparam LAYER_SLOTS = 1 << LAYER_W;
-  localparam [CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_TABLE = {
+  localparam [2*CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_TABLE = {
+    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_COL_W) {1'b0}}, CODE_B_CIRC_COL,
     {((CIRC_SLOTS - CODE_CIRCS) * CODE_COL_W) {1'b0}}, CODE_CIRC_COL
   };
-  localparam [LAYER_SLOTS*CODE_CIRC_W-1:0] LAYER_START_TABLE = {
+  localparam [2*LAYER_SLOTS*CODE_CIRC_W-1:0] LAYER_START_TABLE = {
+    {((LAYER_SLOTS - CODE_B_ROWS) * CODE_CIRC_W) {1'b0}}, CODE_B_LAYER_START,
     {((LAYER_SLOTS - CODE_ROWS) * CODE_CIRC_W) {1'b0}}, CODE_LAYER_START
   };
-  localparam [LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_TABLE = {
+  localparam [2*LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_TABLE = {
+    {((LAYER_SLOTS - CODE_B_ROWS) * CODE_DEG_W) {1'b0}}, CODE_B_LAYER_DEG,
     {((LAYER_SLOTS - CODE_ROWS) * CODE_DEG_W) {1'b0}}, CODE_LAYER_DEG
   };
 
   // table lookups
   function [CODE_COL_W-1:0] circ_col;
+    input code;
     input [CODE_CIRC_W-1:0] k;
     begin
-      circ_col = CIRC_COL_TABLE[k*CODE_COL_W+:CODE_COL_W];
+      circ_col = CIRC_COL_TABLE[{code, k}*CODE_COL_W+:CODE_COL_W];
     end
   endfunction
 
   function [CODE_CIRC_W-1:0] layer_start;
+    input code;
     input [LAYER_W-1:0] layer;
     begin
-      layer_start = LAYER_START_TABLE[layer*CODE_CIRC_W+:CODE_CIRC_W];
+      layer_start = LAYER_START_TABLE[{code, layer}*CODE_CIRC_W+:CODE_CIRC_W];
     end
   endfunction
 
   function [CODE_DEG_W-1:0] layer_last_pos;
+    input code;
     input [LAYER_W-1:0] layer;
     begin
-      layer_last_pos = LAYER_DEG_TABLE[layer*CODE_DEG_W+:CODE_DEG_W] - 1'b1;
+      layer_last_pos = LAYER_DEG_TABLE[{code, layer}*CODE_DEG_W+:CODE_DEG_W] - 1'b1;
     end
   endfunction
+
+  // code of the invocation
+  reg code_q;
+  wire [LAYER_W-1:0] last_layer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_q <= 1'b0;
+    end else if (cgo_take) begin
+      code_q <= cgo_code;
+    end
+  end
+
+  assign last_layer = code_q ? LAST_LAYER_B : LAST_LAYER_A;
 
   // write phase, one writer per slot
   reg [1:0] wr_active_q;
@@ -157,7 +183,7 @@ module mt_lseq_wr (
       (wr_iter_q[wr_slot_q] > decided_iter + 1'b1);
   assign w0_drop = killed || converged;
   assign w0_go = wr_active_q[wr_slot_q] && (w0_drop || !writer_held);
-  assign w0_end = (wr_ptr_q[wr_slot_q] == layer_last_pos(wr_layer_q[wr_slot_q]));
+  assign w0_end = (wr_ptr_q[wr_slot_q] == layer_last_pos(code_q, wr_layer_q[wr_slot_q]));
   assign w0_valid = w0_go && !w0_drop;
 
   always @(posedge clk or negedge rst_n) begin
@@ -185,11 +211,11 @@ module mt_lseq_wr (
         end
       end
       if (finalize) begin
-        wr_active_q[finalize_layer[0]] <= 1'b1;
-        wr_layer_q[finalize_layer[0]] <= finalize_layer;
-        wr_iter_q[finalize_layer[0]] <= finalize_iter;
-        wr_ptr_q[finalize_layer[0]] <= {CODE_DEG_W{1'b0}};
-        wr_k_q[finalize_layer[0]] <= layer_start(finalize_layer);
+        wr_active_q[finalize_slot] <= 1'b1;
+        wr_layer_q[finalize_slot] <= finalize_layer;
+        wr_iter_q[finalize_slot] <= finalize_iter;
+        wr_ptr_q[finalize_slot] <= {CODE_DEG_W{1'b0}};
+        wr_k_q[finalize_slot] <= layer_start(code_q, finalize_layer);
       end
     end
   end
@@ -219,7 +245,7 @@ module mt_lseq_wr (
     end else begin
       wp_valid_q <= {wp_valid_q[4:1], w0_go};
       wp_drop_q <= {wp_drop_q[1], w0_drop};
-      wp_iter_end_q <= {wp_iter_end_q[1], w0_go && w0_end && (wr_layer_q[wr_slot_q] == LAST_LAYER)};
+      wp_iter_end_q <= {wp_iter_end_q[1], w0_go && w0_end && (wr_layer_q[wr_slot_q] == last_layer)};
     end
   end
 
@@ -230,7 +256,7 @@ module mt_lseq_wr (
     wp_iter_q[3] <= wp_iter_q[2];
     wp_iter_q[4] <= wp_iter_q[3];
     wp_iter_q[5] <= wp_iter_q[4];
-    w2_col_q <= circ_col(w1_k_q);
+    w2_col_q <= circ_col(code_q, w1_k_q);
   end
 
   assign write_busy = |wr_active_q || |wp_valid_q;

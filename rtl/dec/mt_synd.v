@@ -36,7 +36,6 @@ module mt_synd (
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
   localparam [CRC_W-1:0] CRC_ONES = 32'hFFFFFFFF;
   localparam CRC_TAIL_BITS = LANES - CRC_W;
-  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK = INFO_BLOCKS - 1;
   localparam GROUPS = 16;
   localparam GROUP_BITS = LANES / GROUPS;
   localparam GROUP_COUNT_W = 5;
@@ -56,10 +55,12 @@ module mt_synd (
   localparam WTAG_END_LSB = 1;
   localparam WTAG_W = 2;
 
-  // dataword crc input: hard decisions, block
+  // Dataword crc input: hard decisions, last information block. Both codes end
+  // their crc 32 bits before the end of their last information block, so the
+  // flag alone places the crc of either code.
   localparam CRC_HARD_LSB = 0;
-  localparam CRC_BLOCK_LSB = LANES;
-  localparam CRC_IN_W = LANES + BLOCK_W;
+  localparam CRC_LAST_LSB = LANES;
+  localparam CRC_IN_W = LANES + 1;
 
   input wire clk;
   input wire rst_n;
@@ -192,7 +193,7 @@ module mt_synd (
   wire w2_parity_set;
   wire [UNSAT_W-1:0] sweep_next;
   wire crc_valid;
-  wire [BLOCK_W-1:0] crc_block;
+  wire crc_block_last;
   wire [LANES-1:0] crc_hd;
 
   // The consumer never stops these channels, so the buffers never fill and
@@ -350,7 +351,7 @@ module mt_synd (
 
   // crc of the dataword, feed-forward term then state update
   assign crc_valid = seq_crc_valid;
-  assign crc_block = seq_crc_data[CRC_BLOCK_LSB+:BLOCK_W];
+  assign crc_block_last = seq_crc_data[CRC_LAST_LSB];
   assign crc_hd = seq_crc_data[CRC_HARD_LSB+:LANES];
 
   always @(posedge clk or negedge rst_n) begin
@@ -359,13 +360,13 @@ module mt_synd (
       crc_a_last_q  <= 1'b0;
     end else begin
       crc_a_valid_q <= crc_valid;
-      crc_a_last_q  <= crc_valid && (crc_block == LAST_INFO_BLOCK);
+      crc_a_last_q  <= crc_valid && crc_block_last;
     end
   end
 
   always @(*) begin
     for (row = 0; row < CRC_W; row = row + 1) begin
-      if (crc_block == LAST_INFO_BLOCK) begin
+      if (crc_block_last) begin
         crc_a_feed[row] = ^(crc_hd & DATA_TAIL[row*LANES+:LANES]);
       end else begin
         crc_a_feed[row] = ^(crc_hd & DATA_FULL[row*LANES+:LANES]);
@@ -381,7 +382,7 @@ module mt_synd (
   always @(posedge clk) begin
     if (crc_valid) begin
       crc_a_feed_q <= crc_a_feed;
-      if (crc_block == LAST_INFO_BLOCK) begin
+      if (crc_block_last) begin
         crc_stored_q <= crc_hd[LANES-1-:CRC_W];
       end
     end
