@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
-from mtmodel.code import INFO_COLS, N, Z, default_code
+from mtmodel.code import N, Z, code_b, default_code
 from mtmodel.decoder import decode
 
 # channel layouts of the parameter include
@@ -23,6 +23,7 @@ CGO_PASS_LSB = 3
 CGO_BUDGET_LSB = 6
 CGO_FINAL_LSB = 12
 CGO_OFFSET_LSB = 13
+CGO_CODE_LSB = 16
 
 CDONE_SLOT_LSB = 0
 CDONE_CONVERGED_LSB = 3
@@ -41,6 +42,7 @@ HD_REQ_W = 11
 
 CLOCK_NS = 2
 LAYERS = 12
+LAYERS_B = 15
 
 
 def field(value, lsb, width):
@@ -265,9 +267,10 @@ class Harness:
         self.hard[slot] = {}
         self.llr_writes[slot] = []
 
-    def go(self, slot, budget, final, offset, delay=0, sector_pass=1):
+    def go(self, slot, budget, final, offset, delay=0, sector_pass=1, code=None):
         word = (slot << CGO_SLOT_LSB) | (sector_pass << CGO_PASS_LSB) | (budget << CGO_BUDGET_LSB)
         word |= (int(final) << CGO_FINAL_LSB) | (offset << CGO_OFFSET_LSB)
+        word |= (code or default_code()).select << CGO_CODE_LSB
         self.go_queue.append((self.cycle + delay, word))
 
     def kill(self, slot, delay=0):
@@ -305,9 +308,13 @@ def perf_counters(dut):
     return int(dut.u_lseq.perf_layer_cycles_q.value), int(dut.u_lseq.perf_layers_q.value)
 
 
+def perf_counters_b(dut):
+    return int(dut.u_lseq.perf_layer_cycles_b_q.value), int(dut.u_lseq.perf_layers_b_q.value)
+
+
 def noisy_codeword(rng, amplitude, sigma, code=None):
     code = code or default_code()
-    payload = rng.integers(0, 256, 4220, dtype=np.uint8).tobytes()
+    payload = rng.integers(0, 256, code.payload_bytes, dtype=np.uint8).tobytes()
     bits, _ = code.encode_payload(payload)
     noise = rng.normal(0.0, sigma, N) if sigma > 0 else np.zeros(N)
     lc = np.clip(np.round(amplitude * (1 - 2 * bits.astype(int)) + noise), -32, 31).astype(int)
@@ -318,17 +325,18 @@ def cycle_limit(budget):
     return 2000 + 900 * (budget + 2)
 
 
-async def run_sector(h, slot, lc, budget, final, offset, expect=None, log=None):
+async def run_sector(h, slot, lc, budget, final, offset, expect=None, log=None, code=None):
     """Runs one invocation and checks it against the reference model."""
-    expect = expect or decode(lc, budget, final, offset)
+    code = code or default_code()
+    expect = expect or decode(lc, budget, final, offset, code=code)
     h.load(slot, lc)
-    h.go(slot, budget, final, offset)
+    h.go(slot, budget, final, offset, code=code)
     done = await h.wait_done(cycle_limit(budget))
-    check_done(h, slot, done, expect, log)
+    check_done(h, slot, done, expect, log, code)
     return done, expect
 
 
-def check_done(h, slot, done, expect, log=None):
+def check_done(h, slot, done, expect, log=None, code=None):
     errors = []
     want_unsat = expect.unsat if expect.unsat is not None else 0
     want_crc = int(bool(expect.crc_ok)) if expect.crc_ok is not None else 0
@@ -339,7 +347,7 @@ def check_done(h, slot, done, expect, log=None):
         errors.append(f"done {names} is {got}, expected {want}")
 
     if expect.extrinsic is None:
-        errors += check_hard(h, slot, expect)
+        errors += check_hard(h, slot, expect, (code or default_code()).info_cols)
     else:
         errors += check_extrinsic(h, slot, expect)
     if log:
@@ -348,13 +356,13 @@ def check_done(h, slot, done, expect, log=None):
         raise AssertionError("; ".join(errors))
 
 
-def check_hard(h, slot, expect):
+def check_hard(h, slot, expect, info_cols):
     errors = []
     hard = h.hard.get(slot, {})
     writes = sum(len(words) for words in hard.values())
-    if sorted(hard) != list(range(INFO_COLS)) or writes != INFO_COLS:
+    if sorted(hard) != list(range(info_cols)) or writes != info_cols:
         return [f"{writes} hard-decision writes over {len(hard)} blocks"]
-    bad = [block for block in range(INFO_COLS)
+    bad = [block for block in range(info_cols)
            if hard[block][0] != pack_lanes(expect.hard[block * Z:(block + 1) * Z], 1)]
     if bad:
         errors.append(f"hard decisions differ in {len(bad)} blocks, first {bad[:8]}")
@@ -379,11 +387,12 @@ def check_extrinsic(h, slot, expect):
     return errors
 
 
-def cycles_per_iteration(dut, before):
-    cycles, layers = perf_counters(dut)
+def cycles_per_iteration(dut, before, counters=perf_counters, layer_count=LAYERS):
+    cycles, layers = counters(dut)
     layers -= before[1]
-    per_iteration = LAYERS * (cycles - before[0]) / max(layers, 1)
-    dut._log.info("average cycles per iteration %.1f over %d layers", per_iteration, layers)
+    per_iteration = layer_count * (cycles - before[0]) / max(layers, 1)
+    dut._log.info("average cycles per iteration %.1f over %d layers, %d layers an iteration",
+                  per_iteration, layers, layer_count)
     return per_iteration, layers
 
 
@@ -470,7 +479,7 @@ async def test_wrong_crc(dut):
     h = await setup(dut, 16)
     rng = np.random.default_rng(16)
     code = default_code()
-    info = rng.integers(0, 2, INFO_COLS * Z, dtype=np.uint8)
+    info = rng.integers(0, 2, code.k, dtype=np.uint8)
     bits = code.encode_bits(info)
     noise = rng.normal(0.0, 2.0, N)
     lc = np.clip(np.round(8 * (1 - 2 * bits.astype(int)) + noise), -32, 31).astype(int)
@@ -513,11 +522,11 @@ async def test_kill(dut):
 
 
 
-def converging_sector(rng, low, high, offset):
+def converging_sector(rng, low, high, offset, code=None):
     """A noisy codeword that the model decodes in low to high counted iterations."""
     for _ in range(40):
-        lc = noisy_codeword(rng, 8, 3.0)
-        expect = decode(lc, 10, False, offset)
+        lc = noisy_codeword(rng, 8, 3.0, code)
+        expect = decode(lc, 10, False, offset, code=code)
         if expect.converged and low <= expect.iterations <= high:
             return lc
     raise AssertionError(f"no sector found that converges in {low} to {high} iterations")
@@ -609,3 +618,164 @@ async def test_kill_near_done(dut):
         lc = noisy_codeword(rng, 8, 2.0)
         await run_sector(h, 0, lc, 8, False, 1)
     dut._log.info("kill answers %s", answers)
+
+
+def layer_degree(code, position):
+    return len(code.column_order[code.layer_order[position]])
+
+
+async def wait_read(h, layer, iteration, position, limit):
+    """Waits for the read stream to reach a position of a layer in an iteration."""
+    rd = h.dut.u_lseq.u_rd
+    for _ in range(limit):
+        if (int(rd.rd_layer_q.value) == layer and int(rd.rd_iter_q.value) == iteration
+                and int(rd.rd_pos_q.value) >= position):
+            return
+        await FallingEdge(h.dut.clk)
+    raise AssertionError(f"watchdog: layer {layer} of iteration {iteration} not read")
+
+
+@cocotb.test()
+async def test_code_b_sectors(dut):
+    """Code-B sectors that converge after two or more iterations, fail the sweep or run out."""
+    h = await setup(dut, 21)
+    rng = np.random.default_rng(21)
+    code = code_b()
+    offset = 1
+    cases = [
+        (converging_sector(rng, 2, 6, offset, code), 10, False),
+        (converging_sector(rng, 2, 8, offset, code), 10, True),
+        (noisy_codeword(rng, 8, 4.5, code), 4, False),
+        (noisy_codeword(rng, 8, 4.5, code), 3, True),
+        (noisy_codeword(rng, 12, 0, code), 6, False),
+        (converging_sector(rng, 3, 8, offset, code), 12, False),
+    ]
+    expects = []
+    for slot, (lc, budget, final) in enumerate(cases):
+        expects.append(decode(lc, budget, final, offset, code=code))
+        h.load(slot, lc)
+        h.go(slot, budget, final, offset, code=code)
+    for slot, (lc, budget, final) in enumerate(cases):
+        done = await h.wait_done(cycle_limit(budget))
+        check_done(h, slot, done, expects[slot], dut._log, code)
+    kinds = {(e.converged, e.extrinsic is None, e.swept) for e in expects}
+    assert (True, True, False) in kinds and (False, False, False) in kinds, kinds
+    assert any(e.swept and e.unsat for e in expects), "no failed sweep"
+    assert max(e.iterations for e in expects if e.converged) >= 2
+    assert all(e.crc_ok for e in expects if e.converged), "a converged sector with a bad crc"
+
+
+@cocotb.test()
+async def test_code_b_wrong_crc(dut):
+    """A code-B codeword whose dataword CRC does not match converges and is miscorrected."""
+    h = await setup(dut, 22)
+    rng = np.random.default_rng(22)
+    code = code_b()
+    info = rng.integers(0, 2, code.k, dtype=np.uint8)
+    bits = code.encode_bits(info)
+    noise = rng.normal(0.0, 2.0, N)
+    lc = np.clip(np.round(8 * (1 - 2 * bits.astype(int)) + noise), -32, 31).astype(int)
+    done, expect = await run_sector(h, 3, lc, 8, False, 1, log=dut._log, code=code)
+    assert expect.converged and expect.crc_ok is False
+
+
+@cocotb.test()
+async def test_code_b_kill_at_wrap(dut):
+    """Kills as code B's last layer ends and as the next iteration's first layer reads."""
+    h = await setup(dut, 23)
+    rng = np.random.default_rng(23)
+    code = code_b()
+    last = LAYERS_B - 1
+    points = ((last, 1, layer_degree(code, last) - 3), (0, 2, 1), (last, 2, 5))
+    for layer, iteration, position in points:
+        lc = noisy_codeword(rng, 8, 4.5, code)
+        h.load(4, lc)
+        h.go(4, 8, False, 1, code=code)
+        await wait_read(h, layer, iteration, position, cycle_limit(8))
+        if layer == 0:
+            slot = int(dut.u_lseq.u_rd.rd_slot_q.value)
+            assert slot == 1, f"first layer of iteration 2 in slot {slot} after 15 layers"
+        h.kill(4)
+        done = await h.wait_done(cycle_limit(8))
+        assert done["killed"] == 1 and done["slot"] == 4, f"kill at layer {layer}: {done}"
+        assert int(dut.u_lseq.u_rd.pending_q.value) == 0, "scoreboard not empty after a kill"
+        dut._log.info("kill at layer %d of iteration %d answered at cycle %d", layer, iteration,
+                      done["cycle"])
+        lc = converging_sector(rng, 2, 6, 1, code)
+        await run_sector(h, 0, lc, 10, False, 1, log=dut._log, code=code)
+        lc = noisy_codeword(rng, 8, 3.0)
+        await run_sector(h, 1, lc, 8, False, 1, log=dut._log)
+
+
+@cocotb.test()
+async def test_mixed_codes(dut):
+    """Gos of both codes back to back, with the same idle gap between any two invocations."""
+    h = await setup(dut, 24)
+    rng = np.random.default_rng(24)
+    code_a = default_code()
+    gaps = []
+
+    async def watch_gaps():
+        idle = None
+        previous = 0
+        while True:
+            await FallingEdge(dut.clk)
+            phase = int(dut.u_lseq.phase_q.value)
+            if phase == 0 and previous == PH_FINISH:
+                idle = 1
+            elif phase == 0 and idle is not None:
+                idle += 1
+            elif phase != 0 and idle is not None:
+                gaps.append(idle)
+                idle = None
+            previous = phase
+
+    cocotb.start_soon(watch_gaps())
+    offset = 2
+    sequence = [
+        (code_a, converging_sector(rng, 2, 6, offset), 10, False),
+        (code_a, noisy_codeword(rng, 8, 4.5), 3, False),
+        (code_b(), converging_sector(rng, 2, 6, offset, code_b()), 10, False),
+        (code_a, noisy_codeword(rng, 8, 2.5), 10, True),
+        (code_b(), noisy_codeword(rng, 8, 4.5, code_b()), 3, True),
+        (code_b(), noisy_codeword(rng, 8, 4.5, code_b()), 2, False),
+    ]
+    before_a = perf_counters(dut)
+    before_b = perf_counters_b(dut)
+    expects = []
+    for slot, (code, lc, budget, final) in enumerate(sequence):
+        expects.append(decode(lc, budget, final, offset, code=code))
+        h.load(slot, lc)
+        h.go(slot, budget, final, offset, code=code)
+    for slot, (code, lc, budget, final) in enumerate(sequence):
+        done = await h.wait_done(cycle_limit(budget))
+        check_done(h, slot, done, expects[slot], dut._log, code)
+    dut._log.info("idle cycles between invocations %s", gaps)
+    assert len(gaps) == len(sequence) - 1, f"{len(gaps)} gaps measured"
+    assert len(set(gaps)) == 1, f"idle gaps {gaps} differ between codes"
+    per_a, layers_a = cycles_per_iteration(dut, before_a)
+    per_b, layers_b = cycles_per_iteration(dut, before_b, perf_counters_b, LAYERS_B)
+    assert layers_a > 0 and layers_b > 0, "layers of a code not counted"
+    assert per_a <= 480 and per_b <= 480, f"{per_a:.1f} and {per_b:.1f} cycles per iteration"
+
+
+@cocotb.test()
+async def test_code_b_cycles_per_iteration(dut):
+    """Code B averages at most 480 cycles per iteration, counted apart from code A."""
+    h = await setup(dut, 25, stop_rate=0.0)
+    rng = np.random.default_rng(25)
+    code = code_b()
+    lc = noisy_codeword(rng, 8, 4.5, code)
+    before_a = perf_counters(dut)
+    before_b = perf_counters_b(dut)
+    await run_sector(h, 0, lc, 6, False, 1, log=dut._log, code=code)
+    per_iteration, layers = cycles_per_iteration(dut, before_b, perf_counters_b, LAYERS_B)
+    assert perf_counters(dut) == before_a, "code A's counters moved in a code-B invocation"
+    assert layers >= 75, "too few layers measured"
+    assert per_iteration <= 480, f"{per_iteration:.1f} cycles per iteration"
+
+    lc = noisy_codeword(rng, 8, 4.5)
+    before_b = perf_counters_b(dut)
+    await run_sector(h, 1, lc, 2, False, 1, log=dut._log)
+    assert perf_counters_b(dut) == before_b, "code B's counters moved in a code-A invocation"
+
