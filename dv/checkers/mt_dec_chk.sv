@@ -62,6 +62,7 @@ module mt_lseq_rd_chk #(
     input wire [COL_W-1:0] rd_circ_col,
     input wire [COL_W-1:0] rd_next_col,
     input wire code,
+    input wire col_reading,
     input wire rd_first,
     input wire [3:0] rd_layer,
     input wire rd_slot,
@@ -79,9 +80,10 @@ module mt_lseq_rd_chk #(
     return (k < CODE_CIRCS) ? CODE_CIRC_COL[k*CODE_COL_W+:CODE_COL_W] : '0;
   endfunction
 
-  // the columns looked up ahead are those of the current and the next circulant
+  // the columns looked up ahead are those of the current and the next circulant in layer reads
   a_circ_col_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
+    col_reading |->
     rd_circ_col == table_col(code, int'(rd_k)) && rd_next_col == table_col(code, int'(rd_k) + 1))
   else $error("%m: circulant %0d of code %0d has columns %0d and %0d looked up ahead", rd_k,
                code, rd_circ_col, rd_next_col);
@@ -414,6 +416,7 @@ bind mt_lseq_rd mt_lseq_rd_chk #(
     .rd_circ_col(rd_circ_col_q),
     .rd_next_col(rd_next_col_q),
     .code(code_q),
+    .col_reading(col_reading),
     .rd_first(rd_first),
     .rd_layer(rd_layer_q),
     .rd_slot(rd_slot),

@@ -213,6 +213,7 @@ module mt_lseq (
   wire s4_slot;
   wire s4_unload;
   wire [BLOCK_W-1:0] s4_col;
+  wire s4_last_info;
   wire finalize;
   wire finalize_slot;
   wire [LAYER_W-1:0] finalize_layer;
@@ -307,6 +308,7 @@ module mt_lseq (
       .s4_slot(s4_slot),
       .s4_unload(s4_unload),
       .s4_col(s4_col),
+      .s4_last_info(s4_last_info),
       .sign_waddr(sign_waddr),
       .finalize(finalize),
       .finalize_slot(finalize_slot),
@@ -380,7 +382,6 @@ module mt_lseq (
       .clk(clk),
       .rst_n(rst_n),
       .cgo_take(cgo_take),
-      .cgo_code(cgo_code),
       .load_finished(load_finished),
       .phase_load(phase_load),
       .phase_unload(phase_unload),
@@ -390,6 +391,7 @@ module mt_lseq (
       .unload_issue(unload_issue),
       .s4_unload(s4_unload),
       .s4_col(s4_col),
+      .s4_last_info(s4_last_info),
       .shf_post_valid(shf_post_valid),
       .shf_post_stop(shf_post_stop),
       .shf_post_data(shf_post_data),

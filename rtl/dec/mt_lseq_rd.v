@@ -51,6 +51,7 @@ module mt_lseq_rd (
     s4_slot,
     s4_unload,
     s4_col,
+    s4_last_info,
     sign_waddr,
     finalize,
     finalize_slot,
@@ -152,36 +153,59 @@ module mt_lseq_rd (
   output wire s4_slot;
   output wire s4_unload;
   output wire [BLOCK_W-1:0] s4_col;
+  output wire s4_last_info;
   output wire [CODE_CIRC_W-1:0] sign_waddr;
   output wire finalize;
   output wire finalize_slot;
   output wire [LAYER_W-1:0] finalize_layer;
   output wire [COUNT_W-1:0] finalize_iter;
 
-  // Code tables padded to a power of two, code B's above code A's, so that the
-  // code bit is the top bit of the index and no index reads past the end.
+  // code tables padded to a power of two, so no index reads past their end
   localparam CIRC_SLOTS = 1 << CODE_CIRC_W;
   localparam COL_SLOTS = 1 << BLOCK_W;
   localparam LAYER_SLOTS = 1 << LAYER_W;
-  localparam [2*CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_TABLE = {
-    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_COL_W) {1'b0}}, CODE_B_CIRC_COL,
+  localparam [CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_A = {
     {((CIRC_SLOTS - CODE_CIRCS) * CODE_COL_W) {1'b0}}, CODE_CIRC_COL
   };
-  localparam [2*CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_REL_SHIFT_TABLE = {
-    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_B_CIRC_REL_SHIFT,
+  localparam [CIRC_SLOTS*CODE_COL_W-1:0] CIRC_COL_B = {
+    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_COL_W) {1'b0}}, CODE_B_CIRC_COL
+  };
+  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_REL_SHIFT_A = {
     {((CIRC_SLOTS - CODE_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_CIRC_REL_SHIFT
   };
-  localparam [2*CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_SWEEP_SHIFT_TABLE = {
-    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_B_CIRC_SWEEP_SHIFT,
+  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_REL_SHIFT_B = {
+    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_B_CIRC_REL_SHIFT
+  };
+  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_SWEEP_SHIFT_A = {
     {((CIRC_SLOTS - CODE_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_CIRC_SWEEP_SHIFT
   };
-  localparam [2*COL_SLOTS*CODE_SHIFT_W-1:0] COL_PRE_ROT_TABLE = {
-    {((COL_SLOTS - CODE_COLS) * CODE_SHIFT_W) {1'b0}}, CODE_B_COL_PRE_ROT,
+  localparam [CIRC_SLOTS*CODE_SHIFT_W-1:0] CIRC_SWEEP_SHIFT_B = {
+    {((CIRC_SLOTS - CODE_B_CIRCS) * CODE_SHIFT_W) {1'b0}}, CODE_B_CIRC_SWEEP_SHIFT
+  };
+  localparam [COL_SLOTS*CODE_SHIFT_W-1:0] COL_PRE_ROT_A = {
     {((COL_SLOTS - CODE_COLS) * CODE_SHIFT_W) {1'b0}}, CODE_COL_PRE_ROT
   };
-  localparam [2*LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_TABLE = {
-    {((LAYER_SLOTS - CODE_B_ROWS) * CODE_DEG_W) {1'b0}}, CODE_B_LAYER_DEG,
+  localparam [COL_SLOTS*CODE_SHIFT_W-1:0] COL_PRE_ROT_B = {
+    {((COL_SLOTS - CODE_COLS) * CODE_SHIFT_W) {1'b0}}, CODE_B_COL_PRE_ROT
+  };
+  // the unload rotates a block back by its pre-rotation, so its table holds the negated shifts
+  function [COL_SLOTS*CODE_SHIFT_W-1:0] negated_shifts;
+    input [COL_SLOTS*CODE_SHIFT_W-1:0] shifts;
+    integer col;
+    begin
+      for (col = 0; col < COL_SLOTS; col = col + 1) begin
+        negated_shifts[col*CODE_SHIFT_W+:CODE_SHIFT_W] = -shifts[col*CODE_SHIFT_W+:CODE_SHIFT_W];
+      end
+    end
+  endfunction
+
+  localparam [COL_SLOTS*CODE_SHIFT_W-1:0] COL_UNLOAD_ROT_A = negated_shifts(COL_PRE_ROT_A);
+  localparam [COL_SLOTS*CODE_SHIFT_W-1:0] COL_UNLOAD_ROT_B = negated_shifts(COL_PRE_ROT_B);
+  localparam [LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_A = {
     {((LAYER_SLOTS - CODE_ROWS) * CODE_DEG_W) {1'b0}}, CODE_LAYER_DEG
+  };
+  localparam [LAYER_SLOTS*CODE_DEG_W-1:0] LAYER_DEG_B = {
+    {((LAYER_SLOTS - CODE_B_ROWS) * CODE_DEG_W) {1'b0}}, CODE_B_LAYER_DEG
   };
 
   localparam [CODE_COL_W-1:0] FIRST_CIRC_COL_A = CODE_CIRC_COL[0+:CODE_COL_W];
@@ -190,12 +214,14 @@ module mt_lseq_rd (
   localparam [CODE_COL_W-1:0] SECOND_CIRC_COL_B = CODE_B_CIRC_COL[CODE_COL_W+:CODE_COL_W];
   localparam [CODE_CIRC_W-1:0] CIRC_AFTER_NEXT = 2;
 
-  // table lookups
+  // Table lookups. Each code's table is read on its own and the code register
+  // picks between the two words last, so the code adds one mux to each lookup.
   function [CODE_COL_W-1:0] circ_col;
     input code;
     input [CODE_CIRC_W-1:0] k;
     begin
-      circ_col = CIRC_COL_TABLE[{code, k}*CODE_COL_W+:CODE_COL_W];
+      circ_col = code ? CIRC_COL_B[k*CODE_COL_W+:CODE_COL_W] :
+          CIRC_COL_A[k*CODE_COL_W+:CODE_COL_W];
     end
   endfunction
 
@@ -203,7 +229,8 @@ module mt_lseq_rd (
     input code;
     input [CODE_CIRC_W-1:0] k;
     begin
-      circ_rel_shift = CIRC_REL_SHIFT_TABLE[{code, k}*CODE_SHIFT_W+:CODE_SHIFT_W];
+      circ_rel_shift = code ? CIRC_REL_SHIFT_B[k*CODE_SHIFT_W+:CODE_SHIFT_W] :
+          CIRC_REL_SHIFT_A[k*CODE_SHIFT_W+:CODE_SHIFT_W];
     end
   endfunction
 
@@ -211,7 +238,8 @@ module mt_lseq_rd (
     input code;
     input [CODE_CIRC_W-1:0] k;
     begin
-      circ_sweep_shift = CIRC_SWEEP_SHIFT_TABLE[{code, k}*CODE_SHIFT_W+:CODE_SHIFT_W];
+      circ_sweep_shift = code ? CIRC_SWEEP_SHIFT_B[k*CODE_SHIFT_W+:CODE_SHIFT_W] :
+          CIRC_SWEEP_SHIFT_A[k*CODE_SHIFT_W+:CODE_SHIFT_W];
     end
   endfunction
 
@@ -219,7 +247,17 @@ module mt_lseq_rd (
     input code;
     input [BLOCK_W-1:0] col;
     begin
-      col_pre_rot = COL_PRE_ROT_TABLE[{code, col}*CODE_SHIFT_W+:CODE_SHIFT_W];
+      col_pre_rot = code ? COL_PRE_ROT_B[col*CODE_SHIFT_W+:CODE_SHIFT_W] :
+          COL_PRE_ROT_A[col*CODE_SHIFT_W+:CODE_SHIFT_W];
+    end
+  endfunction
+
+  function [CODE_SHIFT_W-1:0] col_unload_rot;
+    input code;
+    input [BLOCK_W-1:0] col;
+    begin
+      col_unload_rot = code ? COL_UNLOAD_ROT_B[col*CODE_SHIFT_W+:CODE_SHIFT_W] :
+          COL_UNLOAD_ROT_A[col*CODE_SHIFT_W+:CODE_SHIFT_W];
     end
   endfunction
 
@@ -227,7 +265,8 @@ module mt_lseq_rd (
     input code;
     input [LAYER_W-1:0] layer;
     begin
-      layer_last_pos = LAYER_DEG_TABLE[{code, layer}*CODE_DEG_W+:CODE_DEG_W] - 1'b1;
+      layer_last_pos = (code ? LAYER_DEG_B[layer*CODE_DEG_W+:CODE_DEG_W] :
+          LAYER_DEG_A[layer*CODE_DEG_W+:CODE_DEG_W]) - 1'b1;
     end
   endfunction
 
@@ -236,6 +275,7 @@ module mt_lseq_rd (
   wire [CODE_COL_W-1:0] first_circ_col;
   wire [CODE_COL_W-1:0] second_circ_col;
   wire [LAYER_W-1:0] last_layer;
+  wire [BLOCK_W-1:0] last_info_block;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,9 +288,11 @@ module mt_lseq_rd (
   assign first_circ_col = code_q ? FIRST_CIRC_COL_B : FIRST_CIRC_COL_A;
   assign second_circ_col = code_q ? SECOND_CIRC_COL_B : SECOND_CIRC_COL_A;
   assign last_layer = code_q ? LAST_LAYER_B : LAST_LAYER_A;
+  assign last_info_block = code_q ? LAST_INFO_BLOCK_B : LAST_INFO_BLOCK_A;
 
   // read stream
   reg [CODE_CIRC_W-1:0] rd_k_q;
+  reg [CODE_CIRC_W-1:0] rd_k_ahead_q;
   reg [LAYER_W-1:0] rd_layer_q;
   reg [CODE_DEG_W-1:0] rd_pos_q;
   reg rd_slot_q;
@@ -271,6 +313,7 @@ module mt_lseq_rd (
   reg [5:1] st_last_q;
   reg [COUNT_W-1:0] st_iter_q[1:5];
   reg [CODE_SHIFT_W-1:0] s1_shift_q;
+  reg s4_last_info_q;
   reg post_re_q;
   reg sign_re_q;
 
@@ -279,6 +322,8 @@ module mt_lseq_rd (
   wire [COL_SLOTS-1:0] pending_padded;
 
   wire [BLOCK_W-1:0] rd_col;
+  wire col_reading;
+  wire col_restart;
   wire sweep_issue;
   wire [CODE_DEG_W-1:0] rd_wr_ptr;
   wire issue;
@@ -325,19 +370,16 @@ module mt_lseq_rd (
   assign issue_col = rd_col;
   assign rel_shift = circ_rel_shift(code_q, rd_k_q);
   assign sweep_shift = circ_sweep_shift(code_q, rd_k_q);
-  assign unload_shift = -col_pre_rot(code_q, rd_col);
+  assign unload_shift = col_unload_rot(code_q, ul_block_q[BLOCK_W-1:0]);
   assign issue_shift = phase_iter ? rel_shift : phase_sweep ? sweep_shift : unload_shift;
 
 
-  // Read stream counters. The columns of the current and the next circulant
-  // are looked up a cycle ahead and kept with the count, so the table stays out
-  // of the path from the hazard check to the counters. The code register is
-  // written at the go, so the go itself starts the columns from the go's code.
+  // Read stream counters. The count two circulants ahead is kept beside the
+  // count, so no adder precedes the column lookup.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_circ_col_q <= FIRST_CIRC_COL_A;
-      rd_next_col_q <= SECOND_CIRC_COL_A;
+      rd_k_ahead_q <= CIRC_AFTER_NEXT;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_iter_q <= {COUNT_W{1'b0}};
@@ -345,13 +387,7 @@ module mt_lseq_rd (
       ul_block_q <= {(BLOCK_W + 1) {1'b0}};
     end else if (cgo_take || phase_load || phase_finish) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
-      if (cgo_take) begin
-        rd_circ_col_q <= cgo_code ? FIRST_CIRC_COL_B : FIRST_CIRC_COL_A;
-        rd_next_col_q <= cgo_code ? SECOND_CIRC_COL_B : SECOND_CIRC_COL_A;
-      end else begin
-        rd_circ_col_q <= first_circ_col;
-        rd_next_col_q <= second_circ_col;
-      end
+      rd_k_ahead_q <= CIRC_AFTER_NEXT;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_iter_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
@@ -359,8 +395,7 @@ module mt_lseq_rd (
       ul_block_q <= {(BLOCK_W + 1) {1'b0}};
     end else if (iter_finished || sweep_finished) begin
       rd_k_q <= {CODE_CIRC_W{1'b0}};
-      rd_circ_col_q <= first_circ_col;
-      rd_next_col_q <= second_circ_col;
+      rd_k_ahead_q <= CIRC_AFTER_NEXT;
       rd_layer_q <= {LAYER_W{1'b0}};
       rd_pos_q <= {CODE_DEG_W{1'b0}};
       rd_done_q <= 1'b0;
@@ -370,8 +405,7 @@ module mt_lseq_rd (
         if (rd_layer_q == last_layer) begin
           rd_layer_q <= {LAYER_W{1'b0}};
           rd_k_q <= {CODE_CIRC_W{1'b0}};
-          rd_circ_col_q <= first_circ_col;
-          rd_next_col_q <= second_circ_col;
+          rd_k_ahead_q <= CIRC_AFTER_NEXT;
           rd_iter_q <= rd_iter_q + 1'b1;
           if (sweep_issue || (rd_iter_q == {1'b0, budget})) begin
             rd_done_q <= 1'b1;
@@ -379,21 +413,36 @@ module mt_lseq_rd (
         end else begin
           rd_layer_q <= rd_layer_q + 1'b1;
           rd_k_q <= rd_k_q + 1'b1;
-          rd_circ_col_q <= rd_next_col_q;
-          rd_next_col_q <= circ_col(code_q, rd_k_q + CIRC_AFTER_NEXT);
+          rd_k_ahead_q <= rd_k_ahead_q + 1'b1;
         end
       end else begin
         rd_pos_q <= rd_pos_q + 1'b1;
         rd_k_q <= rd_k_q + 1'b1;
-        rd_circ_col_q <= rd_next_col_q;
-        rd_next_col_q <= circ_col(code_q, rd_k_q + CIRC_AFTER_NEXT);
+        rd_k_ahead_q <= rd_k_ahead_q + 1'b1;
       end
     end else if (unload_issue) begin
       ul_block_q <= ul_block_q + 1'b1;
-      if (ul_block_q[BLOCK_W-1:0] == (!hard_unload ? LAST_BLOCK :
-                                      code_q ? LAST_INFO_BLOCK_B : LAST_INFO_BLOCK_A)) begin
+      if (ul_block_q[BLOCK_W-1:0] == (hard_unload ? last_info_block : LAST_BLOCK)) begin
         rd_done_q <= 1'b1;
       end
+    end
+  end
+
+  // Columns of the current and the next circulant, looked up a cycle ahead so
+  // that the table stays out of the path from the hazard check to the counters.
+  // Outside the layer reads they hold the code's first two columns, and so does
+  // the wrap of a sweep or an iteration. The choice rests on registers alone
+  // and the late issue only enables the registers.
+  assign col_reading = phase_iter || phase_sweep;
+  assign col_restart = !col_reading || (rd_last && (rd_layer_q == last_layer));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_circ_col_q <= FIRST_CIRC_COL_A;
+      rd_next_col_q <= SECOND_CIRC_COL_A;
+    end else if (iter_issue || sweep_issue || !col_reading) begin
+      rd_circ_col_q <= col_restart ? first_circ_col : rd_next_col_q;
+      rd_next_col_q <= col_restart ? second_circ_col : circ_col(code_q, rd_k_ahead_q);
     end
   end
 
@@ -447,6 +496,7 @@ module mt_lseq_rd (
     st_col_q[2] <= st_col_q[1];
     st_col_q[3] <= st_col_q[2];
     st_col_q[4] <= st_col_q[3];
+    s4_last_info_q <= (st_col_q[3] == last_info_block);
     st_k_q[2] <= st_k_q[1];
     st_k_q[3] <= st_k_q[2];
     st_k_q[4] <= st_k_q[3];
@@ -543,6 +593,7 @@ module mt_lseq_rd (
   assign s4_slot = st_slot_q[4];
   assign s4_unload = st_valid_q[4] && (st_kind_q[4] == KIND_UNLOAD);
   assign s4_col = st_col_q[4];
+  assign s4_last_info = s4_last_info_q;
 
   // stage 5 stores the q signs and finalizes a layer's check state
   assign sign_waddr = st_k_q[5];

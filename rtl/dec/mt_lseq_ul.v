@@ -4,7 +4,6 @@ module mt_lseq_ul (
     clk,
     rst_n,
     cgo_take,
-    cgo_code,
     load_finished,
     phase_load,
     phase_unload,
@@ -14,6 +13,7 @@ module mt_lseq_ul (
     unload_issue,
     s4_unload,
     s4_col,
+    s4_last_info,
     shf_post_valid,
     shf_post_stop,
     shf_post_data,
@@ -58,13 +58,9 @@ module mt_lseq_ul (
   localparam CRC_LAST_LSB = LANES;
   localparam CRC_IN_W = LANES + 1;
 
-  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK_A = INFO_BLOCKS - 1;
-  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK_B = INFO_BLOCKS_B - 1;
-
   input wire clk;
   input wire rst_n;
   input wire cgo_take;
-  input wire cgo_code;
   input wire load_finished;
   input wire phase_load;
   input wire phase_unload;
@@ -74,6 +70,7 @@ module mt_lseq_ul (
   input wire unload_issue;
   input wire s4_unload;
   input wire [BLOCK_W-1:0] s4_col;
+  input wire s4_last_info;
   input wire shf_post_valid;
   output wire shf_post_stop;
   input wire [POSTS_W-1:0] shf_post_data;
@@ -121,17 +118,6 @@ module mt_lseq_ul (
 
   integer lane;
 
-  // last information block of the invocation's code
-  reg [BLOCK_W-1:0] last_info_block_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_info_block_q <= LAST_INFO_BLOCK_A;
-    end else if (cgo_take) begin
-      last_info_block_q <= cgo_code ? LAST_INFO_BLOCK_B : LAST_INFO_BLOCK_A;
-    end
-  end
-
   // llr array requests
   reg [BLOCK_W:0] req_block_q;
   reg [BLOCK_W:0] rsp_block_q;
@@ -160,7 +146,6 @@ module mt_lseq_ul (
   wire hwr_in_stop;
   wire out_leave;
   wire [CRC_IN_W-1:0] crc_word;
-  wire ul_last_info;
 
   // The consumer never stops this channel, so the buffer never fills and its
   // input stop is not read.
@@ -245,9 +230,8 @@ module mt_lseq_ul (
 
   // The crc of a hard-decision unload. The last information block of the code
   // is flagged, as it holds the stored crc and the result waits on it.
-  assign ul_last_info = (s4_col == last_info_block_q);
   assign crc_word[CRC_HARD_LSB+:LANES] = ul_hard;
-  assign crc_word[CRC_LAST_LSB] = ul_last_info;
+  assign crc_word[CRC_LAST_LSB] = s4_last_info;
 
   mt_eb #(
       .WIDTH(CRC_IN_W)
@@ -262,7 +246,7 @@ module mt_lseq_ul (
       .out_data(seq_crc_data)
   );
 
-  assign crc_last = ul_take && hard_unload && ul_last_info;
+  assign crc_last = ul_take && hard_unload && s4_last_info;
 
   mt_dec_queue #(
       .WIDTH (BA_LLR_WR_W),
