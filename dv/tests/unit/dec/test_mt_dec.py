@@ -768,14 +768,25 @@ async def test_code_b_cycles_per_iteration(dut):
     lc = noisy_codeword(rng, 8, 4.5, code)
     before_a = perf_counters(dut)
     before_b = perf_counters_b(dut)
-    await run_sector(h, 0, lc, 6, False, 1, log=dut._log, code=code)
+    _, expect = await run_sector(h, 0, lc, 6, False, 1, log=dut._log, code=code)
+    assert not expect.converged and expect.iterations == 6
     per_iteration, layers = cycles_per_iteration(dut, before_b, perf_counters_b, LAYERS_B)
     assert perf_counters(dut) == before_a, "code A's counters moved in a code-B invocation"
-    assert layers >= 75, "too few layers measured"
+
+    # every layer but the first of the invocation is counted, and each of its
+    # circulants takes a cycle at least
+    assert layers == 6 * LAYERS_B - 1, f"{layers} layers counted in 6 iterations"
+    degrees = [layer_degree(code, index % LAYERS_B) for index in range(layers)]
+    cycles = perf_counters_b(dut)[0] - before_b[0]
+    assert cycles >= sum(degrees), f"{cycles} cycles for {sum(degrees)} circulants"
     assert per_iteration <= 480, f"{per_iteration:.1f} cycles per iteration"
 
     lc = noisy_codeword(rng, 8, 4.5)
+    before_a = perf_counters(dut)
     before_b = perf_counters_b(dut)
-    await run_sector(h, 1, lc, 2, False, 1, log=dut._log)
+    _, expect = await run_sector(h, 1, lc, 2, False, 1, log=dut._log)
+    assert not expect.converged and expect.iterations == 2
     assert perf_counters_b(dut) == before_b, "code B's counters moved in a code-A invocation"
+    layers = perf_counters(dut)[1] - before_a[1]
+    assert layers == 2 * LAYERS - 1, f"{layers} layers of code A counted in 2 iterations"
 
