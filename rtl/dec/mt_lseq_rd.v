@@ -188,6 +188,7 @@ module mt_lseq_rd (
   localparam [COL_SLOTS*CODE_SHIFT_W-1:0] COL_PRE_ROT_B = {
     {((COL_SLOTS - CODE_COLS) * CODE_SHIFT_W) {1'b0}}, CODE_B_COL_PRE_ROT
   };
+
   // the unload rotates a block back by its pre-rotation, so its table holds the negated shifts
   function [COL_SLOTS*CODE_SHIFT_W-1:0] negated_shifts;
     input [COL_SLOTS*CODE_SHIFT_W-1:0] shifts;

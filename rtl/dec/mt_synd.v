@@ -55,9 +55,9 @@ module mt_synd (
   localparam WTAG_END_LSB = 1;
   localparam WTAG_W = 2;
 
-  // Dataword crc input: hard decisions, last information block. Both codes end
-  // their crc 32 bits before the end of their last information block, so the
-  // flag alone places the crc of either code.
+  // Dataword crc input: hard decisions, last information block. Both codes keep
+  // their crc in the last 32 bits of their last information block, so the flag
+  // alone places the crc of either code.
   localparam CRC_HARD_LSB = 0;
   localparam CRC_LAST_LSB = LANES;
   localparam CRC_IN_W = LANES + 1;
