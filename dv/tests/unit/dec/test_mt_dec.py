@@ -790,3 +790,46 @@ async def test_code_b_cycles_per_iteration(dut):
     layers = perf_counters(dut)[1] - before_a[1]
     assert layers == 2 * LAYERS - 1, f"{layers} layers of code A counted in 2 iterations"
 
+
+
+@cocotb.test()
+async def test_code_b_codeword_at_cap(dut):
+    """A code-B sector that becomes a codeword in its last budgeted iteration converges by the sweep."""
+    h = await setup(dut, 26)
+    rng = np.random.default_rng(26)
+    code = code_b()
+    for _ in range(20):
+        lc = noisy_codeword(rng, 8, 3.2, code)
+        free = decode(lc, 20, False, 1, code=code)
+        if free.stopped and free.iterations >= 2:
+            break
+    else:
+        raise AssertionError("no code-B sector found that stops after two or more iterations")
+    budget = free.iterations
+    expect = decode(lc, budget, True, 1, code=code)
+    assert expect.swept and expect.converged and expect.iterations == budget
+    await run_sector(h, 1, lc, budget, True, 1, expect=expect, log=dut._log, code=code)
+
+
+@cocotb.test()
+async def test_code_b_kill_phases(dut):
+    """Kills of code-B invocations in the load, the sweep and both unloads, each followed by a clean sector."""
+    h = await setup(dut, 27)
+    rng = np.random.default_rng(27)
+    code = code_b()
+    windows = ((PH_LOAD, 40, 8, False), (PH_SWEEP, 100, 2, True), (PH_UNLOAD, 30, 2, False),
+               (PH_UNLOAD, 60, 3, True))
+    for phase, delay, budget, final in windows:
+        lc = noisy_codeword(rng, 8, 4.5, code)
+        h.load(4, lc)
+        h.go(4, budget, final, 1, code=code)
+        await wait_phase(h, phase, cycle_limit(budget))
+        await ClockCycles(dut.clk, delay)
+        assert int(dut.u_lseq.phase_q.value) == phase, "kill window missed"
+        h.kill(4)
+        done = await h.wait_done(cycle_limit(budget))
+        assert done["killed"] == 1 and done["slot"] == 4, f"kill in phase {phase}: {done}"
+        assert not h.read_queue, "responses outstanding after a killed done"
+        assert int(dut.u_lseq.u_rd.pending_q.value) == 0, "scoreboard not empty after a kill"
+        lc = noisy_codeword(rng, 8, 3.0, code)
+        await run_sector(h, 0, lc, 8, True, 1, log=dut._log, code=code)
