@@ -21,7 +21,7 @@ RTL_LISTS := $(if $(wildcard rtl/mt_top.f),rtl/mt_top.f,$(wildcard rtl/*.f))
 TOPS_mt_common := mt_eb mt_ram_sp mt_ram_1r1w mt_rst_sync mt_clk_gate
 
 # memories of the design (WIDTHxDEPTH), checked in their macro tiling
-RAM_SP_SHAPES := 448x864 192x864 256x792 4352x12 64x576
+RAM_SP_SHAPES := 448x864 192x864 256x792 4352x15 64x576
 RAM_1R1W_SHAPES := 2048x144 256x421 2304x72 256x64
 RAM_1R1W_SHAPES += 256x264
 
