@@ -363,7 +363,8 @@ posterior and the check signs) receives their words in the same cycle.
    * - read tags
      - mt_lseq
      - mt_cnu
-     - position, first, last, state slot, first iteration
+     - position, first, last, state slot (the bit that flips at every
+       layer issued), first iteration
      - no
    * - state load
      - mt_lseq
@@ -408,7 +409,8 @@ posterior and the check signs) receives their words in the same cycle.
    * - CRC input
      - mt_lseq
      - mt_synd
-     - block and hard decisions of a hard-decision unload
+     - hard decisions of a hard-decision unload, and a flag on the code's
+       last information block, whose last 32 bits hold the CRC in both codes
      - no
    * - verdict
      - mt_synd
