@@ -8,7 +8,7 @@ module mt_out_chk #(
     input wire rst_n,
 
     input wire cpl_valid,
-    input wire [56:0] cpl_data,
+    input wire [57:0] cpl_data,
     input wire qab_valid,
     input wire qab_stop,
     input wire [7:0] qab_tag,
@@ -21,7 +21,7 @@ module mt_out_chk #(
     input wire [2:0] rel_slot,
     input wire rec_valid,
     input wire rec_stop,
-    input wire [44:0] rec_data,
+    input wire [45:0] rec_data,
     input wire m_valid,
     input wire m_ready,
     input wire m_last,
@@ -33,9 +33,9 @@ module mt_out_chk #(
     input wire [NUM_SLOTS*22-1:0] member_map,
     input wire col_valid,
     input wire col_stop,
-    input wire [151:0] col_data,
+    input wire [152:0] col_data,
     input wire rcp_take,
-    input wire [11:0] rcp_data,
+    input wire [12:0] rcp_data,
     input wire rbt_valid,
     input wire rbt_stop,
     input wire rbt_last,
@@ -71,6 +71,7 @@ module mt_out_chk #(
   wire [TAG_W-1:0] rec_tag = rec_data[REC_TAG_LSB+:TAG_W];
   wire [STATUS_W-1:0] rec_status = rec_data[REC_STATUS_LSB+:STATUS_W];
   wire [STATUS_W-1:0] beat_status = m_user[OU_STATUS_LSB+:STATUS_W];
+  wire [CODE_SEL_W-1:0] beat_code = m_user[OU_CODE_LSB+:CODE_SEL_W];
 
   wire qab_xfer = qab_valid && !qab_stop;
   wire rel_xfer = rel_valid && !rel_stop;
@@ -101,6 +102,7 @@ module mt_out_chk #(
   logic [SLOT_W-1:0] sent_slot_q[SENT_DEPTH];
   logic [SENT_DEPTH-1:0] sent_killed_q;
   logic [TAG_W-1:0] sent_tag_q[SENT_DEPTH];
+  logic [CODE_SEL_W-1:0] sent_code_q[SENT_DEPTH];
   logic [1:0] sent_head_q;
   logic [1:0] sent_tail_q;
   logic [2:0] sent_count_q;
@@ -111,6 +113,7 @@ module mt_out_chk #(
   logic [TAG_DEPTH-1:0] qab_rebuilt_q;
   logic [TAG_DEPTH-1:0] qab_only_q;
   logic [STATUS_W-1:0] qab_status_q[TAG_DEPTH];
+  logic [CODE_SEL_W-1:0] qab_code_q[TAG_DEPTH];
   logic [2:0] qab_head_q;
   logic [2:0] qab_tail_q;
 
@@ -127,6 +130,8 @@ module mt_out_chk #(
   logic [STATUS_W-1:0] packet_status_q;
   logic [TAG_W-1:0] packet_tag_q;
   logic [8:0] packet_beats_q;
+  logic [CODE_SEL_W-1:0] packet_code_q;
+  logic [8:0] packet_last_beat_q;
   logic packet_collect_q;
   logic [15:0] packet_group_q;
   logic [5:0] packet_index_q;
@@ -141,7 +146,7 @@ module mt_out_chk #(
 
   // collection beats owed to the channel
   localparam int COL_DEPTH = 4;
-  logic [151:0] col_expect_q[COL_DEPTH];
+  logic [152:0] col_expect_q[COL_DEPTH];
   logic [1:0] col_head_q;
   logic [1:0] col_tail_q;
   logic [2:0] col_count_q;
@@ -161,6 +166,8 @@ module mt_out_chk #(
   wire start = start_slot || start_qab;
   wire start_valid = start_index < NUM_SLOTS;
   wire [TAG_W-1:0] start_tag = start_qab ? qab_tag_q[qab_head_q] : start_valid ? tag_q[start_index] : '0;
+  logic [CODE_SEL_W-1:0] code_q[NUM_SLOTS];
+  wire [CODE_SEL_W-1:0] start_code = start_qab ? qab_code_q[qab_head_q] : start_valid ? code_q[start_index] : '0;
   wire slq_push = qab_xfer || rcp_take;
   wire [TAG_W-1:0] rcp_tag = rcp_data[RCP_TAG_LSB+:TAG_W];
 
@@ -196,6 +203,7 @@ module mt_out_chk #(
       for (int e = 0; e < SENT_DEPTH; e++) begin
         sent_slot_q[e] <= '0;
         sent_tag_q[e]  <= '0;
+        sent_code_q[e] <= '0;
       end
       sent_killed_q <= '0;
       sent_head_q <= '0;
@@ -204,6 +212,7 @@ module mt_out_chk #(
       for (int e = 0; e < TAG_DEPTH; e++) begin
         qab_tag_q[e] <= '0;
         qab_status_q[e] <= '0;
+        qab_code_q[e] <= '0;
       end
       qab_rebuilt_q <= '0;
       qab_only_q <= '0;
@@ -238,6 +247,7 @@ module mt_out_chk #(
         sent_slot_q[sent_tail_q] <= start_qab ? SLOT_NONE : start_index;
         sent_killed_q[sent_tail_q] <= start_killed;
         sent_tag_q[sent_tail_q] <= CHECK_TAGS ? start_tag : '0;
+        sent_code_q[sent_tail_q] <= start_code;
         sent_tail_q <= sent_tail_q + 1'b1;
       end
       if (rec_xfer) begin
@@ -255,6 +265,7 @@ module mt_out_chk #(
         qab_rebuilt_q[qab_tail_q] <= rcp_take;
         qab_only_q[qab_tail_q] <= qab_xfer || rcp_data[RCP_STATUS_ONLY_LSB];
         qab_status_q[qab_tail_q] <= qab_xfer ? ST_ABORTED : rcp_data[RCP_STATUS_LSB+:STATUS_W];
+        qab_code_q[qab_tail_q] <= qab_xfer ? CODE_SEL_A : rcp_data[RCP_CODE_LSB+:CODE_SEL_W];
         qab_tail_q <= qab_tail_q + 1'b1;
       end
       if (start_qab) begin
@@ -278,7 +289,7 @@ module mt_out_chk #(
       status_q[start_index] == ST_GOOD && !start_killed;
   wire packet_cut_beat = beat_status == ST_ABORTED && !beat_status_only;
   wire col_push = beat_xfer && packet_collect_q;
-  logic [151:0] col_push_beat;
+  logic [152:0] col_push_beat;
   always_comb begin
     col_push_beat = '0;
     col_push_beat[COL_DATA_LSB+:128] = m_data;
@@ -287,6 +298,7 @@ module mt_out_chk #(
     col_push_beat[COL_CUT_LSB] = m_last && packet_cut_beat;
     col_push_beat[COL_GROUP_LSB+:OEC_GROUP_W] = packet_group_q[OEC_GROUP_W-1:0];
     col_push_beat[COL_INDEX_LSB+:OEC_INDEX_W] = packet_index_q;
+    col_push_beat[COL_CODE_LSB+:CODE_SEL_W] = packet_code_q;
   end
   wire kill_hits_packet = kill_live && rkill_tag == packet_tag_q && packet_rebuilt_q && engine_send;
 
@@ -294,6 +306,7 @@ module mt_out_chk #(
     if (!rst_n) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         status_q[s] <= '0;
+        code_q[s] <= '0;
       end
       kill_q <= 1'b0;
       kill_tag_q <= '0;
@@ -306,6 +319,8 @@ module mt_out_chk #(
       packet_status_q <= '0;
       packet_tag_q <= '0;
       packet_beats_q <= '0;
+      packet_code_q <= '0;
+      packet_last_beat_q <= 9'(OUT_BEATS - 1);
       packet_collect_q <= 1'b0;
       packet_group_q <= '0;
       packet_index_q <= '0;
@@ -326,6 +341,7 @@ module mt_out_chk #(
     end else begin
       if (cpl_valid && cpl_slot < NUM_SLOTS) begin
         status_q[cpl_slot] <= cpl_data[CPL_STATUS_LSB+:STATUS_W];
+        code_q[cpl_slot] <= cpl_data[CPL_CODE_LSB+:CODE_SEL_W];
       end
 
       // kills
@@ -370,6 +386,8 @@ module mt_out_chk #(
         packet_status_q <= start_qab ? qab_status_q[qab_head_q] : status_q[start_index];
         packet_tag_q <= start_tag;
         packet_beats_q <= '0;
+        packet_code_q <= start_code;
+        packet_last_beat_q <= start_code == CODE_SEL_B ? 9'(OUT_BEATS_B - 1) : 9'(OUT_BEATS - 1);
         packet_collect_q <= start_collect;
         packet_group_q <= {1'b0, start_member[MB_GROUP_LSB+:OEC_GROUP_W]};
         packet_index_q <= start_member[MB_INDEX_LSB+:OEC_INDEX_W];
@@ -424,13 +442,25 @@ module mt_out_chk #(
       (beat_status == ST_GOOD || m_last && beat_status == ST_ABORTED));
   a_col_full_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(col_push && m_last && !packet_cut_beat) || packet_beats_q == 9'(OUT_BEATS - 1));
+    !(col_push && m_last && !packet_cut_beat) || packet_beats_q == packet_last_beat_q);
 
   // collection holds the stream only after the channel has stopped
   a_hold_only_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) !m_hold || hold_ok_q);
 
-  // a rebuilt packet: 264 beats of its status, a status-only beat, or cut
+  // Every beat of a packet carries the code of its completion, or code A in
+  // the packet of a job aborted in the queue. A data packet that is not cut
+  // has 264 beats, or 258 in code B, and TLAST on its last beat only.
+  a_code :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_valid || beat_code == packet_code_q);
+  a_data_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(beat_xfer && !beat_status_only && !packet_cut_beat) || m_last == (packet_beats_q == packet_last_beat_q));
+  a_rec_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rec_xfer || rec_data[REC_CODE_LSB+:CODE_SEL_W] == sent_code_q[sent_head_q]);
+
+  // a rebuilt packet: 264 or 258 beats of its status, a status-only beat, or cut
   a_rebuilt_sideband :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(m_valid && packet_rebuilt_q) || m_user[OU_TAG_LSB+:TAG_W] == packet_tag_q &&
@@ -445,7 +475,7 @@ module mt_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(last_xfer && packet_rebuilt_q) ||
       beat_status_only && packet_beats_q == '0 && beat_status == ST_ABORTED ||
-      !beat_status_only && packet_beats_q == 9'(OUT_BEATS - 1) && beat_status != ST_ABORTED ||
+      !beat_status_only && packet_beats_q == packet_last_beat_q && beat_status != ST_ABORTED ||
       !beat_status_only && packet_beats_q != '0 && beat_status == ST_ABORTED);
   a_rebuilt_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -530,7 +560,7 @@ module mt_out_lms_chk #(
     input wire rst_n,
 
     input wire cpl_valid,
-    input wire [56:0] cpl_data,
+    input wire [57:0] cpl_data,
     input wire start_slot,
     input wire start_qab,
     input wire [2:0] start_index,
@@ -540,7 +570,7 @@ module mt_out_lms_chk #(
     input wire [35:0] m_user,
     input wire rec_valid,
     input wire rec_stop,
-    input wire [44:0] rec_data,
+    input wire [45:0] rec_data,
     input wire rel_valid,
     input wire rel_stop,
     input wire [24:0] rel_data,

@@ -61,7 +61,9 @@ module mt_out #(
   localparam BEAT_DATA_W = HD_WORD_W / 2;
   localparam KEEP_W = BEAT_DATA_W / 8;
   localparam [BLOCK_W-1:0] LAST_BLOCK = INFO_BLOCKS - 1;
+  localparam [BLOCK_W-1:0] LAST_BLOCK_B = INFO_BLOCKS_B - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = OUT_BEATS - 1;
+  localparam [BEAT_W-1:0] LAST_BEAT_B = OUT_BEATS_B - 1;
 
   // a slotless record carries this slot number
   localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b1}};
@@ -157,6 +159,7 @@ module mt_out #(
     input [PASS_W-1:0] passes;
     input [ITER_W-1:0] iters;
     input [UNSAT_W-1:0] unsat;
+    input [CODE_SEL_W-1:0] code;
     begin
       sideband = {OUT_TUSER_W{1'b0}};
       sideband[OU_TAG_LSB+:TAG_W] = tag;
@@ -165,6 +168,7 @@ module mt_out #(
       sideband[OU_PASSES_LSB+:PASS_W] = passes;
       sideband[OU_ITERS_LSB+:ITER_W] = iters;
       sideband[OU_UNSAT_LSB+:UNSAT_W] = unsat;
+      sideband[OU_CODE_LSB+:CODE_SEL_W] = code;
     end
   endfunction
 
@@ -193,6 +197,7 @@ module mt_out #(
   reg [LMS_SHADOW_VERSION_W-1:0] cur_version_q;
   reg cur_normal_q;
   reg [MODE_W-1:0] cur_mode_q;
+  reg [CODE_SEL_W-1:0] cur_code_q;
 
   // training decision of the packet, taken at its last beat
   reg train_q;
@@ -255,10 +260,12 @@ module mt_out #(
   wire [LMS_SHADOW_VERSION_W-1:0] pick_version;
   wire pick_normal;
   wire [MODE_W-1:0] pick_mode;
+  wire [CODE_SEL_W-1:0] pick_code;
   wire head_rebuilt;
   wire [TAG_W-1:0] head_tag;
   wire [STATUS_W-1:0] head_status;
   wire head_status_only;
+  wire [CODE_SEL_W-1:0] head_code;
 
   mt_out_table #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -295,10 +302,12 @@ module mt_out #(
       .pick_version(pick_version),
       .pick_normal(pick_normal),
       .pick_mode(pick_mode),
+      .pick_code(pick_code),
       .head_rebuilt(head_rebuilt),
       .head_tag(head_tag),
       .head_status(head_status),
-      .head_status_only(head_status_only)
+      .head_status_only(head_status_only),
+      .head_code(head_code)
   );
 
   // outer code side
@@ -338,7 +347,11 @@ module mt_out #(
   wire word_ready = cur_rebuilt_q ? beat_valid : !hd_empty;
   wire send_data = eng_q == ENG_SEND && out_free && cur_data_q && !cur_cut_q && word_ready &&
       !(cur_rebuilt_q && kill_pause);
-  wire send_last = send_data && beat_q == LAST_BEAT;
+  // packet length by the code: 264 beats, or 258 for code B
+  wire code_b = cur_code_q == CODE_SEL_B;
+  wire [BEAT_W-1:0] last_beat = code_b ? LAST_BEAT_B : LAST_BEAT;
+  wire [BLOCK_W-1:0] last_block = code_b ? LAST_BLOCK_B : LAST_BLOCK;
+  wire send_last = send_data && beat_q == last_beat;
   wire hd_pop = send_data && beat_q[0] && !cur_rebuilt_q;
   wire beat_take = send_data && cur_rebuilt_q;
 
@@ -349,11 +362,12 @@ module mt_out #(
   always @* begin
     if (send_status) begin
       beat_user = sideband(cur_tag_q, status_beat_status, 1'b1, cur_passes_q, cur_iters_q,
-                           status_beat_unsat);
+                           status_beat_unsat, cur_code_q);
     end else if (send_cut) begin
-      beat_user = sideband(cur_tag_q, ST_ABORTED, 1'b0, cur_passes_q, cur_iters_q, cur_unsat_q);
+      beat_user = sideband(cur_tag_q, ST_ABORTED, 1'b0, cur_passes_q, cur_iters_q, cur_unsat_q, cur_code_q);
     end else begin
-      beat_user = sideband(cur_tag_q, cur_status_q, 1'b0, cur_passes_q, cur_iters_q, cur_unsat_q);
+      beat_user = sideband(cur_tag_q, cur_status_q, 1'b0, cur_passes_q, cur_iters_q, cur_unsat_q,
+                           cur_code_q);
     end
   end
 
@@ -364,7 +378,7 @@ module mt_out #(
   wire req_in_stop;
   wire [HD_COUNT_W:0] hd_claimed = hd_count_q + pending_q;
   wire req_want = eng_q == ENG_SEND && cur_data_q && !cur_cut_q && !cur_rebuilt_q &&
-      req_block_q <= LAST_BLOCK && hd_claimed < HD_DEPTH;
+      req_block_q <= last_block && hd_claimed < HD_DEPTH;
   wire req_push = req_want && !req_in_stop;
 
   mt_eb #(
@@ -401,6 +415,7 @@ module mt_out #(
     rec_data[REC_SLOT_LSB+:SLOT_W] = cur_slotless_q ? SLOT_NONE : cur_slot_q;
     rec_data[REC_TRAINED_LSB] = train_q;
     rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W] = cur_version_q;
+    rec_data[REC_CODE_LSB+:CODE_SEL_W] = cur_code_q;
   end
 
   reg [REL_W-1:0] rel_data;
@@ -497,6 +512,7 @@ module mt_out #(
       cur_version_q <= {LMS_SHADOW_VERSION_W{1'b0}};
       cur_normal_q <= 1'b0;
       cur_mode_q <= {MODE_W{1'b0}};
+      cur_code_q <= CODE_SEL_A;
     end else begin
       pending_q <= pending_q + {{(HD_COUNT_W - 1) {1'b0}}, req_push} -
           {{(HD_COUNT_W - 1) {1'b0}}, sbf_hrd_rsp_valid};
@@ -518,6 +534,7 @@ module mt_out #(
         cur_version_q <= {LMS_SHADOW_VERSION_W{1'b0}};
         cur_normal_q <= 1'b0;
         cur_mode_q <= {MODE_W{1'b0}};
+        cur_code_q <= head_code;
       end
       if (start_slot) begin
         eng_q <= ENG_SEND;
@@ -536,6 +553,7 @@ module mt_out #(
         cur_version_q <= pick_version;
         cur_normal_q <= pick_normal;
         cur_mode_q <= pick_mode;
+        cur_code_q <= pick_code;
       end
 
       // The member entry is taken in the cycle after the start, to keep it off
@@ -637,6 +655,7 @@ module mt_out #(
     col_beat[COL_CUT_LSB] = m_cut_q;
     col_beat[COL_GROUP_LSB+:OEC_GROUP_W] = cur_group_q;
     col_beat[COL_INDEX_LSB+:OEC_INDEX_W] = cur_member_index_q;
+    col_beat[COL_CODE_LSB+:CODE_SEL_W] = cur_code_q;
   end
 
   mt_out_oec u_oec (

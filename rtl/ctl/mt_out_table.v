@@ -35,10 +35,12 @@ module mt_out_table #(
     pick_version,
     pick_normal,
     pick_mode,
+    pick_code,
     head_rebuilt,
     head_tag,
     head_status,
-    head_status_only
+    head_status_only,
+    head_code
 );
 
   `include "mt_params.vh"
@@ -87,10 +89,12 @@ module mt_out_table #(
   output reg [LMS_SHADOW_VERSION_W-1:0] pick_version;
   output reg pick_normal;
   output reg [MODE_W-1:0] pick_mode;
+  output reg [CODE_SEL_W-1:0] pick_code;
   output wire head_rebuilt;
   output wire [TAG_W-1:0] head_tag;
   output wire [STATUS_W-1:0] head_status;
   output wire head_status_only;
+  output wire [CODE_SEL_W-1:0] head_code;
 
   integer i;
   integer j;
@@ -115,6 +119,7 @@ module mt_out_table #(
   reg [NUM_SLOTS-1:0] ent_normal_q;
   reg [LMS_SHADOW_VERSION_W-1:0] ent_version_q[0:NUM_SLOTS-1];
   reg [MODE_W-1:0] ent_mode_q[0:NUM_SLOTS-1];
+  reg [CODE_SEL_W-1:0] ent_code_q[0:NUM_SLOTS-1];
   reg [TAG_W-1:0] ent_tag_q[0:NUM_SLOTS-1];
   reg [SEQ_W-1:0] ent_seq_q[0:NUM_SLOTS-1];
   reg [STATUS_W-1:0] ent_status_q[0:NUM_SLOTS-1];
@@ -129,6 +134,7 @@ module mt_out_table #(
   reg [QAB_DEPTH-1:0] qab_rebuilt_q;
   reg [QAB_DEPTH-1:0] qab_status_only_q;
   reg [STATUS_W-1:0] qab_status_q[0:QAB_DEPTH-1];
+  reg [CODE_SEL_W-1:0] qab_code_q[0:QAB_DEPTH-1];
   reg [QAB_INDEX_W-1:0] qab_head_q;
   reg [QAB_INDEX_W-1:0] qab_tail_q;
   reg [QAB_COUNT_W-1:0] qab_count_q;
@@ -216,6 +222,7 @@ module mt_out_table #(
     pick_version = {LMS_SHADOW_VERSION_W{1'b0}};
     pick_normal = 1'b0;
     pick_mode = {MODE_W{1'b0}};
+    pick_code = CODE_SEL_A;
     if (pick_index < NUM_SLOTS) begin
       pick_ready = ent_valid_q[pick_index] && !ent_active_q[pick_index];
       entry_killed = ent_killed_q[pick_index];
@@ -229,6 +236,7 @@ module mt_out_table #(
       pick_version = ent_version_q[pick_index];
       pick_normal = ent_normal_q[pick_index];
       pick_mode = ent_mode_q[pick_index];
+      pick_code = ent_code_q[pick_index];
     end
   end
 
@@ -236,6 +244,7 @@ module mt_out_table #(
   assign head_tag = qab_tag_q[qab_head_q];
   assign head_status = qab_status_q[qab_head_q];
   assign head_status_only = qab_status_only_q[qab_head_q];
+  assign head_code = qab_code_q[qab_head_q];
 
   // The pick is a cycle old, so it is confirmed before the start. A rebuilt
   // packet also waits for the end of the one before.
@@ -259,6 +268,7 @@ module mt_out_table #(
       for (i = 0; i < NUM_SLOTS; i = i + 1) begin
         ent_version_q[i] <= {LMS_SHADOW_VERSION_W{1'b0}};
         ent_mode_q[i] <= {MODE_W{1'b0}};
+        ent_code_q[i] <= CODE_SEL_A;
         ent_tag_q[i] <= {TAG_W{1'b0}};
         ent_seq_q[i] <= {SEQ_W{1'b0}};
         ent_status_q[i] <= {STATUS_W{1'b0}};
@@ -301,6 +311,7 @@ module mt_out_table #(
         ent_normal_q[cpl_index] <= sch_cpl_data[CPL_NORMAL_LSB];
         ent_version_q[cpl_index] <= sch_cpl_data[CPL_VERSION_LSB+:LMS_SHADOW_VERSION_W];
         ent_mode_q[cpl_index] <= sch_cpl_data[CPL_MODE_LSB+:MODE_W];
+        ent_code_q[cpl_index] <= sch_cpl_data[CPL_CODE_LSB+:CODE_SEL_W];
         ent_qab_ahead_q[cpl_index] <= qab_count_q - {{(QAB_COUNT_W - 1) {1'b0}}, start_qab};
       end
     end
@@ -317,6 +328,7 @@ module mt_out_table #(
       for (i = 0; i < QAB_DEPTH; i = i + 1) begin
         qab_tag_q[i] <= {TAG_W{1'b0}};
         qab_status_q[i] <= {STATUS_W{1'b0}};
+        qab_code_q[i] <= CODE_SEL_A;
       end
     end else begin
       if (qab_push) begin
@@ -324,11 +336,13 @@ module mt_out_table #(
         qab_rebuilt_q[qab_tail_q] <= 1'b0;
         qab_status_only_q[qab_tail_q] <= 1'b1;
         qab_status_q[qab_tail_q] <= ST_ABORTED;
+        qab_code_q[qab_tail_q] <= CODE_SEL_A;
       end else if (rcp_take) begin
         qab_tag_q[qab_tail_q] <= rcp_data[RCP_TAG_LSB+:TAG_W];
         qab_rebuilt_q[qab_tail_q] <= 1'b1;
         qab_status_only_q[qab_tail_q] <= rcp_data[RCP_STATUS_ONLY_LSB];
         qab_status_q[qab_tail_q] <= rcp_data[RCP_STATUS_LSB+:STATUS_W];
+        qab_code_q[qab_tail_q] <= rcp_data[RCP_CODE_LSB+:CODE_SEL_W];
       end
       if (slq_push) begin
         qab_tail_q <= qab_tail_q + 1'b1;
