@@ -19,7 +19,7 @@ module mt_oec_rbd_chk #(
     input wire hand_stop,
     input wire rcp_valid,
     input wire rcp_stop,
-    input wire [11:0] rcp_data,
+    input wire [12:0] rcp_data,
     input wire rbt_valid,
     input wire rbt_stop,
     input wire [128:0] rbt_data
@@ -39,6 +39,7 @@ module mt_oec_rbd_chk #(
   wire [STATUS_W-1:0] rcp_status = rcp_data[RCP_STATUS_LSB+:STATUS_W];
   wire [TAG_W-1:0] rcp_tag = rcp_data[RCP_TAG_LSB+:TAG_W];
   wire rbt_last = rbt_data[RBT_LAST_LSB];
+  wire rcp_code_b = rcp_data[RCP_CODE_LSB+:CODE_SEL_W] == CODE_SEL_B;
 
   // bookkeeping of the rebuild in progress, from the accepting edge
   logic busy_was_q;
@@ -52,6 +53,8 @@ module mt_oec_rbd_chk #(
   logic last_taken_q;
   logic rdone_seen_q;
   logic [LIVE_W-1:0] live_q;
+  logic code_b_q;
+  logic [$clog2(WORDS)-1:0] beats_q;
 
   wire kill_hit = kill_valid && busy && kill_tag == tag_q && !killed_q;
 
@@ -67,6 +70,8 @@ module mt_oec_rbd_chk #(
       killed_before_cpl_q <= 1'b0;
       last_taken_q <= 1'b0;
       rdone_seen_q <= 1'b0;
+      code_b_q <= 1'b0;
+      beats_q <= '0;
     end else begin
       busy_was_q <= busy;
       if (cmd_valid && !busy) begin
@@ -79,12 +84,17 @@ module mt_oec_rbd_chk #(
         killed_before_cpl_q <= 1'b0;
         last_taken_q <= 1'b0;
         rdone_seen_q <= 1'b0;
+        beats_q <= '0;
       end else begin
         if (kill_hit) begin
           killed_q <= 1'b1;
           killed_before_cpl_q <= !cpl_offered_q && !rcp_valid;
         end
+        if (rbt_xfer) begin
+          beats_q <= beats_q + 1'b1;
+        end
         if (rcp_valid) begin
+          code_b_q <= rcp_code_b;
           cpl_offered_q <= 1'b1;
           data_cpl_q <= !rcp_status_only;
           status_only_q <= rcp_status_only;
@@ -156,6 +166,13 @@ module mt_oec_rbd_chk #(
   a_stream_ends :
   assert property (@(posedge clk) disable iff (!rst_n) !busy_fell || status_only_q || last_taken_q);
 
+  // a rebuild that is not killed streams the payload of its code: 264 beats, or 258 in code B
+  a_stream_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rbt_xfer && rbt_last && !killed_q && !kill_hit) ||
+      beats_q == (code_b_q ? $clog2(WORDS)'(OUT_BEATS_B - 1) : $clog2(WORDS)'(WORDS - 1)))
+  else $error("%m: last rebuilt beat is beat %0d", beats_q);
+
   // busy until out_rdone, and reads only while frozen and not killed
   a_busy_until_rdone :
   assert property (@(posedge clk) disable iff (!rst_n) !busy_fell || rdone_seen_q);
@@ -186,15 +203,15 @@ module mt_oec_chk #(
 
     input wire out_col_valid,
     input wire out_col_stop,
-    input wire [151:0] out_col_data,
+    input wire [152:0] out_col_data,
     input wire oec_rcp_valid,
     input wire oec_rcp_stop,
-    input wire [11:0] oec_rcp_data,
+    input wire [12:0] oec_rcp_data,
     input wire oec_rbt_valid,
     input wire oec_rbt_stop,
     input wire [128:0] oec_rbt_data,
     input wire reg_open_valid,
-    input wire [24:0] reg_open_data,
+    input wire [25:0] reg_open_data,
     input wire [3:0] frozen,
     input wire [3:0] col_read,
     input wire [$clog2(WORDS)-1:0] col_read_word,
@@ -204,7 +221,7 @@ module mt_oec_chk #(
     input wire [WORDS-1:0] written1,
     input wire [WORDS-1:0] written2,
     input wire [WORDS-1:0] written3,
-    input wire [4*99-1:0] ctx_state,
+    input wire [4*100-1:0] ctx_state,
     input wire busy,
     input wire member_drop,
     input wire group_broken
@@ -213,6 +230,7 @@ module mt_oec_chk #(
   `include "mt_params.vh"
 
   localparam logic [$clog2(WORDS)-1:0] LAST_WORD = $clog2(WORDS)'(WORDS - 1);
+  localparam logic [$clog2(WORDS)-1:0] LAST_WORD_B = $clog2(WORDS)'(OUT_BEATS_B - 1);
 
   logic [WORDS-1:0] written[OEC_CONTEXTS];
   logic [WORDS-1:0] written_was_q[OEC_CONTEXTS];
@@ -312,22 +330,27 @@ module mt_oec_chk #(
     else $error("%m: written flag of context %0d set without its write", c);
   end
 
-  // Collection beats from mt_out: packets of WORDS beats, or cut short by a
-  // beat with cut and last, first beats only between packets.
+  // Collection beats from mt_out: packets of WORDS beats (OUT_BEATS_B in
+  // code B), or cut short by a beat with cut and last, first beats only
+  // between packets, and one code on every beat of a packet.
   logic in_packet_q;
   logic [$clog2(WORDS)-1:0] col_word_q;
   wire col_xfer = out_col_valid && !out_col_stop;
   wire col_first = out_col_data[COL_FIRST_LSB];
   wire col_last = out_col_data[COL_LAST_LSB];
   wire col_cut = out_col_data[COL_CUT_LSB];
+  wire col_code_b = out_col_data[COL_CODE_LSB+:CODE_SEL_W] == CODE_SEL_B;
+  logic col_code_b_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_packet_q <= 1'b0;
       col_word_q <= '0;
+      col_code_b_q <= 1'b0;
     end else if (col_xfer) begin
       in_packet_q <= !col_last;
       col_word_q <= col_last ? '0 : col_word_q + 1'b1;
+      col_code_b_q <= col_code_b;
     end
   end
 
@@ -337,8 +360,12 @@ module mt_oec_chk #(
 
   a_col_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !col_xfer || col_last == (col_cut || col_word_q == LAST_WORD))
+      !col_xfer || col_last == (col_cut || col_word_q == (col_code_b ? LAST_WORD_B : LAST_WORD)))
   else $error("%m: beat %0d with last %0d cut %0d", col_word_q, col_last, col_cut);
+
+  a_col_one_code :
+  assert property (@(posedge clk) disable iff (!rst_n) !col_xfer || col_first || col_code_b == col_code_b_q)
+  else $error("%m: code of a collection beat changed inside its packet");
 
   // Quiet in reset, from the third edge in reset on. Verilator may skip the
   // first edge of a reset that was already low when the clock started.

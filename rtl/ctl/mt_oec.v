@@ -36,6 +36,7 @@ module mt_oec #(
   localparam BYTES = OEC_BEAT_W / GF_SYM_W;
   localparam CRC_BYTES = 4;
   localparam [WORD_W-1:0] LAST_WORD = WORDS - 1;
+  localparam [WORD_W-1:0] LAST_WORD_B = OUT_BEATS_B - 1;
   localparam RANGE_W = OEC_INDEX_W + 1;
 
   input wire clk;
@@ -67,6 +68,7 @@ module mt_oec #(
   reg [OEC_GROUP_W-1:0] group_q[0:OEC_CONTEXTS-1];
   reg [OEC_G_W-1:0] size_g_q[0:OEC_CONTEXTS-1];
   reg [OEC_E_W-1:0] size_e_q[0:OEC_CONTEXTS-1];
+  reg [CODE_SEL_W-1:0] code_q[0:OEC_CONTEXTS-1];
   reg [OEC_MEMBERS_MAX-1:0] bitmap_q[0:OEC_CONTEXTS-1];
   reg [OEC_COUNT_W-1:0] count_q[0:OEC_CONTEXTS-1];
   reg [OEC_CONTEXTS-1:0] broken_q;
@@ -86,6 +88,7 @@ module mt_oec #(
   reg [OEC_CTX_W-1:0] a_ctx_q;
   reg [OEC_INDEX_W-1:0] a_index_q;
   reg [WORD_W-1:0] a_word_q;
+  reg a_tail_q;
   reg [GF_SYM_W-1:0] a_alpha_q;
   reg [OEC_BEAT_W-1:0] a_data_q;
 
@@ -111,7 +114,10 @@ module mt_oec #(
   wire [OEC_GROUP_W-1:0] h_group;
   wire [OEC_INDEX_W-1:0] h_index;
   wire [WORD_W-1:0] h_word;
+  wire [CODE_SEL_W-1:0] h_code;
+  wire h_tail;
   reg [OEC_CONTEXTS-1:0] h_match;
+  reg [OEC_CONTEXTS-1:0] h_code_match;
   reg [OEC_CTX_W-1:0] h_ctx;
   reg h_take;
 
@@ -164,7 +170,9 @@ module mt_oec #(
   assign h_cut = col_data[COL_CUT_LSB];
   assign h_group = col_data[COL_GROUP_LSB+:OEC_GROUP_W];
   assign h_index = col_data[COL_INDEX_LSB+:OEC_INDEX_W];
+  assign h_code = col_data[COL_CODE_LSB+:CODE_SEL_W];
   assign h_word = h_first ? {WORD_W{1'b0}} : head_word_q;
+  assign h_tail = h_word == ((h_code == CODE_SEL_B) ? LAST_WORD_B : LAST_WORD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,18 +198,20 @@ module mt_oec #(
   // next edge marks its context COLLECTING on this edge. A context opened on
   // this edge matches nothing, because its group is about to change. A packet
   // of one beat is never taken, because the read of word 0 by the packet
-  // after it would meet its write. A data packet has 264 beats.
+  // after it would meet its write. A data packet has 264 beats, or 258 in
+  // code B, and a packet of the other code than its context's is not taken.
   always @(*) begin
     h_ctx = {OEC_CTX_W{1'b0}};
     for (c = 0; c < OEC_CONTEXTS; c = c + 1) begin
       h_match[c] = open_q[c] && (group_q[c] == h_group) && !open_hit[c];
+      h_code_match[c] = h_match[c] && (code_q[c] == h_code);
     end
     for (c = OEC_CONTEXTS - 1; c >= 0; c = c - 1) begin
       if (h_match[c]) begin
         h_ctx = c[OEC_CTX_W-1:0];
       end
     end
-    h_take = col_valid && h_first && !h_last && !h_cut && (|h_match) &&
+    h_take = col_valid && h_first && !h_last && !h_cut && (|h_code_match) &&
         ({1'b0, h_index} < ({1'b0, size_g_q[h_ctx]} + {{(RANGE_W - OEC_E_W) {1'b0}}, size_e_q[h_ctx]})) &&
         !bitmap_q[h_ctx][h_index] && !frozen[h_ctx] && !rbc_hit[h_ctx];
   end
@@ -229,6 +239,7 @@ module mt_oec #(
       a_ctx_q   <= h_ctx;
       a_index_q <= h_index;
       a_word_q  <= h_word;
+      a_tail_q  <= h_tail;
       a_alpha_q <= gf_exp({{(GF_SYM_W - OEC_INDEX_W) {1'b0}}, h_index});
       a_data_q  <= col_data[COL_DATA_LSB+:OEC_BEAT_W];
     end
@@ -246,8 +257,8 @@ module mt_oec #(
   assign collect_beat = admit || (a_continue && !a_cut_q);
   assign col_ctx = a_first_q ? a_ctx_q : cur_ctx_q;
 
-  // Beat 263 holds the CRC in bytes 12 to 15, which are not summed.
-  assign a_masked = (a_word_q == LAST_WORD) ?
+  // The last beat holds the CRC in bytes 12 to 15, which are not summed.
+  assign a_masked = a_tail_q ?
       {{(CRC_BYTES * GF_SYM_W) {1'b0}}, a_data_q[OEC_BEAT_W-CRC_BYTES*GF_SYM_W-1:0]} : a_data_q;
 
   generate
@@ -302,6 +313,7 @@ module mt_oec #(
         group_q[c]  <= {OEC_GROUP_W{1'b0}};
         size_g_q[c] <= {OEC_G_W{1'b0}};
         size_e_q[c] <= {OEC_E_W{1'b0}};
+        code_q[c] <= CODE_SEL_A;
         bitmap_q[c] <= {OEC_MEMBERS_MAX{1'b0}};
         count_q[c]  <= {OEC_COUNT_W{1'b0}};
       end
@@ -338,6 +350,7 @@ module mt_oec #(
           group_q[c] <= reg_open_data[OPN_GROUP_LSB+:OEC_GROUP_W];
           size_g_q[c] <= reg_open_data[OPN_G_LSB+:OEC_G_W];
           size_e_q[c] <= reg_open_data[OPN_E_LSB+:OEC_E_W];
+          code_q[c] <= reg_open_data[OPN_CODE_LSB+:CODE_SEL_W];
           bitmap_q[c] <= {OEC_MEMBERS_MAX{1'b0}};
           count_q[c] <= {OEC_COUNT_W{1'b0}};
           broken_q[c] <= 1'b0;
@@ -387,6 +400,7 @@ module mt_oec #(
       assign oec_ctx_state[ctx*CST_W+CST_FROZEN_LSB] = frozen[ctx];
       assign oec_ctx_state[ctx*CST_W+CST_COLLECTING_LSB] = collecting_q[ctx];
       assign oec_ctx_state[ctx*CST_W+CST_BITMAP_LSB+:OEC_MEMBERS_MAX] = bitmap_q[ctx];
+      assign oec_ctx_state[ctx*CST_W+CST_CODE_LSB+:CODE_SEL_W] = code_q[ctx];
     end
   endgenerate
 
@@ -399,6 +413,7 @@ module mt_oec #(
       .reg_rbc_valid  (reg_rbc_valid),
       .reg_rbc_data   (reg_rbc_data),
       .rbc_e          (size_e_q[rbc_ctx]),
+      .rbc_code       (code_q[rbc_ctx]),
       .reg_rkill_valid(reg_rkill_valid),
       .reg_rkill_tag  (reg_rkill_tag),
       .out_rdone      (out_rdone),

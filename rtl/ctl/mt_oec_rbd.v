@@ -8,6 +8,7 @@ module mt_oec_rbd #(
     reg_rbc_valid,
     reg_rbc_data,
     rbc_e,
+    rbc_code,
     reg_rkill_valid,
     reg_rkill_tag,
     out_rdone,
@@ -32,6 +33,7 @@ module mt_oec_rbd #(
   localparam SUMS_W = 2 * OEC_BEAT_W;
   localparam BYTES = OEC_BEAT_W / GF_SYM_W;
   localparam [WORD_W-1:0] LAST_WORD = WORDS - 1;
+  localparam [WORD_W-1:0] LAST_WORD_B = OUT_BEATS_B - 1;
   localparam CRC_W = 32;
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
   localparam [CRC_W-1:0] CRC_ONES = 32'hFFFFFFFF;
@@ -57,6 +59,7 @@ module mt_oec_rbd #(
   input wire reg_rbc_valid;
   input wire [RBC_W-1:0] reg_rbc_data;
   input wire [OEC_E_W-1:0] rbc_e;
+  input wire [CODE_SEL_W-1:0] rbc_code;
   input wire reg_rkill_valid;
   input wire [TAG_W-1:0] reg_rkill_tag;
   input wire out_rdone;
@@ -145,6 +148,8 @@ module mt_oec_rbd #(
   reg [OEC_INDEX_W-1:0] index_b_q;
   reg two_q;
   reg check_q;
+  reg [CODE_SEL_W-1:0] code_q;
+  reg [WORD_W-1:0] last_word_q;
   reg [1:0] setup_q;
   reg [GF_SYM_W-1:0] exp_a_q;
   reg [GF_SYM_W-1:0] exp_b_q;
@@ -230,6 +235,7 @@ module mt_oec_rbd #(
   always @(*) begin
     rcp_in_data = {RCP_W{1'b0}};
     rcp_in_data[RCP_TAG_LSB+:TAG_W] = tag_q;
+    rcp_in_data[RCP_CODE_LSB+:CODE_SEL_W] = code_q;
     if ((state_q == ST_ABORT) || kill_now) begin
       rcp_in_data[RCP_STATUS_LSB+:STATUS_W] = ST_ABORTED;
       rcp_in_data[RCP_STATUS_ONLY_LSB] = 1'b1;
@@ -311,7 +317,7 @@ module mt_oec_rbd #(
             freeze_q <= 1'b0;
           end else begin
             word_q <= word_q + 1'b1;
-            if (word_q == LAST_WORD) begin
+            if (word_q == last_word_q) begin
               state_q <= ST_CHECK_END;
               word_q  <= {WORD_W{1'b0}};
             end
@@ -340,7 +346,7 @@ module mt_oec_rbd #(
           end
           if (stream_issue) begin
             word_q <= word_q + 1'b1;
-            if (word_q == LAST_WORD) begin
+            if (word_q == last_word_q) begin
               state_q  <= ST_WAIT;
               freeze_q <= 1'b0;
             end
@@ -362,11 +368,13 @@ module mt_oec_rbd #(
   // command fields and constants
   always @(posedge clk) begin
     if ((state_q == ST_IDLE) && reg_rbc_valid) begin
-      tag_q     <= reg_rbc_data[RBC_TAG_LSB+:TAG_W];
-      index_a_q <= reg_rbc_data[RBC_A_LSB+:OEC_INDEX_W];
-      index_b_q <= reg_rbc_data[RBC_B_LSB+:OEC_INDEX_W];
-      two_q     <= reg_rbc_data[RBC_TWO_LSB];
-      check_q   <= (rbc_e == 2'd2) && !reg_rbc_data[RBC_TWO_LSB];
+      tag_q       <= reg_rbc_data[RBC_TAG_LSB+:TAG_W];
+      index_a_q   <= reg_rbc_data[RBC_A_LSB+:OEC_INDEX_W];
+      index_b_q   <= reg_rbc_data[RBC_B_LSB+:OEC_INDEX_W];
+      two_q       <= reg_rbc_data[RBC_TWO_LSB];
+      check_q     <= (rbc_e == 2'd2) && !reg_rbc_data[RBC_TWO_LSB];
+      code_q      <= rbc_code;
+      last_word_q <= (rbc_code == CODE_SEL_B) ? LAST_WORD_B : LAST_WORD;
     end
     if (state_q == ST_SETUP) begin
       exp_a_q   <= gf_exp({{(GF_SYM_W - OEC_INDEX_W) {1'b0}}, index_a_q});
@@ -395,7 +403,7 @@ module mt_oec_rbd #(
 
   always @(posedge clk) begin
     p0_check_q  <= check_issue;
-    p0_last_q   <= marker_issue || (word_q == LAST_WORD);
+    p0_last_q   <= marker_issue || (word_q == last_word_q);
     p0_marker_q <= marker_issue;
     if (p0_valid_q) begin
       r_check_q  <= p0_check_q;
