@@ -7,7 +7,7 @@ module mt_lms_chk (
 
     input wire        sch_lms_go_valid,
     input wire        sch_lms_go_stop,
-    input wire [83:0] sch_lms_go_data,
+    input wire [84:0] sch_lms_go_data,
     input wire        lms_done_valid,
     input wire        lms_done_stop,
     input wire [ 2:0] lms_done_data,

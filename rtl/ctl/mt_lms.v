@@ -37,6 +37,7 @@ module mt_lms (
   localparam [PLACE_W-1:0] LAST_PLACE = LMS_PLACES - 1;
   localparam [LMS_PLACES_W-1:0] FULL = LMS_PLACES;
   localparam [BLOCK_W-1:0] LAST_BLOCK = INFO_BLOCKS - 1;
+  localparam [BLOCK_W-1:0] LAST_BLOCK_B = INFO_BLOCKS_B - 1;
   localparam GROUP_W = 3;
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
   localparam HALF_SAMPLES_W = LMS_LANES * SAMPLE_ERASED_W;
@@ -99,6 +100,7 @@ module mt_lms (
   reg hd_busy_q;
   reg [SLOT_W-1:0] hd_slot_q;
   reg [BLOCK_W-1:0] hd_block_q;
+  reg hd_code_b_q;
   reg hd_req_valid_q;
   reg [HD_REQ_W-1:0] hd_req_data_q;
   reg [HD_COUNT_W-1:0] hd_credit_q;
@@ -107,6 +109,7 @@ module mt_lms (
   reg smp_busy_q;
   reg [SLOT_W-1:0] smp_slot_q;
   reg [BLOCK_W-1:0] smp_block_q;
+  reg smp_code_b_q;
   reg [GROUP_W-1:0] smp_group_q;
   reg smp_req_valid_q;
   reg [LSR_W-1:0] smp_req_data_q;
@@ -117,6 +120,7 @@ module mt_lms (
   reg [LMS_PLACES_W-1:0] stream_waiting_q;
   reg stream_busy_q;
   reg [BLOCK_W-1:0] stream_block_q;
+  reg stream_code_b_q;
   reg [GROUP_W-1:0] stream_group_q;
   reg stream_half_q;
   reg [READERS-1:0] stream_readers_q;
@@ -174,6 +178,9 @@ module mt_lms (
   wire stream_step;
   wire stream_first;
   wire stream_last;
+  wire hd_last_block;
+  wire smp_last_block;
+  wire stream_last_block;
   wire [HALF_SAMPLES_W-1:0] half0;
   wire [HALF_SAMPLES_W-1:0] half1;
 
@@ -209,6 +216,15 @@ module mt_lms (
           entry_at = words[i*LGO_W+:LGO_W];
         end
       end
+    end
+  endfunction
+
+  // a code-B sector ends at information block 128
+  function is_last_block;
+    input [BLOCK_W-1:0] block;
+    input code_b;
+    begin
+      is_last_block = block == (code_b ? LAST_BLOCK_B : LAST_BLOCK);
     end
   endfunction
 
@@ -273,6 +289,9 @@ module mt_lms (
   // across the change of sector.
   assign hd_start = !hd_busy_q && (hd_waiting_q != {LMS_PLACES_W{1'b0}});
   assign smp_start = !smp_busy_q && (smp_waiting_q != {LMS_PLACES_W{1'b0}});
+  assign hd_last_block = is_last_block(hd_block_q, hd_code_b_q);
+  assign smp_last_block = is_last_block(smp_block_q, smp_code_b_q);
+  assign stream_last_block = is_last_block(stream_block_q, stream_code_b_q);
   assign hd_load = hd_busy_q && (!hd_req_valid_q || !lms_hd_req_stop) && (hd_credit_q != HD_FULL);
   assign smp_load = smp_busy_q && (!smp_req_valid_q || !lms_smp_req_stop) && (smp_credit_q != SMP_FULL);
 
@@ -284,6 +303,7 @@ module mt_lms (
       hd_busy_q      <= 1'b0;
       hd_slot_q      <= {SLOT_W{1'b0}};
       hd_block_q     <= {BLOCK_W{1'b0}};
+      hd_code_b_q    <= 1'b0;
       hd_req_valid_q <= 1'b0;
       hd_req_data_q  <= {HD_REQ_W{1'b0}};
       hd_credit_q    <= {HD_COUNT_W{1'b0}};
@@ -292,17 +312,18 @@ module mt_lms (
           {{(LMS_PLACES_W - 1) {1'b0}}, hd_start};
 
       if (hd_start) begin
-        hd_busy_q  <= 1'b1;
-        hd_place_q <= next_place(hd_place_q);
-        hd_slot_q  <= hd_entry[LGO_SLOT_LSB+:SLOT_W];
-        hd_block_q <= {BLOCK_W{1'b0}};
+        hd_busy_q   <= 1'b1;
+        hd_place_q  <= next_place(hd_place_q);
+        hd_slot_q   <= hd_entry[LGO_SLOT_LSB+:SLOT_W];
+        hd_block_q  <= {BLOCK_W{1'b0}};
+        hd_code_b_q <= hd_entry[LGO_CODE_LSB+:CODE_SEL_W] == CODE_SEL_B;
       end
 
       if (hd_load) begin
         hd_req_valid_q <= 1'b1;
         hd_req_data_q  <= {hd_block_q, hd_slot_q};
         hd_block_q     <= hd_block_q + 1'b1;
-        if (hd_block_q == LAST_BLOCK) begin
+        if (hd_last_block) begin
           hd_busy_q <= 1'b0;
         end
       end else if (!lms_hd_req_stop) begin
@@ -322,6 +343,7 @@ module mt_lms (
       smp_busy_q      <= 1'b0;
       smp_slot_q      <= {SLOT_W{1'b0}};
       smp_block_q     <= {BLOCK_W{1'b0}};
+      smp_code_b_q    <= 1'b0;
       smp_group_q     <= {GROUP_W{1'b0}};
       smp_req_valid_q <= 1'b0;
       smp_req_data_q  <= {LSR_W{1'b0}};
@@ -331,11 +353,12 @@ module mt_lms (
           {{(LMS_PLACES_W - 1) {1'b0}}, smp_start};
 
       if (smp_start) begin
-        smp_busy_q  <= 1'b1;
-        smp_place_q <= next_place(smp_place_q);
-        smp_slot_q  <= smp_entry[LGO_SLOT_LSB+:SLOT_W];
-        smp_block_q <= {BLOCK_W{1'b0}};
-        smp_group_q <= {GROUP_W{1'b0}};
+        smp_busy_q   <= 1'b1;
+        smp_place_q  <= next_place(smp_place_q);
+        smp_slot_q   <= smp_entry[LGO_SLOT_LSB+:SLOT_W];
+        smp_block_q  <= {BLOCK_W{1'b0}};
+        smp_code_b_q <= smp_entry[LGO_CODE_LSB+:CODE_SEL_W] == CODE_SEL_B;
+        smp_group_q  <= {GROUP_W{1'b0}};
       end
 
       if (smp_load) begin
@@ -344,7 +367,7 @@ module mt_lms (
         smp_group_q     <= smp_group_q + 1'b1;
         if (smp_group_q == LAST_GROUP) begin
           smp_block_q <= smp_block_q + 1'b1;
-          if (smp_block_q == LAST_BLOCK) begin
+          if (smp_last_block) begin
             smp_busy_q <= 1'b0;
           end
         end
@@ -400,7 +423,7 @@ module mt_lms (
   assign stream_start = !stream_busy_q && (stream_waiting_q != {LMS_PLACES_W{1'b0}}) && !sums_busy_q;
   assign stream_step = stream_busy_q && (hd_count != {HD_COUNT_W{1'b0}}) && (smp_count != {SMP_COUNT_W{1'b0}});
   assign stream_first = (stream_block_q == {BLOCK_W{1'b0}}) && (stream_group_q == {GROUP_W{1'b0}}) && !stream_half_q;
-  assign stream_last = (stream_block_q == LAST_BLOCK) && (stream_group_q == LAST_GROUP) && stream_half_q;
+  assign stream_last = stream_last_block && (stream_group_q == LAST_GROUP) && stream_half_q;
   assign smp_pop = stream_step && stream_half_q;
   assign hd_pop = smp_pop && (stream_group_q == LAST_GROUP);
 
@@ -410,6 +433,7 @@ module mt_lms (
       stream_waiting_q <= {LMS_PLACES_W{1'b0}};
       stream_busy_q    <= 1'b0;
       stream_block_q   <= {BLOCK_W{1'b0}};
+      stream_code_b_q  <= 1'b0;
       stream_group_q   <= {GROUP_W{1'b0}};
       stream_half_q    <= 1'b0;
       stream_readers_q <= {READERS{1'b0}};
@@ -426,6 +450,7 @@ module mt_lms (
         stream_busy_q    <= 1'b1;
         stream_place_q   <= next_place(stream_place_q);
         stream_block_q   <= {BLOCK_W{1'b0}};
+        stream_code_b_q  <= stream_entry[LGO_CODE_LSB+:CODE_SEL_W] == CODE_SEL_B;
         stream_group_q   <= {GROUP_W{1'b0}};
         stream_half_q    <= 1'b0;
         stream_readers_q <= stream_entry[LGO_READERS_LSB+:READERS];
