@@ -1,5 +1,7 @@
 import random
+import re
 from collections import deque
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -27,7 +29,16 @@ READER1_FLAGS_LSB = 9
 READER1_DATA_LSB = 48
 LLR_WORD_W = 192
 HD_WORD_W = 256
-PSET_W = 257
+
+
+def header_value(name):
+    """A plain integer localparam of the channel layout header."""
+    text = (Path(__file__).resolve().parents[4] / "rtl" / "include" / "mt_params.vh").read_text()
+    return int(re.search(rf"^\s*localparam\s+{name}\s*=\s*(\d+);", text, re.M).group(1))
+
+
+# the parameter set grows with its fields, so its width comes from the header
+PSET_W = header_value("PSET_W")
 
 BA_SLOT_LSB = 0
 BA_EN_LSB = 3
