@@ -12,7 +12,9 @@ MU_MAX = 7
 FRAC_MAX = 10
 VERSION_W = 16
 
+# a sector trains over the information blocks of its code: 132 in code A, 129 in code B
 INFO_BITS = 33792
+INFO_BITS_B = 33024
 FIRST_BIT = 4
 COEF_MIN = -(1 << (COEF_W - 1))
 COEF_MAX = (1 << (COEF_W - 1)) - 1
@@ -31,14 +33,19 @@ def _check_mu(mu):
         raise ValueError(f"MU = {mu} outside [0, {MU_MAX}]")
 
 
-def noise_terms(samples, erased, bits, taps):
-    """e_0, e_1, e_2, the set j and the contributing flag of bits 4 to 33,791."""
-    r = np.asarray(samples, dtype=np.int64)[:INFO_BITS]
-    flags = np.asarray(erased, dtype=bool)[:INFO_BITS]
-    a = np.asarray(bits, dtype=np.int64)[:INFO_BITS]
+def info_bits(code=0):
+    """Information bits of a code select (0 for code A, 1 for code B)."""
+    return INFO_BITS_B if code == 1 else INFO_BITS
+
+
+def noise_terms(samples, erased, bits, taps, count=INFO_BITS):
+    """e_0, e_1, e_2, the set j and the contributing flag of bits 4 to count - 1 (33,791 in code A)."""
+    r = np.asarray(samples, dtype=np.int64)[:count]
+    flags = np.asarray(erased, dtype=bool)[:count]
+    a = np.asarray(bits, dtype=np.int64)[:count]
     h = [int(t) for t in taps]
-    if len(r) != INFO_BITS or len(flags) != INFO_BITS or len(a) != INFO_BITS:
-        raise ValueError(f"samples, flags and bits need {INFO_BITS} entries at least")
+    if len(r) != count or len(flags) != count or len(a) != count:
+        raise ValueError(f"samples, flags and bits need {count} entries at least")
     if len(h) != TAPS or min(h) < -32 or max(h) > 31:
         raise ValueError("a target has five 6-bit taps")
     if r.min() < -32 or r.max() > 31:
@@ -49,7 +56,7 @@ def noise_terms(samples, erased, bits, taps):
 
     # bit k at index k - FIRST_BIT of every delayed view
     def late(v, delay):
-        return v[FIRST_BIT - delay:INFO_BITS - delay]
+        return v[FIRST_BIT - delay:count - delay]
 
     e0 = late(r, 0) - sum(h[i] * late(x, i) for i in range(5))
     e1 = late(r, 1) - sum(h[i] * late(x, 1 + i) for i in range(4))
@@ -59,9 +66,9 @@ def noise_terms(samples, erased, bits, taps):
     return e0, e1, e2, sets, contributing
 
 
-def lms_statistics(samples, erased, bits, taps):
+def lms_statistics(samples, erased, bits, taps, count=INFO_BITS):
     """(r1, r2, S11, S12, S22) of every set j as exact integer sums over the contributing bits."""
-    e0, e1, e2, sets, contributing = noise_terms(samples, erased, bits, taps)
+    e0, e1, e2, sets, contributing = noise_terms(samples, erased, bits, taps, count)
     out = []
     for j in range(NP_SETS):
         pick = contributing & (sets == j)
@@ -161,8 +168,9 @@ class Adaptation:
     def published(self, reader):
         return lms_publish(self.states[reader], self.frac)
 
-    def train(self, samples, erased, bits, taps, readers, mu):
-        """Pending publish {reader: eight (p1, p2)} of one sector, with samples, erased and taps indexed by reader."""
+    def train(self, samples, erased, bits, taps, readers, mu, code=0):
+        """Pending publish {reader: eight (p1, p2)} of one sector, with samples, erased and taps indexed by reader,
+        over the information bits of the sector's code."""
         if self.pending is not None:
             raise RuntimeError("an update is pending")
         _check_mu(mu)
@@ -171,7 +179,7 @@ class Adaptation:
             raise ValueError("a trained sector has a reader")
         states = {}
         for reader in trained:
-            stats = lms_statistics(samples[reader], erased[reader], bits, taps[reader])
+            stats = lms_statistics(samples[reader], erased[reader], bits, taps[reader], info_bits(code))
             states[reader] = lms_update(self.states[reader], stats, mu, self.frac)
         self.pending = states
         return {reader: lms_publish(state, self.frac) for reader, state in states.items()}

@@ -2,8 +2,11 @@ import copy
 from dataclasses import dataclass, field
 from typing import Optional
 
+import numpy as np
+
+from .code import CODE_SEL_A, CODE_SEL_B, SIZES
 from .crc import crc_bytes
-from .outer import MAX_MEMBERS, Sums, check, parity, solve
+from .outer import MAX_MEMBERS, check, power, scale, solve
 
 CONTEXTS = 4
 
@@ -32,6 +35,7 @@ ENC_TUSER_LAST = 2
 COLLECTED = "collected"
 NOT_OPEN = "not_open"
 OUT_OF_RANGE = "out_of_range"
+WRONG_CODE = "wrong_code"
 DUPLICATE = "duplicate"
 FROZEN = "frozen"
 DETACHED = "detached"
@@ -43,8 +47,59 @@ def group_fields_valid(G, E):
     return G >= 1 and E in (1, 2) and G + E <= MAX_MEMBERS
 
 
+def payload_bytes(code=CODE_SEL_A):
+    """Payload length of a code select: 4,220 bytes in code A, 4,124 in code B."""
+    return SIZES["B" if code == CODE_SEL_B else "A"]["payload_bytes"]
+
+
+def code_of_payload(payload):
+    """The code select whose payload has this length."""
+    for name, sizes in SIZES.items():
+        if len(payload) == sizes["payload_bytes"]:
+            return sizes["select"]
+    raise ValueError(f"no code has a payload of {len(payload)} bytes")
+
+
+class Sums:
+    """The two sums A and B of a group over the members added so far, at the payload length of its code."""
+
+    def __init__(self, code=CODE_SEL_A):
+        self.code = code
+        length = payload_bytes(code)
+        self.a = np.zeros(length, dtype=np.uint8)
+        self.b = np.zeros(length, dtype=np.uint8)
+
+    def add(self, index, payload):
+        data = np.frombuffer(bytes(payload), dtype=np.uint8)
+        if data.size != self.a.size:
+            raise ValueError(f"a payload of this group is {self.a.size} bytes, got {data.size}")
+        self.a ^= data
+        self.b ^= scale(power(index), data)
+
+    def copy(self):
+        other = Sums(self.code)
+        other.a = self.a.copy()
+        other.b = self.b.copy()
+        return other
+
+
+def parity(data_payloads, redundancy):
+    """The parity payloads of a group of data payloads of one code, index G first."""
+    count = len(data_payloads)
+    if count < 1 or redundancy not in (1, 2) or count + redundancy > MAX_MEMBERS:
+        raise ValueError(f"no group with G = {count} and E = {redundancy}")
+    sums = Sums(code_of_payload(data_payloads[0]))
+    for index, payload in enumerate(data_payloads):
+        sums.add(index, payload)
+    if redundancy == 1:
+        return [sums.a.tobytes()]
+    first, second = solve(sums, count, count + 1)
+    return [first, second]
+
+
 def decode_open(word):
-    return {"group": word & 0x7FFF, "G": word >> 16 & 0x3F, "E": word >> 24 & 3, "context": word >> 28 & 3}
+    return {"group": word & 0x7FFF, "G": word >> 16 & 0x3F, "E": word >> 24 & 3, "context": word >> 28 & 3,
+            "code": word >> 31 & 1}
 
 
 def decode_rebuild(word):
@@ -54,13 +109,14 @@ def decode_rebuild(word):
 
 
 def decode_enc_group(word):
-    return {"G": word & 0x3F, "E": word >> 8 & 3, "enable": bool(word >> 16 & 1)}
+    return {"G": word & 0x3F, "E": word >> 8 & 3, "enable": bool(word >> 16 & 1), "code": word >> 24 & 1}
 
 
 @dataclass
 class Rebuild:
     status: int
     payload: bytes
+    code: int = CODE_SEL_A
 
     @property
     def dataword(self):
@@ -73,7 +129,7 @@ def rebuild_from(sums, E, a, b):
     status = RECOVERED
     if E == 2 and b is None and not check(sums, a):
         status = RECOVERY_MISMATCH
-    return Rebuild(status, payload)
+    return Rebuild(status, payload, getattr(sums, "code", CODE_SEL_A))
 
 
 class Context:
@@ -82,6 +138,7 @@ class Context:
         self.group = 0
         self.G = 0
         self.E = 0
+        self.code = CODE_SEL_A
         self.bitmap = 0
         self.broken = False
         self.not_collected = False
@@ -119,6 +176,7 @@ class Pending:
     group: int
     index: int
     forced: Optional[str] = None
+    code: int = CODE_SEL_A
 
 
 @dataclass
@@ -247,14 +305,14 @@ class OuterModel:
 
     # collection
 
-    def first_beat(self, cycle, tag, member, good):
+    def first_beat(self, cycle, tag, member, good, code=CODE_SEL_A):
         if not good:
             for world in self.worlds:
                 world.outcomes[tag] = IGNORED
             return
         group, index = member
         for world in self.worlds:
-            world.pending.append(Pending(cycle, tag, group, index))
+            world.pending.append(Pending(cycle, tag, group, index, code=code))
 
     def drop(self, world, pending, reason, context=None, irq=True):
         world.outcomes[pending.tag] = reason
@@ -322,6 +380,9 @@ class OuterModel:
         if pending.index >= context.G + context.E:
             self.drop(world, pending, OUT_OF_RANGE, number)
             return None
+        if pending.code != context.code:
+            self.drop(world, pending, WRONG_CODE, number)
+            return None
         if context.bitmap >> pending.index & 1 or self.index_collecting(world, number, pending):
             self.drop(world, pending, DUPLICATE, number)
             return None
@@ -344,7 +405,7 @@ class OuterModel:
         return False
 
     def packet_end(self, cycle, tag, payload, cut):
-        """The last beat of a member packet left; payload is its dataword's first 4,220 bytes."""
+        """The last beat of a member packet left; payload is its dataword less the CRC (4,220 or 4,124 bytes)."""
         worlds = []
         for world in self.worlds:
             for branch in self.settle_tag(world, tag):
@@ -429,6 +490,8 @@ class OuterModel:
         context.group = fields["group"]
         context.G = fields["G"]
         context.E = fields["E"]
+        context.code = fields.get("code", CODE_SEL_A)
+        context.sums = Sums(context.code)
         context.hi_latch = old.hi_latch
         world.contexts[number] = context
         world.recent_opens = [entry for entry in world.recent_opens if cycle - entry[0] <= 4 * OEC_MEET]
@@ -634,7 +697,7 @@ class OuterModel:
         for view in context.views(decision):
             status = 0
             if view.open:
-                status = view.group | 1 << 15 | view.G << 16 | view.E << 22 | view.count << 24
+                status = view.group | 1 << 15 | view.G << 16 | view.E << 22 | view.count << 24 | view.code << 31
             flags = int(view.broken) * CTX_BROKEN | int(view.not_collected) * CTX_NOT_COLLECTED
             flag_options = {flags, flags | CTX_NOT_COLLECTED} if waiting else {flags}
             collecting = {0}
@@ -707,12 +770,12 @@ class OuterModel:
         return {world.outcomes.get(tag) for world in self.worlds}
 
     def context(self, number):
-        states = {(c.open, c.group, c.G, c.E, c.bitmap, c.broken, c.not_collected)
+        states = {(c.open, c.group, c.G, c.E, c.bitmap, c.broken, c.not_collected, c.code)
                   for c in (world.contexts[number] for world in self.worlds)}
         if len(states) != 1:
             raise ValueError(f"context {number} is still one of {len(states)} states")
-        open_, group, G, E, bitmap, broken, not_collected = states.pop()
-        return ContextView(open_, group, G, E, bitmap, bin(bitmap).count("1"), broken, not_collected)
+        open_, group, G, E, bitmap, broken, not_collected, code = states.pop()
+        return ContextView(open_, group, G, E, bitmap, bin(bitmap).count("1"), broken, not_collected, code)
 
 
 @dataclass
@@ -725,6 +788,7 @@ class ContextView:
     count: int
     broken: bool
     not_collected: bool
+    code: int = CODE_SEL_A
 
 
 @dataclass
@@ -732,6 +796,7 @@ class EncoderWorld:
     G: int = 0
     E: int = 0
     enable: bool = False
+    code: int = CODE_SEL_A
     count: int = 0
     data: list = field(default_factory=list)
     pending: Optional[dict] = None
@@ -786,7 +851,7 @@ class WriteGroups:
                                     f"{'accepted' if accepted else 'rejected'}"))
         if slverr:
             return found
-        self.register = word & 0x1033F
+        self.register = word & 0x101033F
         worlds = []
         for world in self.worlds:
             if self.first_cycle is not None:
@@ -811,6 +876,7 @@ class WriteGroups:
     @staticmethod
     def apply(world, fields):
         world.G, world.E, world.enable = fields["G"], fields["E"], fields["enable"]
+        world.code = fields.get("code", CODE_SEL_A)
         world.count = 0
         world.data = []
         world.pending = None

@@ -727,9 +727,9 @@ def test_encoder_rejections(code):
         assert not bench.write(word, slverr=True)
     assert bench.model.read_value(tlm.ENC_GROUP) == tlm.enc_group_word(5, 2)
     assert bench.write(tlm.enc_group_word(0, 1), slverr=False)
-    # ENABLE clear takes any fields, and only the named bits read back
+    # ENABLE clear takes any fields, and only the named bits (CODE in bit 24) read back
     assert not bench.write(0xFFFEFFFF)
-    assert bench.model.read_value(tlm.ENC_GROUP) == 0x33F
+    assert bench.model.read_value(tlm.ENC_GROUP) == 0x100033F
     assert not bench.write(tlm.enc_group_word(62, 2))
     assert not bench.write(tlm.enc_group_word(63, 1))
 
