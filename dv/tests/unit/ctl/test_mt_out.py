@@ -1,6 +1,6 @@
 """Output unit tests: collection beats for the outer code, rebuilt packets,
-kills of a rebuilt tag, the done pulse and reset, against a reference built
-here from the interface specification."""
+kills of a rebuilt tag, the done pulse, reset and packets of both codes,
+against a reference built here from the interface specification."""
 
 import collections
 import os
@@ -16,6 +16,9 @@ from ctl_env import MODE_JOINT, MODE_READER0, MODE_READER1, P, Sink, Source, bit
 
 GOOD, FAILED, MISCORRECTED, ABORTED, FORMAT_ERROR, RECOVERED, MISMATCH = range(7)
 OUT_BEATS = 264
+CODE_A, CODE_B = 0, 1
+# data beats of a packet by code: 4,224 or 4,128 bytes
+CODE_BEATS = {CODE_A: OUT_BEATS, CODE_B: 258}
 SLOTS = 6
 SLOT_NONE = 7
 MASK128 = (1 << 128) - 1
@@ -107,6 +110,8 @@ class OutEnv:
         self.cols = []
         self.records = []
         self.lms_records = []
+        self.rec_codes = []
+        self.hrd_blocks = []
         self.releases = []
         self.rdones = []
         self.rbt_taken = []
@@ -216,6 +221,7 @@ class OutEnv:
         if self.hrd_req.taken is not None:
             slot = bits(self.hrd_req.taken, 0, 3)
             block = bits(self.hrd_req.taken, 3, 8)
+            self.hrd_blocks.append((self.slot_tag[slot], block))
             delay = self.rng.randint(*self.hrd_latency)
             self.hrd_pipe.append([delay, hd_word(self.slot_tag[slot], block)])
         if self.col.taken is not None:
@@ -227,6 +233,7 @@ class OutEnv:
                                      held=bits(value, 32, 1), slot=bits(value, 33, 3)))
             self.lms_records.append(dict(trained=bits(value, P["REC_TRAINED_LSB"], 1),
                                          version=bits(value, P["REC_VERSION_LSB"], 8)))
+            self.rec_codes.append((bits(value, 0, 8), bits(value, P["REC_CODE_LSB"], 1)))
         if self.rel.taken is not None:
             self.releases.append(bits(self.rel.taken, 0, 3))
             self.release_values.append(self.rel.taken)
@@ -320,7 +327,7 @@ class OutEnv:
     # stimulus
 
     def complete(self, slot, tag, seq, status, passes=2, iters=9, unsat=0, in_order=False, held=False, normal=0,
-                 mode=0, version=0):
+                 mode=0, version=0, code=CODE_A):
         self.slot_tag[slot] = tag
         self.shadow[tag] = (normal, mode, version)
         data = status in (GOOD, FAILED, MISCORRECTED)
@@ -328,7 +335,7 @@ class OutEnv:
                  | passes << P["CPL_PASSES_LSB"] | iters << P["CPL_ITERS_LSB"] | unsat << P["CPL_UNSAT_LSB"]
                  | int(in_order) << P["CPL_IN_ORDER_LSB"] | int(held) << P["CPL_HELD_LSB"]
                  | int(data) << P["CPL_DATA_LSB"] | normal << P["CPL_NORMAL_LSB"] | mode << P["CPL_MODE_LSB"]
-                 | version << P["CPL_VERSION_LSB"])
+                 | version << P["CPL_VERSION_LSB"] | code << P["CPL_CODE_LSB"])
         self.cpl.queue.append(value)
 
     def release(self, slot):
@@ -338,15 +345,16 @@ class OutEnv:
     def member(self, slot, group, index, member=1):
         self.members[slot] = member | group << 1 | index << 16
 
-    def rebuild(self, tag, status=RECOVERED, status_only=0, beats=None):
+    def rebuild(self, tag, status=RECOVERED, status_only=0, beats=None, code=CODE_A):
         """mt_oec hands a rebuilt completion and then streams its beats."""
-        self.rcp.queue.append(tag | status << 8 | status_only << 11)
+        self.rcp.queue.append(tag | status << 8 | status_only << 11 | code << P["RCP_CODE_LSB"])
         self.shadow[tag] = (0, 0, 0)
         rebuild = Rebuild(tag=tag, status=status, status_only=status_only)
         if not status_only:
-            count = OUT_BEATS if beats is None else beats
+            length = CODE_BEATS[code]
+            count = length if beats is None else beats
             for index in range(count):
-                rebuild.beats.append((rebuilt_beat(tag, index), int(index == OUT_BEATS - 1)))
+                rebuild.beats.append((rebuilt_beat(tag, index), int(index == length - 1)))
         self.rebuilds.append(rebuild)
         return rebuild
 
@@ -366,10 +374,17 @@ class OutEnv:
 
     # checks
 
-    def check_sector(self, packet, tag, status, passes=2, iters=9, unsat=0, cut=None):
+    def check_code(self, packet, code):
+        """TUSER bit 15 is the packet's code on every beat."""
+        codes = {bits(user, P["OU_CODE_LSB"], 1) for user in packet.users}
+        if codes != {code}:
+            self.error(f"tag {packet.tag}: code bits {sorted(codes)} on its beats, expected {code}")
+
+    def check_sector(self, packet, tag, status, passes=2, iters=9, unsat=0, cut=None, code=CODE_A):
         if packet.tag != tag:
             self.error(f"packet tag {packet.tag}, expected {tag}")
             return
+        self.check_code(packet, code)
         if status in (ABORTED, FORMAT_ERROR) or cut == 0:
             expect = (1, status, 0 if cut == 0 else unsat)
             if (packet.status_only, packet.status, packet.unsat) != expect or len(packet.beats) != 1 or \
@@ -378,7 +393,7 @@ class OutEnv:
             return
         if packet.status_only or packet.passes != passes or packet.iters != iters:
             self.error(f"tag {tag}: sideband {packet}")
-        count = OUT_BEATS if cut is None else cut + 1
+        count = CODE_BEATS[code] if cut is None else cut + 1
         if len(packet.beats) != count:
             self.error(f"tag {tag}: {len(packet.beats)} beats, expected {count}")
         for index, data in enumerate(packet.beats[:count - 1 if cut else count]):
@@ -391,12 +406,13 @@ class OutEnv:
         elif packet.status != status or packet.unsat != unsat:
             self.error(f"tag {tag}: status {packet.status} unsat {packet.unsat}")
 
-    def check_rebuilt(self, packet, tag, status, cut=None):
-        """A rebuilt packet: 264 beats of the rebuilt payload, or one
-        status-only ABORTED beat (cut=0), or cut after `cut` data beats."""
+    def check_rebuilt(self, packet, tag, status, cut=None, code=CODE_A):
+        """A rebuilt packet: 264 (258 in code B) beats of the rebuilt payload,
+        or one status-only ABORTED beat (cut=0), or cut after `cut` data beats."""
         if packet.tag != tag:
             self.error(f"packet tag {packet.tag}, expected rebuilt {tag}")
             return
+        self.check_code(packet, code)
         for user in packet.users:
             if bits(user, 12, 3) or bits(user, 16, 6) or bits(user, 24, 12):
                 self.error(f"rebuilt {tag}: passes, iterations or unsatisfied not zero")
@@ -406,7 +422,7 @@ class OutEnv:
                 self.error(f"rebuilt {tag}: expected one status-only ABORTED beat, got {len(packet.beats)} "
                            f"beats status {packet.status} status-only {packet.status_only}")
             return
-        count = OUT_BEATS if cut is None else cut + 1
+        count = CODE_BEATS[code] if cut is None else cut + 1
         if packet.status_only or len(packet.beats) != count:
             self.error(f"rebuilt {tag}: {len(packet.beats)} beats, expected {count}")
             return
@@ -425,14 +441,14 @@ class OutEnv:
         if record != expect:
             self.error(f"record {record}, expected {expect}")
 
-    def expected_cols(self, packet, group, index):
+    def expected_cols(self, packet, group, index, code=CODE_A):
         """The collection beats of a member packet, from its beats on m_axis."""
         cut = packet.status == ABORTED
         cols = []
         for number, data in enumerate(packet.beats):
             last = number == len(packet.beats) - 1
             cols.append(data | int(number == 0) << 128 | int(last) << 129 | int(last and cut) << 130
-                        | group << 131 | index << 146)
+                        | group << 131 | index << 146 | code << P["COL_CODE_LSB"])
         return cols
 
     def check_cols(self, expected):
@@ -1037,4 +1053,205 @@ async def test_training_meets_free(dut):
     check_training(env)
     if [d["train"] for d in env.decisions] != [1, 1, 1, 1, 1, 1, 0]:
         env.error(f"decisions {[d['train'] for d in env.decisions]}")
+    env.finish()
+
+
+async def live_sequence(env, pending):
+    """mt_sched's live sequence number: the oldest of the in-order sectors whose packets have not left."""
+    dut = env.dut
+    while pending:
+        left = {packet.tag for packet in env.packets}
+        while pending and pending[0][1] in left:
+            pending.pop(0)
+        dut.sch_live_valid.value = int(bool(pending))
+        dut.sch_live_seq.value = pending[0][0] if pending else 0
+        await RisingEdge(dut.clk)
+    dut.sch_live_valid.value = 0
+
+
+def check_blocks(env, tag, code):
+    """Hard-decision reads of a data packet: the information blocks of its code, once each, in order."""
+    blocks = [block for read_tag, block in env.hrd_blocks if read_tag == tag]
+    want = list(range(CODE_BEATS[code] // 2))
+    if blocks != want:
+        env.error(f"tag {tag}: blocks read {blocks[:3]}..{blocks[-3:]} ({len(blocks)}), expected 0..{want[-1]}")
+
+
+async def mixed_codes(env, in_order):
+    """Sectors of both codes completed out of sequence order, with gaps on m_axis."""
+    rng = env.rng
+    env.tready_chance = 0.7
+    plan = []
+    for number in range(12):
+        code = CODE_B if rng.random() < 0.5 else CODE_A
+        status = rng.choice((GOOD, GOOD, FAILED, MISCORRECTED))
+        plan.append((number, 0x50 + number, code, status))
+    plan[0] = (0, 0x50, CODE_B, GOOD)
+    plan[1] = (1, 0x51, CODE_A, GOOD)
+    order = list(range(len(plan)))
+    # the completions of each batch of slots arrive in any order
+    batches = [order[start:start + SLOTS] for start in range(0, len(order), SLOTS)]
+    pending = [(seq, tag) for seq, tag, _, _ in plan] if in_order else []
+    if in_order:
+        cocotb.start_soon(live_sequence(env, pending))
+    for batch in batches:
+        rng.shuffle(batch)
+        for seq in batch:
+            _, tag, code, status = plan[seq]
+            slot = seq % SLOTS
+            if slot in env.slot_tag:
+                await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+                env.releases.remove(slot)
+            env.complete(slot, tag, seq, status, unsat=4 if status == FAILED else 0, in_order=in_order, code=code)
+            await env.cycles(rng.randrange(0, 200))
+    await env.until(lambda: len(env.packets) == len(plan), limit=40000, what="every packet")
+    await settle(env)
+    by_tag = {packet.tag: packet for packet in env.packets}
+    for seq, tag, code, status in plan:
+        env.check_sector(by_tag[tag], tag, status, unsat=4 if status == FAILED else 0, code=code)
+        check_blocks(env, tag, code)
+    if in_order and [packet.tag for packet in env.packets] != [tag for _, tag, _, _ in plan]:
+        env.error(f"in-order packets left as {[hex(packet.tag) for packet in env.packets]}")
+    if sorted(env.rec_codes) != sorted((tag, code) for _, tag, code, _ in plan):
+        env.error(f"record codes {env.rec_codes}")
+    lengths = {(code, len(by_tag[tag].beats)) for _, tag, code, _ in plan}
+    if lengths != {(CODE_A, OUT_BEATS), (CODE_B, CODE_BEATS[CODE_B])}:
+        env.error(f"packet lengths by code {sorted(lengths)}")
+
+
+@cocotb.test()
+async def test_code_b_completion_mode(dut):
+    """Packets of both codes in completion mode: 264 or 258 beats, TLAST on the last, TUSER 15 the code on
+    every beat, REC_CODE in the record, and the reads of 132 or 129 hard-decision words."""
+    env = await start_env(dut)
+    await mixed_codes(env, in_order=False)
+    env.finish()
+
+
+@cocotb.test()
+async def test_code_b_in_order(dut):
+    """Packets of both codes in in-order mode leave in sequence order with their own lengths and code bits."""
+    env = await start_env(dut)
+    await mixed_codes(env, in_order=True)
+    env.finish()
+
+
+@cocotb.test()
+async def test_code_b_abort(dut):
+    """ABORT cuts a code-B packet at the beat after the one on offer, also near its end. A code-B sector aborted
+    before its first beat, or FORMAT_ERROR, is one status-only beat with the code set, and a job aborted in the
+    queue has code 0."""
+    env = await start_env(dut)
+    env.tready_chance = 0.6
+    seq = 0
+    last = CODE_BEATS[CODE_B] - 1
+    outcomes = set()
+    for after in (1, 100, last - 3, last - 2, last - 1, last):
+        slot = seq % SLOTS
+        if slot in env.slot_tag:
+            await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+            env.releases.remove(slot)
+        tag = 0xB0 + seq
+        count = len(env.packets)
+        env.complete(slot, tag, seq, GOOD, code=CODE_B)
+        seq += 1
+        await env.until(lambda: len(env.beats) >= after and int(dut.m_axis_tvalid.value), what=f"{after} beats")
+        env.kill_out.queue.append(slot)
+        await env.until(lambda: len(env.packets) > count, what=f"packet {tag}")
+        packet = env.packets[-1]
+        cut = len(packet.beats) - 1
+        if not after <= cut <= after + 3:
+            env.error(f"tag {tag}: kill after {after} beats cut the packet at beat {cut}")
+        # a kill that meets the last beat on offer leaves the packet whole
+        whole = cut == last and packet.status != ABORTED
+        env.check_sector(packet, tag, GOOD, cut=None if whole else cut, code=CODE_B)
+        outcomes.add("whole" if whole else "cut")
+
+    if outcomes != {"whole", "cut"}:
+        env.error(f"kills near the end of a code-B packet gave only {outcomes}")
+
+    # killed before its first beat, FORMAT_ERROR, and a job aborted in the queue
+    env.tready_chance = 0.0
+    await env.cycles(2)
+    for slot in (0, 1, 2):
+        if slot in env.slot_tag:
+            await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+            env.releases.remove(slot)
+    env.complete(0, 0xC0, seq, GOOD, code=CODE_A)
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="offer of 0xC0")
+    env.complete(1, 0xC1, seq + 1, GOOD, code=CODE_B)
+    await env.cycles(2)
+    env.kill_out.queue.append(1)
+    env.complete(2, 0xC2, seq + 2, FORMAT_ERROR, passes=0, iters=0, code=CODE_B)
+    env.qab.queue.append(0xC3)
+    await env.cycles(4)
+    env.tready_chance = 0.8
+    await settle(env)
+    by_tag = {packet.tag: packet for packet in env.packets}
+    env.check_sector(by_tag[0xC0], 0xC0, GOOD, code=CODE_A)
+    env.check_sector(by_tag[0xC1], 0xC1, ABORTED, cut=0, code=CODE_B)
+    env.check_sector(by_tag[0xC2], 0xC2, FORMAT_ERROR, code=CODE_B)
+    env.check_sector(by_tag[0xC3], 0xC3, ABORTED, code=CODE_A)
+    codes = dict(env.rec_codes)
+    expect = {0xB0 + number: 1 for number in range(6)}
+    expect.update({0xC0: 0, 0xC1: 1, 0xC2: 1, 0xC3: 0})
+    if codes != expect:
+        env.error(f"record codes {codes}, expected {expect}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_code_b_outer(dut):
+    """A code-B member packet hands 258 collection beats with COL_CODE set, beside a code-A member; a rebuilt
+    code-B packet has 258 beats and the code from its completion, also when it is cut or status-only."""
+    env = await start_env(dut)
+    env.member(0, group=0x0B0B, index=5)
+    env.member(1, group=0x0A0A, index=6)
+    env.complete(0, 0xD0, 0, GOOD, code=CODE_B)
+    env.complete(1, 0xD1, 1, GOOD, code=CODE_A)
+    await env.until(lambda: len(env.packets) == 2, what="member packets")
+    await settle(env)
+    by_tag = {packet.tag: packet for packet in env.packets}
+    env.check_sector(by_tag[0xD0], 0xD0, GOOD, code=CODE_B)
+    env.check_sector(by_tag[0xD1], 0xD1, GOOD, code=CODE_A)
+    expected = []
+    for packet in env.packets:
+        if packet.tag == 0xD0:
+            expected += env.expected_cols(packet, 0x0B0B, 5, code=CODE_B)
+        else:
+            expected += env.expected_cols(packet, 0x0A0A, 6, code=CODE_A)
+    env.check_cols(expected)
+
+    # rebuilt packets of both codes
+    env.members = [0x3FFFFF] * SLOTS
+    env.cols.clear()
+    for tag, status, code in ((0xE0, RECOVERED, CODE_B), (0xE1, MISMATCH, CODE_A), (0xE2, MISMATCH, CODE_B)):
+        done = len(env.rdones)
+        env.rebuild(tag, status, code=code)
+        await env.until(lambda: len(env.rdones) > done, what=f"done pulse of rebuild {tag}")
+        env.rebuild_done()
+        env.check_rebuilt(env.packets[-1], tag, status, code=code)
+
+    # a code-B rebuild cut near its end, and one killed before its hand-over
+    env.rebuild(0xE3, RECOVERED, code=CODE_B)
+    await env.until(lambda: len(env.beats) >= CODE_BEATS[CODE_B] - 3, what="beats of 0xE3")
+    env.kill(0xE3)
+    await env.until(lambda: len(env.rdones) == 4, what="done of 0xE3")
+    env.rebuild_done()
+    offered = env.kill_offered[0xE3]
+    whole = offered == CODE_BEATS[CODE_B]
+    env.check_rebuilt(env.packets[-1], 0xE3, RECOVERED, cut=None if whole else offered, code=CODE_B)
+    env.kill(0xE4)
+    await env.cycles(5)
+    done = len(env.rdones)
+    env.rebuild(0xE4, ABORTED, status_only=1, code=CODE_B)
+    await env.until(lambda: len(env.rdones) > done, what="done of 0xE4")
+    env.rebuild_done()
+    env.check_rebuilt(env.packets[-1], 0xE4, ABORTED, cut=0, code=CODE_B)
+    await settle(env)
+    env.check_drained()
+    codes = dict(env.rec_codes)
+    expect = {0xD0: 1, 0xD1: 0, 0xE0: 1, 0xE1: 0, 0xE2: 1, 0xE3: 1, 0xE4: 1}
+    if codes != expect or env.cols:
+        env.error(f"record codes {codes}, expected {expect}; {len(env.cols)} collection beats of rebuilt packets")
     env.finish()
