@@ -7,8 +7,12 @@ import numpy as np
 FIELD_POLY = 0x11D
 PAYLOAD_BYTES = 4220
 DATAWORD_BYTES = 4224
+# code B's payload and dataword
+PAYLOAD_BYTES_B = 4124
+DATAWORD_BYTES_B = 4128
 BEAT_BYTES = 16
 BEATS = DATAWORD_BYTES // BEAT_BYTES
+BEATS_B = DATAWORD_BYTES_B // BEAT_BYTES
 
 
 def _tables():
@@ -48,9 +52,10 @@ def scale(constant, payload):
 
 
 def sums(members):
-    """Sums A and B over the members given as {index: payload}."""
-    total_a = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
-    total_b = np.zeros(PAYLOAD_BYTES, dtype=np.uint8)
+    """Sums A and B over the members given as {index: payload}, all of one length."""
+    length = len(next(iter(members.values()))) if members else PAYLOAD_BYTES
+    total_a = np.zeros(length, dtype=np.uint8)
+    total_b = np.zeros(length, dtype=np.uint8)
     for index, payload in members.items():
         total_a ^= payload
         total_b ^= scale(alpha_power(index), payload)
@@ -71,9 +76,9 @@ def check_passes(members, missing_a):
     return bool(np.array_equal(total_b, scale(alpha_power(missing_a), total_a)))
 
 
-def encode_group(rng, size_g, size_e):
+def encode_group(rng, size_g, size_e, length=PAYLOAD_BYTES):
     """G random data payloads followed by E parity payloads, as a list by index."""
-    data = [np.frombuffer(rng.randbytes(PAYLOAD_BYTES), dtype=np.uint8).copy() for _ in range(size_g)]
+    data = [np.frombuffer(rng.randbytes(length), dtype=np.uint8).copy() for _ in range(size_g)]
     known = dict(enumerate(data))
     if size_e == 1:
         parity = [solve(known, size_g)]
@@ -95,4 +100,4 @@ def dataword(payload):
 
 def beats(payload):
     word = dataword(payload)
-    return [int.from_bytes(word[BEAT_BYTES * b:BEAT_BYTES * (b + 1)], "little") for b in range(BEATS)]
+    return [int.from_bytes(word[BEAT_BYTES * b:BEAT_BYTES * (b + 1)], "little") for b in range(len(word) // BEAT_BYTES)]

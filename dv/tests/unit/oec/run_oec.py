@@ -44,8 +44,9 @@ def run_seed(runner, build_dir: Path, seed: int, testcase):
     log = test_dir / "sim.log"
     if results.exists():
         results.unlink()
-    env = {"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])}
-    sys.path[:0] = [str(HERE)]
+    model = str(ROOT / "dv" / "model")
+    env = {"PYTHONPATH": os.pathsep.join([str(HERE), model, os.environ.get("PYTHONPATH", "")])}
+    sys.path[:0] = [str(HERE), model]
     try:
         runner.test(
             test_module="test_mt_oec",

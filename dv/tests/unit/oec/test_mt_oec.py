@@ -10,6 +10,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, with_timeout
 
 import oec_ref as ref
+from mtmodel import oec as oec_model
 
 ROOT = Path(__file__).resolve().parents[4]
 CLOCK_PS = 2084
@@ -36,6 +37,7 @@ BEATS = P["OEC_WORDS"]
 RECOVERED = 5
 RECOVERY_MISMATCH = 6
 ABORTED = 3
+CODE_A, CODE_B = 0, 1
 
 # latency budget of the unit: 600 cycles to m_axis, less the output unit's share
 LATENCY_BUDGET = 590
@@ -47,9 +49,9 @@ def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
 
-def col_word(data, first, last, cut, group, index):
+def col_word(data, first, last, cut, group, index, code=0):
     return (data | first << P["COL_FIRST_LSB"] | last << P["COL_LAST_LSB"] | cut << P["COL_CUT_LSB"]
-            | group << P["COL_GROUP_LSB"] | index << P["COL_INDEX_LSB"])
+            | group << P["COL_GROUP_LSB"] | index << P["COL_INDEX_LSB"] | code << P["COL_CODE_LSB"])
 
 
 class Context:
@@ -60,6 +62,7 @@ class Context:
         self.group = 0
         self.size_g = 0
         self.size_e = 0
+        self.code = 0
         self.members = {}
         self.broken = False
         self.not_collected = False
@@ -69,11 +72,12 @@ class Context:
 
 
 class Packet:
-    def __init__(self, group, index, payload, cut_at=None):
+    def __init__(self, group, index, payload, cut_at=None, code=0):
         self.group = group
         self.index = index
         self.payload = payload
         self.cut_at = cut_at
+        self.code = code
         self.first_cycle = None
         self.done_cycle = None
 
@@ -90,6 +94,8 @@ class Rebuild:
         self.rejected = False
         self.kill_cycle = None
         self.completion = None
+        self.completion_code = None
+        self.code = None
         self.completion_cycle = None
         self.first_valid_cycle = None
         self.beats = []
@@ -134,7 +140,7 @@ class OecBench:
         self.rdone_cycle = None
         self.taking_beats = False
         self.sampled = [dict(open=0, group=0, g=0, e=0, count=0, broken=0, drop=0, frozen=0, collecting=0,
-                             bitmap=0) for _ in range(CONTEXTS)]
+                             bitmap=0, code=0) for _ in range(CONTEXTS)]
         self.busy = 0
         self.member_drops = 0
         self.group_breaks = 0
@@ -179,20 +185,21 @@ class OecBench:
             cut = int(packet.cut_at == number)
             last = int(number == count - 1)
             self.col_beats.append((packet, number, col_word(words[number], int(number == 0), last, cut,
-                                                            packet.group, packet.index)))
+                                                            packet.group, packet.index, packet.code)))
         return packet
 
     def pulse(self, name, value=1):
         self.pulses[name] = value
 
-    def open(self, ctx, group, size_g, size_e):
+    def open(self, ctx, group, size_g, size_e, code=0):
         self.pulse("open", group << P["OPN_GROUP_LSB"] | size_g << P["OPN_G_LSB"] | size_e << P["OPN_E_LSB"]
-                   | ctx << P["OPN_CTX_LSB"])
+                   | ctx << P["OPN_CTX_LSB"] | code << P["OPN_CODE_LSB"])
         context = self.contexts[ctx]
         context.open = True
         context.group = group
         context.size_g = size_g
         context.size_e = size_e
+        context.code = code
         context.members = {}
         context.broken = False
         context.not_collected = False
@@ -317,6 +324,7 @@ class OecBench:
             if rebuild.force or self.accepts(rebuild):
                 rbc_valid = 1
                 rebuild.accepted_cycle = self.cycle
+                rebuild.code = self.contexts[rebuild.ctx].code
                 self.current = rebuild
                 if rebuild.expected is None:
                     self._expect(rebuild)
@@ -356,7 +364,8 @@ class OecBench:
                 g=field(word, P["CST_G_LSB"], 6), e=field(word, P["CST_E_LSB"], 2),
                 count=field(word, P["CST_COUNT_LSB"], 7), broken=field(word, P["CST_BROKEN_LSB"], 1),
                 drop=field(word, P["CST_DROP_LSB"], 1), frozen=field(word, P["CST_FROZEN_LSB"], 1),
-                collecting=field(word, P["CST_COLLECTING_LSB"], 1), bitmap=field(word, P["CST_BITMAP_LSB"], 64))
+                collecting=field(word, P["CST_COLLECTING_LSB"], 1), bitmap=field(word, P["CST_BITMAP_LSB"], 64),
+                code=field(word, P["CST_CODE_LSB"], 1))
         self.busy = int(dut.oec_rbd_busy.value)
         if self.tracking:
             self._track()
@@ -390,6 +399,7 @@ class OecBench:
             if rebuild.completion is not None:
                 self.error(f"second completion {completion} for tag {rebuild.tag}")
             rebuild.completion = completion
+            rebuild.completion_code = field(data, P["RCP_CODE_LSB"], 1)
             rebuild.completion_cycle = self.cycle
             if completion[2]:
                 self.rdone_cycle = self.cycle + 1 + self.rng.randrange(3)
@@ -433,7 +443,7 @@ class OecBench:
                             collecting=0, frozen=0)
             if context.open:
                 expected.update(group=context.group, g=context.size_g, e=context.size_e, count=len(context.members),
-                                bitmap=context.bitmap())
+                                bitmap=context.bitmap(), code=context.code)
             for key, value in expected.items():
                 if state[key] != value:
                     self.error(f"context {ctx} {key} {state[key]:#x}, expected {value:#x}")
@@ -447,6 +457,8 @@ class OecBench:
         tag, status, status_only = rebuild.completion
         if tag != rebuild.tag:
             self.error(f"{name}: completion tag {tag}")
+        if rebuild.completion_code != rebuild.code:
+            self.error(f"{name}: completion code {rebuild.completion_code}")
         expected = ref.beats(rebuild.expected)
         if status_only:
             if status != ABORTED or rebuild.beats or rebuild.kill_cycle is None:
@@ -462,7 +474,7 @@ class OecBench:
         # After a kill the stream ends with a marker unless the real last beat
         # had been read, so only the beats before it are compared.
         whole = rebuild.kill_cycle is None or rebuild.kill_cycle > rebuild.last_cycle
-        if whole and len(rebuild.beats) != BEATS:
+        if whole and len(rebuild.beats) != len(expected):
             self.error(f"{name}: {len(rebuild.beats)} beats")
         compared = rebuild.beats if whole else rebuild.beats[:-1]
         for number, (data, _) in enumerate(compared):
@@ -507,7 +519,7 @@ def expected_rebuild(tb, ctx, index_a, index_b, tag, original=None):
 async def start_rebuild(tb, rebuild):
     tb.request(rebuild)
     await tb.until(lambda: rebuild.accepted_cycle is not None or rebuild.rejected, 100, "decision")
-    assert not rebuild.rejected, f"rebuild of tag {rebuild.tag} rejected"
+    assert not rebuild.rejected, f"rebuild of tag {rebuild.tag} rejected; {tb.errors[:3]}"
     return rebuild
 
 
@@ -1125,6 +1137,173 @@ async def test_reset(dut):
         rebuild = await start_rebuild(tb, expected_rebuild(tb, 1, 2, None, 3, other[2]))
         await tb.rebuild_done(rebuild)
         tb.check_rebuild(rebuild)
+        tb.check_contexts()
+
+    await run(tb, body)
+
+
+def model_group(rng, size_g, size_e, code):
+    """A group of random payloads of a code with its parity from the model, checked by the NumPy reference."""
+    data = [rng.randbytes(oec_model.payload_bytes(code)) for _ in range(size_g)]
+    group = [np.frombuffer(p, dtype=np.uint8).copy() for p in data + oec_model.parity(data, size_e)]
+    total_a, total_b = ref.sums(dict(enumerate(group)))
+    assert not total_a.any() and (size_e == 1 or not total_b.any())
+    return group
+
+
+def model_rebuild(tb, ctx, index_a, index_b, tag):
+    """The expected rebuild from the model's sums of the members the bench collected, and the model's dataword."""
+    context = tb.contexts[ctx]
+    sums = oec_model.Sums(context.code)
+    for index, payload in context.members.items():
+        sums.add(index, payload.tobytes())
+    result = oec_model.rebuild_from(sums, context.size_e, index_a, index_b)
+    assert result.code == context.code
+    rebuild = Rebuild(ctx, index_a, index_b, tag, np.frombuffer(result.payload, dtype=np.uint8).copy(),
+                      result.status)
+    rebuild.dataword = result.dataword
+    return rebuild
+
+
+def check_model_beats(tb, rebuild):
+    """Every beat of a whole rebuilt packet, the CRC beat included, against the model's dataword."""
+    words = [int.from_bytes(rebuild.dataword[16 * b:16 * b + 16], "little") for b in range(len(rebuild.dataword) // 16)]
+    got = [data for data, _ in rebuild.beats]
+    if got != words:
+        first = next((n for n, (a, b) in enumerate(zip(got, words)) if a != b), min(len(got), len(words)))
+        tb.error(f"rebuild of tag {rebuild.tag}: {len(got)} beats, {len(words)} in the model, first difference "
+                 f"at beat {first}")
+
+
+@cocotb.test()
+async def test_code_b_group(dut):
+    """A code-B group (G = 6, E = 2) collected beside a code-A group, with two data members failed and rebuilt
+    both ways, bit for bit against the model: 258 beats, the CRC over its own 4,124 bytes, the context's code
+    in the completion. A code-B group with one member missing passes the check, and fails it once a member is
+    replaced."""
+    tb = bench(dut)
+    rng = tb.rng
+
+    async def body():
+        await tb.step(5)
+        tb.rcp_stop_rate = 0.3
+        tb.rbt_stop_rate = 0.3
+        group_b = model_group(rng, 6, 2, CODE_B)
+        group_a = model_group(rng, 4, 2, CODE_A)
+        tb.open(0, 0x2B, 6, 2, code=CODE_B)
+        await tb.step(2)
+        tb.open(1, 0x2A, 4, 2, code=CODE_A)
+        await tb.step(2)
+        failed = rng.sample(range(6), 2)
+        present_b = [i for i in range(8) if i not in failed]
+        present_a = [i for i in range(6) if i != 1]
+        rng.shuffle(present_b)
+        # the packets of the two groups interleave
+        while present_b or present_a:
+            pick_b = present_b and (not present_a or rng.random() < 0.6)
+            index = (present_b if pick_b else present_a).pop()
+            if pick_b:
+                tb.send(Packet(0x2B, index, group_b[index], code=CODE_B))
+                tb.contexts[0].members[index] = group_b[index]
+            else:
+                tb.send(Packet(0x2A, index, group_a[index], code=CODE_A))
+                tb.contexts[1].members[index] = group_a[index]
+        await tb.col_idle()
+        tb.check_contexts()
+        if tb.member_drops:
+            tb.error(f"{tb.member_drops} members dropped")
+
+        tag = 1
+        for index_a, index_b in (failed, failed[::-1]):
+            rebuild = model_rebuild(tb, 0, index_a, index_b, tag)
+            tag += 1
+            assert rebuild.status == RECOVERED and np.array_equal(rebuild.expected, group_b[index_a])
+            await start_rebuild(tb, rebuild)
+            await tb.rebuild_done(rebuild)
+            tb.check_rebuild(rebuild)
+            check_model_beats(tb, rebuild)
+        rebuild = model_rebuild(tb, 1, 1, None, tag)
+        tag += 1
+        await start_rebuild(tb, rebuild)
+        await tb.rebuild_done(rebuild)
+        tb.check_rebuild(rebuild)
+        check_model_beats(tb, rebuild)
+
+        # one missing with E = 2: the check pass over 258 words, then a replaced member
+        for replaced in (None, 2):
+            group = model_group(rng, 3, 2, CODE_B)
+            members = {i: p.copy() for i, p in enumerate(group) if i != 0}
+            if replaced is not None:
+                members[replaced][rng.randrange(len(members[replaced]))] ^= 1 << rng.randrange(8)
+            tb.open(2, 0x3B, 3, 2, code=CODE_B)
+            await tb.step(2)
+            for index, payload in members.items():
+                tb.send(Packet(0x3B, index, payload, code=CODE_B))
+                tb.contexts[2].members[index] = payload
+            await tb.col_idle()
+            tb.check_contexts()
+            rebuild = model_rebuild(tb, 2, 0, None, tag)
+            tag += 1
+            if rebuild.status != (RECOVERED if replaced is None else RECOVERY_MISMATCH):
+                tb.error(f"the model gives status {rebuild.status} with member {replaced} replaced")
+            await start_rebuild(tb, rebuild)
+            await tb.rebuild_done(rebuild)
+            tb.check_rebuild(rebuild)
+            check_model_beats(tb, rebuild)
+
+    await run(tb, body)
+
+
+@cocotb.test()
+async def test_code_b_wrong_code(dut):
+    """A GOOD member packet of the other code than its context's is not collected: a drop pulse and
+    NOT_COLLECTED, in both directions, while members of the right code are collected and rebuilt."""
+    tb = bench(dut)
+    rng = tb.rng
+
+    async def body():
+        await tb.step(5)
+        group_b = model_group(rng, 3, 1, CODE_B)
+        group_a = model_group(rng, 3, 1, CODE_A)
+        tb.open(1, 0x100, 3, 1, code=CODE_B)
+        await tb.step(2)
+        tb.open(2, 0x101, 3, 1, code=CODE_A)
+        await tb.step(2)
+
+        async def expect_drop(packet, ctx):
+            drops = tb.member_drops
+            tb.send(packet)
+            await tb.col_idle()
+            if tb.member_drops != drops + 1:
+                tb.error(f"code {packet.code} packet of group {packet.group:#x}: {tb.member_drops - drops} drops")
+            tb.contexts[ctx].not_collected = True
+            tb.check_contexts()
+
+        # a code-A packet into the code-B context, and a code-B packet into the code-A context
+        await expect_drop(Packet(0x100, 0, group_a[0], code=CODE_A), 1)
+        await expect_drop(Packet(0x101, 0, group_b[0], code=CODE_B), 2)
+
+        # the right codes, with a wrong one between them
+        tb.col_gap = 0.0
+        for index in (0, 2, 3):
+            tb.send(Packet(0x100, index, group_b[index], code=CODE_B))
+            tb.contexts[1].members[index] = group_b[index]
+        tb.send(Packet(0x100, 1, group_a[1], code=CODE_A))
+        for index in (0, 1, 3):
+            tb.send(Packet(0x101, index, group_a[index], code=CODE_A))
+            tb.contexts[2].members[index] = group_a[index]
+        await tb.col_idle()
+        tb.check_contexts()
+        if tb.member_drops != 3:
+            tb.error(f"{tb.member_drops} drop pulses, expected 3")
+
+        for ctx, index, tag, original in ((1, 1, 20, group_b[1]), (2, 2, 21, group_a[2])):
+            rebuild = model_rebuild(tb, ctx, index, None, tag)
+            assert np.array_equal(rebuild.expected, original)
+            await start_rebuild(tb, rebuild)
+            await tb.rebuild_done(rebuild)
+            tb.check_rebuild(rebuild)
+            check_model_beats(tb, rebuild)
         tb.check_contexts()
 
     await run(tb, body)
