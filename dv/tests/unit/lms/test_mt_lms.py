@@ -40,6 +40,8 @@ NP_W = P["NP_W"]
 TAP_W = P["TAP_W"]
 TAPS = P["TAPS"]
 BLOCKS = P["INFO_BLOCKS"]
+# information blocks of a code-A and a code-B sector
+CODE_BLOCKS = (BLOCKS, P["INFO_BLOCKS_B"])
 LANES = P["LANES"]
 GROUP_LANES = P["GROUP_LANES"]
 GROUPS = LANES // GROUP_LANES
@@ -112,7 +114,7 @@ def model_statistics(sector, reader):
     key = ("stats", reader)
     if key not in sector.cache:
         sector.cache[key] = lms.lms_statistics(sector.samples[reader], sector.erased[reader], sector.bits,
-                                               sector.taps[reader])
+                                               sector.taps[reader], lms.info_bits(sector.code))
     return sector.cache[key]
 
 
@@ -139,6 +141,7 @@ class Sector:
         self.samples = samples
         self.erased = erased
         self.bits = bits
+        self.code = 0
         self.cache = {}
         self.go_queued = None
         self.go_cycle = None
@@ -171,7 +174,11 @@ class Sector:
     def go_word(self):
         return (self.slot << P["LGO_SLOT_LSB"] | self.readers << P["LGO_READERS_LSB"] | self.mu << P["LGO_MU_LSB"]
                 | (self.epoch & EPOCH_MASK) << P["LGO_EPOCH_LSB"] | pack_taps(self.taps[0]) << P["LGO_TAPS0_LSB"]
-                | pack_taps(self.taps[1]) << P["LGO_TAPS1_LSB"])
+                | pack_taps(self.taps[1]) << P["LGO_TAPS1_LSB"] | self.code << P["LGO_CODE_LSB"])
+
+    @property
+    def blocks(self):
+        return CODE_BLOCKS[self.code]
 
 
 def erasure_mask(gen, style):
@@ -458,12 +465,14 @@ class LmsBench:
     def places_taken(self):
         return len(self.held) + len(self.go_queue) + int(self.go_current is not None)
 
-    def sector(self, readers=None, mu=None, epoch=None, style="normal", erasures="random"):
+    def sector(self, readers=None, mu=None, epoch=None, style="normal", erasures="random", code=0):
         slot = self.rng.choice(self.free_slots())
         readers = readers if readers is not None else self.rng.choice([1, 2, 3])
         mu = mu if mu is not None else self.rng.randrange(8)
         epoch = self.epoch if epoch is None else epoch
-        return make_sector(self.gen, slot, readers, mu, epoch, style, erasures)
+        sector = make_sector(self.gen, slot, readers, mu, epoch, style, erasures)
+        sector.code = code
+        return sector
 
     def go(self, sector):
         assert self.places_taken() < PLACES, "the queue holds three sectors"
@@ -533,9 +542,10 @@ class LmsBench:
         block = field(data, P["LSR_BLOCK_LSB"], 8)
         group = field(data, P["LSR_GROUP_LSB"], 3)
         sector = self._holder(slot, "sample read")
-        if block >= BLOCKS:
-            self.error(f"sample read of block {block} of slot {slot}, past the information blocks")
-        if sector is None or block >= BLOCKS:
+        blocks = BLOCKS if sector is None else sector.blocks
+        if block >= blocks:
+            self.error(f"sample read of block {block} of slot {slot}, past the information blocks of its code")
+        if sector is None or block >= blocks:
             return self.rng.getrandbits(2 * READER_W), None
         sector.sample_reads += 1
         return sector.sample_word(block, group), sector
@@ -544,9 +554,10 @@ class LmsBench:
         slot = field(data, P["HD_SLOT_LSB"], 3)
         block = field(data, P["HD_BLOCK_LSB"], 8)
         sector = self._holder(slot, "decision read")
-        if block >= BLOCKS:
-            self.error(f"decision read of block {block} of slot {slot}, past the information blocks")
-        if sector is None or block >= BLOCKS:
+        blocks = BLOCKS if sector is None else sector.blocks
+        if block >= blocks:
+            self.error(f"decision read of block {block} of slot {slot}, past the information blocks of its code")
+        if sector is None or block >= blocks:
             return self.rng.getrandbits(LANES), None
         sector.hd_reads += 1
         return sector.hd_words[block], sector
@@ -1144,3 +1155,39 @@ async def test_random_traffic(dut):
             tb.check_sector(sector)
 
     await run(tb, body, 800000)
+
+
+@cocotb.test()
+async def test_code_b(dut):
+    """Code-B sectors train over their 129 information blocks, one at a time and back to back with code-A
+    sectors in the queue, in every reader mode, with the arrays busy: every update against the model over
+    the code's bits, and every block of the code read once, none past it."""
+    tb = bench(dut)
+
+    async def body():
+        await tb.step(5)
+        for readers in (1, 2, 3):
+            sector = await train(tb, tb.sector(readers=readers, code=1))
+            if (sector.hd_reads, sector.sample_reads) != (CODE_BLOCKS[1], CODE_BLOCKS[1] * GROUPS):
+                tb.error(f"{sector.name}: {sector.hd_reads} decision and {sector.sample_reads} sample reads")
+        await tb.idle()
+
+        arrays_busy(tb, 2)
+        tb.done_stop_rate = 0.3
+        tb.pub_stop_rate = 0.3
+        codes = [1, 0, 1, 1, 0, 0, 1, 0, 1, 1]
+        sectors = []
+        for code in codes:
+            await tb.until(lambda: tb.places_taken() < PLACES, 30000, "a free place")
+            erasures = tb.rng.choice(["random", "random", "heavy", "sparse"])
+            sectors.append(tb.go(tb.sector(code=code, erasures=erasures)))
+        await tb.idle(60000)
+        for sector in sectors:
+            tb.check_sector(sector)
+            reads = (sector.hd_reads, sector.sample_reads)
+            if reads != (sector.blocks, sector.blocks * GROUPS):
+                tb.error(f"{sector.name} of code {'AB'[sector.code]}: {reads[0]} decision and {reads[1]} sample reads")
+        if [sector.slot for sector in tb.finished[-len(sectors):]] != [sector.slot for sector in sectors]:
+            tb.error("sectors finished out of go order")
+
+    await run(tb, body, 600000)
