@@ -170,7 +170,8 @@ module mt_oec_rbd_chk #(
   a_stream_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rbt_xfer && rbt_last && !killed_q && !kill_hit) ||
-      beats_q == (code_b_q ? $clog2(WORDS)'(OUT_BEATS_B - 1) : $clog2(WORDS)'(WORDS - 1)))
+      beats_q == (code_b_q ? $clog2(WORDS)'((OUT_BEATS_B < WORDS) ? OUT_BEATS_B - 1 : WORDS - 1) :
+      $clog2(WORDS)'(WORDS - 1)))
   else $error("%m: last rebuilt beat is beat %0d", beats_q);
 
   // busy until out_rdone, and reads only while frozen and not killed
@@ -230,7 +231,7 @@ module mt_oec_chk #(
   `include "mt_params.vh"
 
   localparam logic [$clog2(WORDS)-1:0] LAST_WORD = $clog2(WORDS)'(WORDS - 1);
-  localparam logic [$clog2(WORDS)-1:0] LAST_WORD_B = $clog2(WORDS)'(OUT_BEATS_B - 1);
+  localparam logic [$clog2(WORDS)-1:0] LAST_WORD_B = $clog2(WORDS)'((OUT_BEATS_B < WORDS) ? OUT_BEATS_B - 1 : WORDS - 1);
 
   logic [WORDS-1:0] written[OEC_CONTEXTS];
   logic [WORDS-1:0] written_was_q[OEC_CONTEXTS];

@@ -36,7 +36,7 @@ module mt_oec #(
   localparam BYTES = OEC_BEAT_W / GF_SYM_W;
   localparam CRC_BYTES = 4;
   localparam [WORD_W-1:0] LAST_WORD = WORDS - 1;
-  localparam [WORD_W-1:0] LAST_WORD_B = OUT_BEATS_B - 1;
+  localparam [WORD_W-1:0] LAST_WORD_B = (OUT_BEATS_B < WORDS) ? OUT_BEATS_B - 1 : WORDS - 1;
   localparam RANGE_W = OEC_INDEX_W + 1;
 
   input wire clk;

@@ -33,7 +33,8 @@ module mt_oec_rbd #(
   localparam SUMS_W = 2 * OEC_BEAT_W;
   localparam BYTES = OEC_BEAT_W / GF_SYM_W;
   localparam [WORD_W-1:0] LAST_WORD = WORDS - 1;
-  localparam [WORD_W-1:0] LAST_WORD_B = OUT_BEATS_B - 1;
+  // a reduced build for proofs has fewer words than a code-B payload
+  localparam [WORD_W-1:0] LAST_WORD_B = (OUT_BEATS_B < WORDS) ? OUT_BEATS_B - 1 : WORDS - 1;
   localparam CRC_W = 32;
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
   localparam [CRC_W-1:0] CRC_ONES = 32'hFFFFFFFF;
