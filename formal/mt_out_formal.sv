@@ -7,7 +7,7 @@ module mt_out_formal #(
     input wire rst_n,
 
     input wire sch_cpl_valid,
-    input wire [56:0] sch_cpl_data,
+    input wire [57:0] sch_cpl_data,
     input wire reg_qab_valid,
     input wire [7:0] reg_qab_data,
     input wire sch_kill_out_valid,
@@ -395,6 +395,58 @@ module mt_out_formal #(
       if (rst_n && i < qab_count) begin
         l_qab_tag : assert (u_out.u_chk.qab_tag_q[3'(u_out.u_chk.qab_head_q + i)] ==
                             u_out.u_table.qab_tag_q[2'(u_out.u_table.qab_head_q + i)]);
+        l_qab_code : assert (u_out.u_chk.qab_code_q[3'(u_out.u_chk.qab_head_q + i)] ==
+                             u_out.u_table.qab_code_q[2'(u_out.u_table.qab_head_q + i)]);
+        l_qab_aborted : assert (u_out.u_table.qab_status_q[2'(u_out.u_table.qab_head_q + i)] == ST_ABORTED &&
+                                u_out.u_table.qab_status_only_q[2'(u_out.u_table.qab_head_q + i)]);
+      end
+    end
+  end
+
+  // codes of the entries, records and packet, and the beat count of a data packet
+  wire [CODE_SEL_W-1:0] rec_main_code = u_out.u_rec_eb.main_data_q[REC_CODE_LSB+:CODE_SEL_W];
+  wire [CODE_SEL_W-1:0] rec_skid_code = u_out.u_rec_eb.skid_data_q[REC_CODE_LSB+:CODE_SEL_W];
+  wire [8:0] last_beat = u_out.cur_code_q == CODE_SEL_B ? 9'(OUT_BEATS_B - 1) : 9'(OUT_BEATS - 1);
+  wire data_on_offer = u_out.m_valid_q && !u_out.m_cut_q && !u_out.m_user_q[OU_STATUS_ONLY_LSB];
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_code_lemma
+    always @(*) begin
+      if (rst_n) begin
+        l_entry_code : assert (u_out.u_chk.code_q[s] == u_out.u_table.ent_code_q[s]);
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      if (rec_main) begin
+        l_rec_main_code : assert (u_out.u_chk.sent_code_q[head] == rec_main_code);
+      end
+      if (rec_skid) begin
+        l_rec_skid_code : assert (u_out.u_chk.sent_code_q[skid_at] == rec_skid_code);
+      end
+      if (engine_busy) begin
+        l_cur_code : assert (u_out.u_chk.sent_code_q[cur_at] == u_out.cur_code_q &&
+                             u_out.u_chk.packet_code_q == u_out.cur_code_q &&
+                             u_out.u_chk.packet_last_beat_q == last_beat);
+      end
+      if (engine_send && u_out.cur_data_q) begin
+        l_send_beats : assert (u_out.u_chk.packet_beats_q + 9'(u_out.m_valid_q) == u_out.beat_q &&
+                               u_out.beat_q <= last_beat);
+      end
+      if (engine_busy && u_out.cur_slotless_q) begin
+        l_slotless_status : assert (!u_out.cur_data_q && u_out.cur_status_q == ST_ABORTED);
+      end
+      if (u_out.m_valid_q && u_out.m_cut_q) begin
+        l_cut_status : assert (u_out.m_user_q[OU_STATUS_LSB+:STATUS_W] == ST_ABORTED &&
+                               !u_out.m_user_q[OU_STATUS_ONLY_LSB]);
+      end
+      if (engine_send && u_out.m_valid_q) begin
+        l_send_data : assert (u_out.cur_data_q && data_on_offer);
+      end
+      if (engine_last && data_on_offer) begin
+        l_last_beats : assert (u_out.cur_data_q && u_out.u_chk.packet_beats_q == last_beat &&
+                               u_out.beat_q == last_beat + 1'b1);
       end
     end
   end
@@ -536,6 +588,7 @@ module mt_out_formal #(
       c_slotless : cover (out_rec_valid && !out_rec_stop &&
                           out_rec_data[REC_SLOT_LSB+:SLOT_W] == '1);
       c_cut : cover (u_out.kill_cur);
+      c_code_b : cover (m_axis_tvalid && m_axis_tuser[OU_CODE_LSB] && out_rec_valid);
     end
   end
 
