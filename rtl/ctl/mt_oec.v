@@ -313,7 +313,7 @@ module mt_oec #(
         group_q[c]  <= {OEC_GROUP_W{1'b0}};
         size_g_q[c] <= {OEC_G_W{1'b0}};
         size_e_q[c] <= {OEC_E_W{1'b0}};
-        code_q[c] <= CODE_SEL_A;
+        code_q[c]   <= CODE_SEL_A;
         bitmap_q[c] <= {OEC_MEMBERS_MAX{1'b0}};
         count_q[c]  <= {OEC_COUNT_W{1'b0}};
       end
