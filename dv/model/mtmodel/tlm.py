@@ -7,10 +7,8 @@ import numpy as np
 from . import code as code_module
 from .code import INFO_COLS, PAYLOAD_BYTES, Z, bytes_from_bits
 from .lms import LMS_FRAC, LMS_MU_RESET, lms_publish, lms_statistics, lms_update, seed_state
-from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, ENC_MEET, ENC_TUSER_LAST,
-                  ENC_TUSER_PARITY, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP, OuterModel, Rebuild, WriteGroups,
-                  decode_enc_group, decode_open, decode_rebuild, group_fields_valid)
-from .outer import parity
+from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP,
+                  WRONG_CODE, OuterModel, WriteGroups, decode_rebuild)
 from .params import NP_SETS, RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
 from .sector import (ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, RECOVERED, RECOVERY_MISMATCH, STATUS_NAMES,
                      SectorResult, run_sector)
@@ -163,9 +161,6 @@ READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x833F77FF, REC1: 
 RW, RO, WO = "RW", "RO", "WO"
 
 MASK32 = 0xFFFFFFFF
-
-# outcome of a GOOD member packet whose code is not its context's
-WRONG_CODE = "wrong_code"
 
 # JOB_PUSH membership fields
 MEMBER_BIT = 10
@@ -506,7 +501,7 @@ class TopModel:
         self.quiescent = False
         self.delivered = []
         self.enc_beats = []
-        self.outer = CodedOuterModel(self.error, self.member_waiting)
+        self.outer = OuterModel(self.error, self.member_waiting)
         self.outer.reset(cycle)
         self.groups = CodedWriteGroups(self.encode_codeword, self.error)
         self.last_codeword_code = None
@@ -1317,22 +1312,24 @@ class TopModel:
             return
         tag = fields["tag"]
         result = self.outer.rebuild_results()[0]
-        code = self.outer.context_code(fields["context"])
+        code = self.context_code(fields["context"])
         sector = Sector(tag, None, None, None, cycle, state="filled", end_cycle=cycle, slotless=True,
                         completed=True, rebuild=self.outer.last_rebuild, code=code)
-        sector.result = self.rebuild_result(result, code)
+        sector.result = self.rebuild_result(result)
         self.cover("rebuild_code", CODE_NAMES[code])
         self.sectors.append(sector)
         self.expected[tag] = sector
 
     @staticmethod
-    def rebuild_result(rebuild, code=CODE_A):
-        rebuild = coded_rebuild(rebuild, code)
+    def rebuild_result(rebuild):
         return SectorResult(status=rebuild.status, passes=0, iterations=0, unsat=0, dataword=rebuild.dataword,
                             crc_ok=True)
 
     def predict_rebuild(self, context, a, b=None):
-        return coded_rebuild(self.outer.predict_rebuild(context, a, b), self.outer.context_code(context))
+        return self.outer.predict_rebuild(context, a, b)
+
+    def context_code(self, number):
+        return self.outer.worlds[0].contexts[number].code
 
     def open_outcomes(self, word, cycle=None):
         return self.outer.open_outcomes(word, cycle)
@@ -1968,18 +1965,6 @@ def load_code_b():
     return code_module.code_b()
 
 
-def padded(payload):
-    """A code-B payload zero-filled to code A's length, so the outer code's sums take it."""
-    return bytes(payload) + bytes(PAYLOAD_BYTES - len(payload))
-
-
-def coded_rebuild(rebuild, code):
-    """A rebuild of the padded sums cut to the payload of the context's code, with its own CRC."""
-    if code == CODE_A or rebuild is None:
-        return rebuild
-    return Rebuild(rebuild.status, rebuild.payload[:PAYLOAD_OF[code]])
-
-
 def judge_payload(beats, code):
     """"good" or the length error of a payload's (data, keep) beats in a code."""
     keeps = [keep for _, keep in beats]
@@ -1994,7 +1979,7 @@ def judge_payload(beats, code):
 
 
 class CodedWriteGroups(WriteGroups):
-    """Group mode with ENC_GROUP's code, which takes effect at a payload boundary like G and E."""
+    """Group mode whose payloads are judged by the length of the code each encoder state holds."""
 
     def reset(self, cycle):
         super().reset(cycle)
@@ -2007,131 +1992,17 @@ class CodedWriteGroups(WriteGroups):
         self.codes[data] = payload_code(payload)
         return data
 
-    def write(self, cycle, word, slverr):
-        fields = decode_enc_group(word)
-        fields["code"] = word >> ENC_GROUP_CODE_BIT & 1
-        accepted = not (fields["enable"] and not group_fields_valid(fields["G"], fields["E"]))
-        found = []
-        if bool(slverr) == accepted:
-            found.append(self.error(f"cycle {cycle}: ENC_GROUP write 0x{word:08X} "
-                                    f"{'rejected' if slverr else 'accepted'}, expected "
-                                    f"{'accepted' if accepted else 'rejected'}"))
-        if slverr:
-            return found
-        self.register = word & ENC_GROUP_MASK
-        worlds = []
-        for world in self.worlds:
-            if self.first_cycle is not None:
-                if cycle - self.first_cycle <= ENC_MEET:
-                    early = world.clone()
-                    self.apply(early, fields)
-                    worlds.append(early)
-                world.pending = fields
-                world.before_write = None
-                worlds.append(world)
-            else:
-                before = world.clone()
-                before.pending = fields
-                self.apply(world, fields)
-                world.before_write = before
-                world.write_cycle = cycle
-                worlds.append(world)
-        self.worlds = worlds[:16]
-        return found
-
-    def apply(self, world, fields):
-        WriteGroups.apply(world, fields)
-        world.code = fields.get("code", CODE_A)
-
     def payload_end_beats(self, cycle, beats):
-        """TLAST of a payload, judged in each world by its code; returns the (code, kind) of every world."""
+        """TLAST of a payload, judged in each state by its code; returns the (code, kind) of every state."""
         self.first_cycle = None
         kinds = []
         for world in self.worlds:
             world.before_write = None
-            code = getattr(world, "code", CODE_A)
-            kind = judge_payload(beats, code)
-            kinds.append((code, kind))
+            kind = judge_payload(beats, world.code)
+            kinds.append((world.code, kind))
             if kind == "good":
                 payload = b"".join(data.to_bytes(ENC_BYTES_PER_BEAT, "little") for data, _ in beats)
-                self.take(world, payload[:PAYLOAD_OF[code]])
+                self.take(world, payload[:PAYLOAD_OF[world.code]])
             if world.pending is not None:
                 self.apply(world, world.pending)
         return kinds
-
-    def take(self, world, payload):
-        world.expected.append((self.codeword(payload), 0))
-        world.queued += 1
-        if not world.enable:
-            return
-        world.data.append(payload)
-        world.count += 1
-        if world.count < world.G:
-            return
-        world.hold_until = world.queued
-        length = len(payload)
-        parities = [member[:length] for member in parity([padded(data) for data in world.data], world.E)]
-        for number, parity_payload in enumerate(parities):
-            last = number == len(parities) - 1
-            user = ENC_TUSER_PARITY | (ENC_TUSER_LAST if last else 0)
-            world.expected.append((self.codeword(parity_payload), user))
-            world.queued += 1
-        if world is self.worlds[0]:
-            self.groups.append((world.G, world.E, world.data + parities))
-        world.count = 0
-        world.data = []
-
-
-# whether the outer-code model keeps a code per context itself
-OUTER_CODED = "code" in decode_open(0)
-
-
-class CodedOuterModel(OuterModel):
-    """Contexts with the code of OEC_OPEN; a GOOD member packet of the other code is not collected.
-
-    Where the outer-code model has no codes of its own, code-B payloads are kept zero-filled to code A's length
-    in its sums, and the code of a context and of a member are kept here.
-    """
-
-    def open(self, cycle, word, slverr):
-        self.open_code = word >> OPEN_CODE_BIT & 1
-        return super().open(cycle, word, slverr)
-
-    def apply_open(self, world, cycle, fields):
-        world = super().apply_open(world, cycle, fields)
-        world.contexts[fields["context"]].code = self.open_code
-        return world
-
-    def context_code(self, number):
-        return getattr(self.worlds[0].contexts[number], "code", CODE_A)
-
-    def first_beat(self, cycle, tag, member, good, code=CODE_A):
-        if OUTER_CODED:
-            super().first_beat(cycle, tag, member, good, code)
-            return
-        super().first_beat(cycle, tag, member, good)
-        if good:
-            for world in self.worlds:
-                world.pending[-1].code = code
-
-    def decide_now(self, world, pending):
-        number = world.context_of(pending.group)
-        if not OUTER_CODED and number is not None \
-                and getattr(pending, "code", CODE_A) != getattr(world.contexts[number], "code", CODE_A):
-            self.drop(world, pending, WRONG_CODE, number)
-            return None
-        return super().decide_now(world, pending)
-
-    def packet_end(self, cycle, tag, payload, cut):
-        super().packet_end(cycle, tag, payload if OUTER_CODED else padded(payload), cut)
-
-    def context_values(self, world, number, decision):
-        if OUTER_CODED:
-            return super().context_values(world, number, decision)
-        codes = {}
-        for view in world.contexts[number].views(decision):
-            if view.open:
-                status = view.group | 1 << 15 | view.G << 16 | view.E << 22 | view.count << 24
-                codes[status] = getattr(view, "code", CODE_A)
-        return [(status | codes.get(status, CODE_A) << CTX_CODE_BIT if status else status, flags, bitmap)
-                for status, flags, bitmap in super().context_values(world, number, decision)]

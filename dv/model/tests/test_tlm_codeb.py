@@ -208,8 +208,8 @@ def test_format_error_keeps_the_code(bench):
 def test_open_code_and_context_status(bench):
     bench.write(tlm.OEC_OPEN, tlm.open_word(2, 0x55, 4, 2, code=tlm.CODE_B))
     bench.write(tlm.OEC_OPEN, tlm.open_word(1, 0x66, 3, 1))
-    assert bench.model.outer.context_code(2) == tlm.CODE_B
-    assert bench.model.outer.context_code(1) == tlm.CODE_A
+    assert bench.model.context_code(2) == tlm.CODE_B
+    assert bench.model.context_code(1) == tlm.CODE_A
     status = 0x55 | 1 << 15 | 4 << 16 | 2 << 22
     assert not bench.read(tlm.ctx_status(2), status | 1 << 31)
     assert bench.read(tlm.ctx_status(2), status)
