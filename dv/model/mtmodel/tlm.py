@@ -8,7 +8,7 @@ from . import code as code_module
 from .code import INFO_COLS, PAYLOAD_BYTES, Z, bytes_from_bits
 from .lms import LMS_FRAC, LMS_MU_RESET, lms_publish, lms_statistics, lms_update, seed_state
 from .oec import (CTX_BROKEN, CTX_COLLECTING, CTX_FROZEN, CTX_NOT_COLLECTED, IRQ_GROUP_BROKEN, IRQ_MEMBER_DROP,
-                  WRONG_CODE, OuterModel, WriteGroups, decode_rebuild)
+                  OuterModel, WriteGroups, decode_rebuild)
 from .params import NP_SETS, RESET_READER1_REGS, RESET_REGS, ParamSet, enabled_windows
 from .sector import (ABORTED, FAILED, FORMAT_ERROR, GOOD, MISCORRECTED, RECOVERED, RECOVERY_MISMATCH, STATUS_NAMES,
                      SectorResult, run_sector)

@@ -3,7 +3,7 @@ import pytest
 
 from mtmodel import code_tables, outer, tlm
 from mtmodel.crc import crc_bytes
-from mtmodel.oec import RECOVERED
+from mtmodel.oec import RECOVERED, WRONG_CODE
 from mtmodel.params import ParamSet
 from mtmodel.sector import ABORTED, FAILED, FORMAT_ERROR, GOOD, SectorResult, run_sector
 
@@ -228,7 +228,7 @@ def test_member_of_the_other_code_is_not_collected(bench):
     bench.member(20, tlm.CODE_A, 12, 0, payload_a)
     bench.deliver(20, member=True)
     bench.settle()
-    assert bench.model.member_outcome(20) == {tlm.WRONG_CODE}
+    assert bench.model.member_outcome(20) == {WRONG_CODE}
     view = bench.model.context(0)
     assert (view.not_collected, view.bitmap) == (True, 0)
     assert bench.model.outer.irq_allowed() == {tlm.IRQ_MEMBER_DROP}
@@ -247,7 +247,7 @@ def test_member_of_the_other_code_is_not_collected(bench):
     bench.member(22, tlm.CODE_B, 13, 1, payload_b)
     bench.deliver(22, member=True)
     bench.settle()
-    assert bench.model.member_outcome(22) == {tlm.WRONG_CODE}
+    assert bench.model.member_outcome(22) == {WRONG_CODE}
     assert bench.model.context(1).not_collected
 
 

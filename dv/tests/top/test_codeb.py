@@ -1,25 +1,23 @@
 import random
 
 import cocotb
-import numpy as np
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from encoder import LONG, SHORT, FULL_LAST, ParityCheck, PayloadItem, payload_beats, random_payload
 from env import CODE_LAYERS, cover, save_metrics
 from gating import GateMonitor
 from mtmodel import tlm
-from mtmodel.params import MODE_JOINT, MODE_READER0
+from mtmodel.oec import WRONG_CODE
+from mtmodel.params import MODE_JOINT
 from mtmodel.sector import FAILED, GOOD, RECOVERED, run_sector
-from outer_read import CodewordLog, beats_of, codeword_bytes, dataword_of, group_check
-from stimulus import NOISE, NOISELESS
+from outer_read import beats_of, codeword_bytes, dataword_of, group_check
 from stream import FULL, LINE, RANDOM
 from stream_sweep import JITTER as STREAM_JITTER
 from test_lms import EN0, LmsTest, zeroed
 from test_outer import Member, OuterTest
 from test_readers import JOINT_STREAM_JITTER, JOINT_STREAM_SNR_DB, ReaderTest
-from test_top import (ALL_SLOTS, GRANT_LATENCY, HARD_SNR_DB, LINE_CYCLES_PER_SECTOR, MAX_AVERAGE_ITERATIONS,
-                      MAX_AVERAGE_PASSES, MAX_CYCLES_PER_ITERATION, NUM_SLOTS, PUSH_LEAD, EncoderTest, SectorTest)
+from test_top import (HARD_SNR_DB, LINE_CYCLES_PER_SECTOR, MAX_AVERAGE_ITERATIONS, MAX_AVERAGE_PASSES,
+                      MAX_CYCLES_PER_ITERATION, PUSH_LEAD, EncoderTest, SectorTest)
 from timing import cycle_now
 
 A, B = tlm.CODE_A, tlm.CODE_B
@@ -33,8 +31,6 @@ MIXED_SECTORS = 24
 OFFSET_A_TEST = 0
 OFFSET_B_TEST = 3
 
-# a code-B payload is 516 encoder beats
-CODE_B_ENC_BEATS = tlm.ENC_PAYLOAD_BEATS_OF[B]
 
 
 def packet_code(user):
@@ -206,7 +202,7 @@ class CodeBOffsetApply(CodeTest):
 
         # sectors that decode differently with the two code-B offsets
         sectors = []
-        for attempt in range(12):
+        for _ in range(12):
             sector = self.stim.sector(70 + len(sectors), code=B)
             if self.differs(self.model_result(sector, old, code=B), self.model_result(sector, new, code=B)):
                 sectors.append(sector)
@@ -328,7 +324,7 @@ class CodeBOuterGroup(OuterTest, CodeTest):
         self.expect(view.flags & tlm.CTX_NOT_COLLECTED and view.bitmap == sum(1 << index for index in collected),
                     f"context {context} after a code-A member: {view}")
         await self.expect_irq_bits(tlm.IRQ_MEMBER_DROP, when="after a code-A member of a code-B group")
-        self.expect(self.model.member_outcome(90) == {tlm.WRONG_CODE},
+        self.expect(self.model.member_outcome(90) == {WRONG_CODE},
                     f"the model's outcome of the code-A member is {self.model.member_outcome(90)}")
 
     group_size = 3
