@@ -32,7 +32,6 @@ OFFSET_A_TEST = 0
 OFFSET_B_TEST = 3
 
 
-
 def packet_code(user):
     return user >> tlm.TUSER_CODE_BIT & 1
 
