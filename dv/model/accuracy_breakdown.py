@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from mtmodel.accuracy import (CORRELATION, MODE_NAMES, REFERENCE_SCALE, CandidateDecoder,  # noqa: E402
                               QuantizedDecoder, draw_sectors, fixed_channel_metrics, fixed_sector, setup)
-from mtmodel.code import default_code  # noqa: E402
+from mtmodel.code import get_code  # noqa: E402
 from mtmodel.float_ref import float_channel_metrics, float_decode, float_detect_cached, float_turbo  # noqa: E402
 from mtmodel.params import MODE_JOINT, MODE_READER0  # noqa: E402
 from mtmodel.sector import GOOD  # noqa: E402
@@ -64,7 +64,7 @@ def float_variant(kind, settings, channel, first, base, scale, code):
     else:
         raise ValueError(f"unknown variant {kind}")
     results = float_turbo(channel, decoder, log_map=False, windows=True, llr_scale=scale, first=first, keep=keep,
-                          **loop)
+                          code=code, **loop)
     return [(not r.good, r.passes, r.iterations) for r in results]
 
 
@@ -82,8 +82,8 @@ def fixed_variant(settings, sectors, base, metrics, code):
     return flags
 
 
-def run_group(mode, snr, seeds, correlation, variants):
-    code = default_code()
+def run_group(mode, snr, seeds, correlation, variants, code="A"):
+    code = get_code(code)
     sectors = draw_sectors(mode, snr, seeds, correlation, code)
     base = setup(mode, snr, correlation)
     scale = REFERENCE_SCALE[mode]
@@ -114,6 +114,7 @@ def main():
                         help="reference, min-sum offset=R, quantized offset=N [step=F] or fixed, each with optional "
                              "name=value settings: budget, late, switch, escale, hold, close, gap, second, passes and "
                              "register fields")
+    parser.add_argument("--code", choices=("A", "B"), default="A")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", required=True, help="file to append one JSON line a group of sectors to")
     args = parser.parse_args()
@@ -123,10 +124,10 @@ def main():
     snrs = [float(s) for s in args.snrs.split(",")]
     tasks = [(snr, seeds[i:i + GROUP]) for snr in snrs for i in range(0, len(seeds), GROUP)]
     with ProcessPoolExecutor(args.jobs) as pool, open(args.out, "a") as out:
-        futures = [pool.submit(run_group, mode, snr, chunk, args.correlation, args.variant) for snr, chunk in tasks]
+        futures = [pool.submit(run_group, mode, snr, chunk, args.correlation, args.variant, args.code) for snr, chunk in tasks]
         for future in as_completed(futures):
             snr, chunk, flags = future.result()
-            out.write(json.dumps(dict(mode=MODE_NAMES[mode], snr=snr, seeds=chunk, flags=flags)) + "\n")
+            out.write(json.dumps(dict(mode=MODE_NAMES[mode], code=args.code, snr=snr, seeds=chunk, flags=flags)) + "\n")
             out.flush()
             failed = {name: sum(f[0] for f in values) for name, values in flags.items()}
             print(f"{snr:.3f} dB, seeds {chunk[0]} to {chunk[-1]}: {failed}", flush=True)

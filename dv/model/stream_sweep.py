@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from mtmodel.channel import (READER1_TARGET, ChannelModel, TwoReaderChannel, pick_registers,  # noqa: E402
                              pick_two_reader_registers)
-from mtmodel.code import PAYLOAD_BYTES, default_code  # noqa: E402
+from mtmodel.code import get_code  # noqa: E402
 from mtmodel.sector import STATUS_NAMES, run_sector  # noqa: E402
 
 TEST_NAME = "StreamLineRate"
@@ -27,13 +27,13 @@ def stimulus_seed(seed=1, name=TEST_NAME):
 
 def stream_sectors(seed, snr_db, jitter, count, code=None):
     """The first count sectors of StreamLineRate and their parameter set, drawn as its stimulus draws them."""
-    code = code or default_code()
+    code = get_code(code or "A")
     rng = np.random.default_rng(seed)
     channel = ChannelModel(snr_db=snr_db, jitter=jitter, seed=seed)
     params = pick_registers(channel)
     sectors = []
     for _ in range(count):
-        payload = rng.integers(0, 256, PAYLOAD_BYTES, dtype=np.uint8).tobytes()
+        payload = rng.integers(0, 256, code.payload_bytes, dtype=np.uint8).tobytes()
         bits = code.encode_payload(payload)[0]
         sectors.append(channel.make_samples(bits))
     return sectors, params
@@ -41,22 +41,22 @@ def stream_sectors(seed, snr_db, jitter, count, code=None):
 
 def joint_stream_sectors(seed, snr_db, jitter, count, correlation=CORRELATION, code=None):
     """Sectors of the two-reader channel, both readers at snr_db, and a joint-mode parameter set."""
-    code = code or default_code()
+    code = get_code(code or "A")
     rng = np.random.default_rng(seed)
     channel = TwoReaderChannel(target1=READER1_TARGET, snr_db=snr_db, jitter=jitter, correlation=correlation,
                                seed=seed)
     params = pick_two_reader_registers(channel)
     sectors = []
     for _ in range(count):
-        payload = rng.integers(0, 256, PAYLOAD_BYTES, dtype=np.uint8).tobytes()
+        payload = rng.integers(0, 256, code.payload_bytes, dtype=np.uint8).tobytes()
         bits = code.encode_payload(payload)[0]
         sectors.append(channel.make_samples(bits))
     return sectors, params
 
 
-def stream_point(seed, snr_db, jitter=JITTER, count=SECTORS, readers=1):
+def stream_point(seed, snr_db, jitter=JITTER, count=SECTORS, readers=1, code="A"):
     """Status, passes and iterations of every sector at one SNR."""
-    code = default_code()
+    code = get_code(code)
     if readers == 2:
         sectors, params = joint_stream_sectors(seed, snr_db, jitter, count, code=code)
         results = [run_sector(s0, e0, params, code=code, keep_debug=False, samples1=s1, erased1=e1)
@@ -84,6 +84,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--readers", type=int, choices=(1, 2), default=1,
                         help="2 runs the two-reader channel in joint mode")
+    parser.add_argument("--code", choices=("A", "B"), default="A", help="code of every sector")
     parser.add_argument("--name", default=TEST_NAME, help="top-level test whose stimulus seed is used")
     args = parser.parse_args()
 
@@ -91,10 +92,10 @@ def main():
     grid = [round(args.low + i * args.step, 2) for i in range(int(round((args.high - args.low) / args.step)) + 1)]
     with ProcessPoolExecutor(args.jobs) as pool:
         points = dict(pool.map(stream_point, [seed] * len(grid), grid, [args.jitter] * len(grid),
-                               [args.count] * len(grid), [args.readers] * len(grid)))
+                               [args.count] * len(grid), [args.readers] * len(grid), [args.code] * len(grid)))
 
     readers = "two readers in joint mode" if args.readers == 2 else "one reader"
-    print(f"{args.count} sectors, {readers}, stimulus seed {seed}, jitter {args.jitter}")
+    print(f"{args.count} sectors of code {args.code}, {readers}, stimulus seed {seed}, jitter {args.jitter}")
     print("snr_db  passes  iterations  not_good")
     for snr in grid:
         results = points[snr]

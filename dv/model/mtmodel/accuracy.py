@@ -197,18 +197,16 @@ class Calibration:
         return self.fixed_failures / self.sectors
 
 
-def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6, scale=None, log=print,
-              code="A"):
-    """The reference's 10% point, then both models on other sectors at that point."""
-    scale = REFERENCE_SCALE[mode] if scale is None else scale
-    name = MODE_NAMES[mode]
+def place_ten_percent(failed_at, probe, grid_seeds, low, high, steps=6):
+    """A model's 10% point, placed as the calibration places the reference's.
 
+    failed_at(snr, seeds, stage) gives the failures of the model on the seeds at snr, with stage "bracket" or
+    "grid". Returns the bracket, the grid's failure rates by SNR and the interpolated point.
+    """
     # coarse bracket by bisection on the probe sectors
     for _ in range(steps):
         middle = (low + high) / 2
-        failed, _ = failures(mode, middle, probe, workers, scale=scale, code=code)
-        log(f"{name}: bracket {middle:.4f} dB, reference fails {failed} of {len(probe)}")
-        if failed / len(probe) > TARGET_RATE:
+        if failed_at(middle, probe, "bracket") / len(probe) > TARGET_RATE:
             low = middle
         else:
             high = middle
@@ -219,9 +217,7 @@ def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6,
     def rate_at(snr):
         key = round(snr, 6)
         if key not in rates:
-            failed, _ = failures(mode, key, grid_seeds, workers, scale=scale, code=code)
-            rates[key] = failed / len(grid_seeds)
-            log(f"{name}: grid {key:.3f} dB, reference fails {failed} of {len(grid_seeds)}")
+            rates[key] = failed_at(key, grid_seeds, "grid") / len(grid_seeds)
         return rates[key]
 
     # two neighbouring grid points that straddle 10%, interpolated linearly
@@ -233,11 +229,26 @@ def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6,
     upper = lower + GRID_STEP
     low_rate, high_rate = rate_at(lower), rate_at(upper)
     snr = round(lower + (upper - lower) * (low_rate - TARGET_RATE) / (low_rate - high_rate), 4)
+    return bracket, dict(sorted(rates.items())), snr
 
+
+def calibrate(mode, probe, grid_seeds, other_seeds, low, high, workers, steps=6, scale=None, log=print,
+              code="A"):
+    """The reference's 10% point, then both models on other sectors at that point."""
+    scale = REFERENCE_SCALE[mode] if scale is None else scale
+    name = MODE_NAMES[mode]
+
+    def failed_at(snr, seeds, stage):
+        failed, _ = failures(mode, snr, seeds, workers, scale=scale, code=code)
+        where = f"{snr:.4f}" if stage == "bracket" else f"{snr:.3f}"
+        log(f"{name}: {stage} {where} dB, reference fails {failed} of {len(seeds)}")
+        return failed
+
+    bracket, rates, snr = place_ten_percent(failed_at, probe, grid_seeds, low, high, steps)
     reference, fixed = failures(mode, snr, other_seeds, workers, scale=scale, fixed_too=True, code=code)
     log(f"{name}: {snr:.4f} dB on {len(other_seeds)} other sectors, reference fails {reference}, "
         f"fixed point {fixed}")
-    return Calibration(mode, scale, bracket, dict(sorted(rates.items())), snr, len(other_seeds), reference, fixed)
+    return Calibration(mode, scale, bracket, rates, snr, len(other_seeds), reference, fixed)
 
 
 class QuantizedDecoder:
