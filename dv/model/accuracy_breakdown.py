@@ -124,10 +124,12 @@ def main():
     snrs = [float(s) for s in args.snrs.split(",")]
     tasks = [(snr, seeds[i:i + GROUP]) for snr in snrs for i in range(0, len(seeds), GROUP)]
     with ProcessPoolExecutor(args.jobs) as pool, open(args.out, "a") as out:
-        futures = [pool.submit(run_group, mode, snr, chunk, args.correlation, args.variant, args.code) for snr, chunk in tasks]
+        futures = [pool.submit(run_group, mode, snr, chunk, args.correlation, args.variant, args.code)
+                   for snr, chunk in tasks]
         for future in as_completed(futures):
             snr, chunk, flags = future.result()
-            out.write(json.dumps(dict(mode=MODE_NAMES[mode], code=args.code, snr=snr, seeds=chunk, flags=flags)) + "\n")
+            record = dict(mode=MODE_NAMES[mode], code=args.code, snr=snr, seeds=chunk, flags=flags)
+            out.write(json.dumps(record) + "\n")
             out.flush()
             failed = {name: sum(f[0] for f in values) for name, values in flags.items()}
             print(f"{snr:.3f} dB, seeds {chunk[0]} to {chunk[-1]}: {failed}", flush=True)
