@@ -14,15 +14,19 @@ def load(paths):
     """failure flags by variant, SNR and seed, from the lines of accuracy_breakdown.py"""
     flags = defaultdict(lambda: defaultdict(dict))
     mode = None
+    codes = set()
     for path in paths:
         with open(path) as lines:
             for line in lines:
                 record = json.loads(line)
                 mode = record["mode"]
+                codes.add(record.get("code", "A"))
                 for name, values in record["flags"].items():
                     for seed, value in zip(record["seeds"], values):
                         flags[name][record["snr"]][seed] = value
-    return mode, flags
+    if len(codes) > 1:
+        raise SystemExit("the results are of more than one code")
+    return mode, codes.pop(), flags
 
 
 def fit(snrs, failed, total):
@@ -69,7 +73,7 @@ def main():
     parser.add_argument("--base", help="variant whose failures the others are compared with, sector by sector")
     args = parser.parse_args()
 
-    mode, flags = load(args.results)
+    mode, code, flags = load(args.results)
     seeds = sorted(set.intersection(*(set(v) for s in flags.values() for v in s.values())))
     rng = np.random.default_rng(args.seed)
     draws = rng.integers(0, len(seeds), (RESAMPLES, len(seeds)))
@@ -84,7 +88,7 @@ def main():
         resampled[name] = np.array([ten_percent_point(snrs, table[:, d].sum(axis=1), [len(seeds)] * len(snrs))
                                     for d in draws]) if len(snrs) > 1 else None
 
-    print(f"{mode} mode, {len(seeds)} sectors (seeds {seeds[0]} to {seeds[-1]})")
+    print(f"{mode} mode, code {code}, {len(seeds)} sectors (seeds {seeds[0]} to {seeds[-1]})")
     print("variant".ljust(40) + "".join(f"{s:>8.3f}" for s in all_snrs) + "  10% point    sd  shift    sd")
     base = resampled.get(args.reference)
     for name in flags:
