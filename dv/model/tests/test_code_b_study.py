@@ -1,3 +1,4 @@
+import os
 import sys
 from pathlib import Path
 
@@ -7,7 +8,8 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import code_b_study  # noqa: E402
-from mtmodel.accuracy import GRID_STEP, place_ten_percent  # noqa: E402
+from mtmodel.accuracy import GRID_STEP, calibrate, place_ten_percent  # noqa: E402
+from mtmodel.params import MODE_READER0  # noqa: E402
 
 
 def _logistic_model(centre, slope, count):
@@ -84,3 +86,26 @@ def test_gain_report_judges_the_difference(capsys):
 
     code_b = _result("B", lower, upper, lower=8.05)
     assert code_b_study.report_gain({"A": code_a, "B": code_b}) == 1
+
+
+def _workers():
+    return int(os.environ.get("MT_MODEL_WORKERS", "4"))
+
+
+@pytest.mark.slow
+def test_code_b_gain():
+    points = {code: code_b_study.place(MODE_READER0, "fixed", code, _workers()) for code in ("A", "B")}
+    print(f"fixed point, reader 0: 10% points {points['A']['snr']:.4f} dB (code A) and {points['B']['snr']:.4f} dB "
+          f"(code B)")
+    assert points["A"]["snr"] - points["B"]["snr"] >= code_b_study.GAIN_TARGET
+
+
+@pytest.mark.slow
+def test_code_b_accuracy_against_float_reference():
+    result = calibrate(MODE_READER0, code_b_study.PROBE, code_b_study.GRID, code_b_study.OTHER, code_b_study.LOW,
+                       code_b_study.HIGH, _workers(), code_b_study.STEPS, code="B")
+    print(f"code B, reader 0: reference x {result.scale} fails {result.reference_rate:.4f} and fixed point "
+          f"{result.fixed_rate:.4f} at {result.snr:.4f} dB")
+    assert 0.05 <= result.reference_rate <= 0.15, "calibration missed the 10% point of the reference"
+    assert result.reference_failures <= result.fixed_failures, "the reference fails more sectors than fixed point"
+    assert result.fixed_rate <= 0.15
