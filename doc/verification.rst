@@ -2513,6 +2513,305 @@ independent jitter (C = 0) the ordering stayed the same.
      - 13
      - 1
 
+Code B
+~~~~~~
+
+Code B was studied in the model alone. Unless stated otherwise the runs
+are in reader-0 mode on the channel of the accuracy comparison (target
+(1.0, 1.2, 0.2, 0, 0), jitter of 0.05 bit periods), with the firmware
+settings of the accuracy tests (OSCALE 12, 6 passes, 40 iterations and a
+budget of 7). The SNR is per channel bit, as the channel model defines it,
+so both codes see the same noise at the same SNR. ``accuracy_breakdown.py``,
+``accuracy_report.py`` and ``stream_sweep.py`` take ``--code A`` or
+``--code B``, and ``dv/model/code_b_study.py`` places the 10% point of
+either model in either code and runs use case 4's rule. The runs were made
+at 7b06029 and 9a123d7, which differ in tests and report output only,
+with three processes at a time on a shared machine.
+
+Offset of code B
+^^^^^^^^^^^^^^^^
+
+The reset value of OFFSET_B comes from fixed point of code B at its own
+10% point, near 7.89 dB. OFFSET 2 and 3 ran on the same 400 sweep sectors
+(seeds 300,000 + 7i), which no other figure uses, and the report placed
+their 10% points as in the breakdown of code A.
+
+.. code-block:: text
+
+    python dv/model/accuracy_breakdown.py --mode reader0 --code B \
+        --snrs 7.85,7.95 --count 400 --first-seed 300000 --jobs 2 \
+        --out offset_b.jsonl \
+        --variant "fixed offset=2" --variant "fixed offset=3"
+    python dv/model/accuracy_report.py offset_b.jsonl \
+        --reference "fixed offset=2" --base "fixed offset=2"
+
+.. list-table:: Code B, fixed point, 400 sectors (F = 300,000), failures by SNR
+   :header-rows: 1
+
+   * - OFFSET
+     - 7.85 dB
+     - 7.95 dB
+     - 10% point (dB)
+     - from OFFSET 2 (dB)
+   * - 2
+     - 97
+     - 8
+     - 7.889 +/- 0.006
+     -
+   * - 3
+     - 95
+     - 11
+     - 7.893 +/- 0.007
+     - +0.004 +/- 0.005
+
+OFFSET 2 and 3 are equal within the spread. At 7.85 dB, 10 sectors failed
+with OFFSET 3 alone and 12 with OFFSET 2 alone, and at 7.95 dB 5 and 2.
+All four offsets then ran on the first 96 of these sectors at 7.90 dB
+(``--snrs 7.90 --count 96`` with the variants ``fixed offset=0`` to
+``fixed offset=3``). The lower offsets lose clearly, and none of the 9
+sectors that OFFSET 2 failed decoded with OFFSET 0 or 1.
+
+.. list-table:: Code B, fixed point, 96 sectors at 7.90 dB (F = 300,000)
+   :header-rows: 1
+
+   * - OFFSET
+     - failures
+     - failed with this OFFSET alone
+     - failed with OFFSET 2 alone
+   * - 0
+     - 85
+     - 76
+     - 0
+   * - 1
+     - 27
+     - 18
+     - 0
+   * - 2
+     - 9
+     -
+     -
+   * - 3
+     - 13
+     - 5
+     - 1
+
+OFFSET_B is reset to 2, the value that code A's stimulus and firmware
+take.
+
+Stream operating point of code B
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``python dv/model/stream_sweep.py --code B --low 8.0 --high 10.0`` draws
+the 24 sectors of StreamLineRate's stimulus (stimulus seed 2,408) with
+payloads of 4,124 bytes and decodes them in code B with the parameter set
+that the stimulus picks (OFFSET 2, OSCALE 10, caps of 6 passes and 40
+iterations, a budget of 10). The lowest SNR on the 0.25 dB grid at which
+the model averages at most 2 passes and 8 counted iterations is 9.00 dB,
+a step below code A's 9.25 dB. Every sector was GOOD from 8.25 dB on. A
+code-B stream test must give OFFSET_B the value 2 that the sweep decodes
+with, and it reaches these averages only if it draws its sectors as
+StreamLineRate does (``--name`` gives the stimulus seed of another test).
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - passes
+     - iterations
+     - sectors not GOOD
+   * - 8.00
+     - 3.417
+     - 29.500
+     - 3
+   * - 8.25
+     - 2.250
+     - 17.875
+     - 0
+   * - 8.50
+     - 2.000
+     - 13.333
+     - 0
+   * - 8.75
+     - 1.292
+     - 8.542
+     - 0
+   * - 9.00
+     - 1.000
+     - 4.958
+     - 0
+   * - 9.25
+     - 1.000
+     - 3.708
+     - 0
+   * - 9.50
+     - 1.000
+     - 3.000
+     - 0
+   * - 9.75
+     - 1.000
+     - 2.500
+     - 0
+   * - 10.00
+     - 1.000
+     - 2.042
+     - 0
+
+Gain of code B
+^^^^^^^^^^^^^^
+
+The fixed-point 10% point of each code is placed as the reader-0
+calibration places the reference's (see Calibration): bisection from 7 to
+10 dB in six steps on 64 probe sectors (seeds 10,000 + 7i), then 400
+grid sectors (seeds 90,000 + 7i) on the 0.025 dB grid until two
+neighbouring points straddle 10%, and linear interpolation between them.
+Both codes run on the same seeds, so they see the same noise and differ in
+the payload's length and the code alone. Both take OFFSET 2. The figure of
+code A was measured again, because the calibration places only the
+reference's point.
+
+.. code-block:: text
+
+    python dv/model/code_b_study.py place --code A --out fixed_a.json
+    python dv/model/code_b_study.py place --code B --out fixed_b.json
+    python dv/model/code_b_study.py gain-report fixed_a.json fixed_b.json
+
+.. list-table:: Fixed point, reader 0
+   :header-rows: 1
+
+   * - code
+     - bracket, 64 sectors (dB)
+     - grid, failures of 400
+     - 10% point (dB)
+   * - A
+     - 8.289
+     - 50 at 8.275 dB, 27 at 8.300 dB
+     - 8.286 +/- 0.006
+   * - B
+     - 7.867
+     - 53 at 7.875 dB, 29 at 7.900 dB
+     - 7.889 +/- 0.006
+
+Code B's 10% point lies 0.397 +/- 0.006 dB below code A's, against the
+target of at least 0.3 dB. The spread is the standard deviation over 400
+resamples of the grid sectors, drawn with replacement and kept together
+over the two grid points and both codes. It covers the sampling of the
+sectors but not the error of the linear interpolation. At the capacity of
+the binary-input channel the two rates are 0.44 dB apart. On the same grid
+sectors the reference's points are 8.240 dB (code A) and 7.824 dB (code B),
+0.416 dB apart. ``test_code_b_gain`` runs the same placement in the slow
+set and requires 0.3 dB.
+
+Accuracy of code B
+^^^^^^^^^^^^^^^^^^
+
+``python dv/model/code_b_study.py accuracy --code B`` runs the calibration
+of the reader-0 test with code B, on its seeds and with its bracket, and
+``test_code_b_accuracy_against_float_reference`` does the same in the slow
+set. Both models take OFFSET 2 and the reference the scale s = 0.8.
+
+.. list-table:: Code B, reader 0
+   :header-rows: 1
+
+   * - step
+     - SNR (dB)
+     - sector failures
+   * - bracket, 64 sectors
+     - 7.820
+     -
+   * - grid, 400 sectors
+     - 7.800
+     - reference 16.75%
+   * - grid, 400 sectors
+     - 7.825
+     - reference 9.75%
+   * - 400 other sectors
+     - 7.824
+     - reference 11.0%, fixed point 32.5%
+
+The reference fails 5% to 15% and fewer sectors than fixed point, so the
+calibration holds. Fixed point fails 32.5% of the 400 sectors, about 2.3
+points of spread, so code B misses the target of 15% as code A does with
+28.0%. On the grid sectors fixed point's 10% point lies 0.064 dB above the
+reference's in code B and 0.046 dB in code A.
+
+The first line of the loss breakdown of code B was measured as for code A
+(see Breakdown of the loss), on 200 sweep sectors (seeds 200,000 + 7i) at
+three SNRs, and with the budget of 7 that both models take today. Code A's
+table was measured with a budget of 10.
+
+.. code-block:: text
+
+    python dv/model/accuracy_breakdown.py --mode reader0 --code B \
+        --snrs 7.80,7.84,7.88 --count 200 --first-seed 200000 --jobs 3 \
+        --out breakdown_b.jsonl --variant reference \
+        --variant "min-sum offset=0.375" --variant "min-sum offset=0.5" \
+        --variant "min-sum offset=0.625" --variant fixed
+    python dv/model/accuracy_breakdown.py --mode reader0 --code B \
+        --snrs 7.80,7.84,7.88 --count 200 --first-seed 200000 --jobs 3 \
+        --out breakdown_b.jsonl --variant "min-sum offset=0.75"
+    python dv/model/accuracy_report.py breakdown_b.jsonl --base reference
+
+.. list-table:: Code B, reader 0, 200 sectors (F = 200,000), failures by SNR
+   :header-rows: 1
+
+   * - variant
+     - setting
+     - 7.80 dB
+     - 7.84 dB
+     - 7.88 dB
+     - 10% point (dB)
+     - from the reference (dB)
+   * - 1 reference
+     - s = 0.8
+     - 39
+     - 20
+     - 10
+     - 7.841 +/- 0.012
+     -
+   * - 2 float min-sum
+     - offset 0.375
+     - 108
+     - 73
+     - 36
+     - 7.916 +/- 0.011
+     - +0.075 +/- 0.010
+   * - 2 float min-sum
+     - offset 0.5
+     - 83
+     - 50
+     - 19
+     - 7.883 +/- 0.009
+     - +0.042 +/- 0.008
+   * - 2 float min-sum
+     - offset 0.625
+     - 84
+     - 43
+     - 20
+     - 7.880 +/- 0.009
+     - +0.039 +/- 0.008
+   * - 2 float min-sum
+     - offset 0.75
+     - 104
+     - 62
+     - 30
+     - 7.902 +/- 0.010
+     - +0.061 +/- 0.009
+   * - 4 fixed point
+     - OFFSET 2, OSCALE 12
+     - 95
+     - 66
+     - 29
+     - 7.907 +/- 0.011
+     - +0.066 +/- 0.010
+
+The min-sum approximation takes 0.039 +/- 0.008 dB of fixed point's loss
+of 0.066 +/- 0.010 dB in code B, with the best offset of the grid (0.625,
+and 0.5 within the spread), against 0.050 dB of 0.060 dB in code A with a
+budget of 10. The rest, 0.027 dB, is the decoder's quantization and the
+fixed-point detector together, which these runs did not separate. As in
+code A, nearly every sector that the reference fails fails in every
+variant (at most one exception at any point).
+
 Cover points
 ------------
 
