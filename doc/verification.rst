@@ -2697,9 +2697,9 @@ resamples of the grid sectors, drawn with replacement and kept together
 over the two grid points and both codes. It covers the sampling of the
 sectors but not the error of the linear interpolation. At the capacity of
 the binary-input channel the two rates are 0.44 dB apart. On the same grid
-sectors the reference's points are 8.240 dB (code A) and 7.824 dB (code B),
-0.416 dB apart. ``test_code_b_gain`` runs the same placement in the slow
-set and requires 0.3 dB.
+sectors the reference's points are 8.240 dB in code A (see Calibration)
+and 7.824 dB in code B, 0.416 dB apart. ``test_code_b_gain`` runs the same
+placement in the slow set and requires 0.3 dB.
 
 Accuracy of code B
 ^^^^^^^^^^^^^^^^^^
