@@ -13,6 +13,7 @@ module mt_lseq_ul (
     unload_issue,
     s4_unload,
     s4_col,
+    s4_last_info,
     shf_post_valid,
     shf_post_stop,
     shf_post_data,
@@ -54,10 +55,8 @@ module mt_lseq_ul (
 
   // dataword crc input
   localparam CRC_HARD_LSB = 0;
-  localparam CRC_BLOCK_LSB = LANES;
-  localparam CRC_IN_W = LANES + BLOCK_W;
-
-  localparam [BLOCK_W-1:0] LAST_INFO_BLOCK = INFO_BLOCKS - 1;
+  localparam CRC_LAST_LSB = LANES;
+  localparam CRC_IN_W = LANES + 1;
 
   input wire clk;
   input wire rst_n;
@@ -71,6 +70,7 @@ module mt_lseq_ul (
   input wire unload_issue;
   input wire s4_unload;
   input wire [BLOCK_W-1:0] s4_col;
+  input wire s4_last_info;
   input wire shf_post_valid;
   output wire shf_post_stop;
   input wire [POSTS_W-1:0] shf_post_data;
@@ -228,9 +228,10 @@ module mt_lseq_ul (
     end
   end
 
-  // the crc of a hard-decision unload, and the last information block that the result waits on
+  // The crc of a hard-decision unload. The last information block of the code
+  // is flagged, as it holds the stored crc and the result waits on it.
   assign crc_word[CRC_HARD_LSB+:LANES] = ul_hard;
-  assign crc_word[CRC_BLOCK_LSB+:BLOCK_W] = s4_col;
+  assign crc_word[CRC_LAST_LSB] = s4_last_info;
 
   mt_eb #(
       .WIDTH(CRC_IN_W)
@@ -245,7 +246,7 @@ module mt_lseq_ul (
       .out_data(seq_crc_data)
   );
 
-  assign crc_last = ul_take && hard_unload && (s4_col == LAST_INFO_BLOCK);
+  assign crc_last = ul_take && hard_unload && s4_last_info;
 
   mt_dec_queue #(
       .WIDTH (BA_LLR_WR_W),
