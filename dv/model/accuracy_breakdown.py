@@ -69,8 +69,13 @@ def float_variant(kind, settings, channel, first, base, scale, code):
 
 
 def fixed_variant(settings, sectors, base, metrics, code):
-    registers = replace(base.registers, **{k: v for k, v in settings.items()
-                                           if k in ("offset", "oscale", "ashift", "pass_cap", "iter_cap", "budget")})
+    names = ("offset", "oscale", "ashift", "pass_cap", "iter_cap", "budget")
+    fields = {k: v for k, v in settings.items() if k in names}
+
+    # a code-B sector decodes with OFFSET_B, so the variant's offset goes to both fields
+    if code.name == "B" and "offset" in fields:
+        fields["offset_b"] = fields["offset"]
+    registers = replace(base.registers, **fields)
     flags = []
     for index, dataword in enumerate(sectors.datawords):
         key = (registers.dshift, registers.dshift1)
