@@ -2734,6 +2734,13 @@ points of spread, so code B misses the target of 15% as code A does with
 28.0%. On the grid sectors fixed point's 10% point lies 0.064 dB above the
 reference's in code B and 0.046 dB in code A.
 
+``MT_MODEL_WORKERS=3 PYTHONPATH=dv/model pytest -m slow -s
+dv/model/tests/test_code_b_study.py`` ran both slow tests of code B at
+9a123d7 in 28 minutes and repeated every figure of the gain and of the
+accuracy rule above. ``test_code_b_gain`` passed, and
+``test_code_b_accuracy_against_float_reference`` failed on fixed point's
+32.5%.
+
 The first line of the loss breakdown of code B was measured as for code A
 (see Breakdown of the loss), on 200 sweep sectors (seeds 200,000 + 7i) at
 three SNRs, and with the budget of 7 that both models take today. Code A's
