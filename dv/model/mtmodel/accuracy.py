@@ -286,7 +286,7 @@ def fixed_sector(d, registers, code=None, decoder=None, pass_offsets=None):
     """run_sector on cached metrics, with decoder(lc, budget, final, offset, code) standing in for decode."""
     code = get_code(code or "A")
     decoder = decoder or decode
-    p = registers
+    p = registers.for_code(code)
     apriori = np.zeros(N, dtype=np.int64)
     used = 0
     if getattr(decoder, "keep", False):

@@ -65,6 +65,7 @@ def apply_erasure_windows(erased, windows, reader=0):
 def run_sector(samples, erased, p, erasure_windows=(), code=None, keep_debug=True, samples1=None,
                erased1=None):
     code = get_code(code or "A")
+    p = p.for_code(code)
     erased = apply_erasure_windows(erased, erasure_windows, 0)
     if samples1 is not None:
         if erased1 is None:

@@ -141,3 +141,20 @@ def test_offset_b_fields():
     assert ParamSet.from_bus(p.to_bus()) == p
     assert p.for_code("A").offset == 1 and p.for_code("B").offset == 5
     assert p.for_code("B").offset_b == 5 and p.offset == 1
+
+
+def test_sector_takes_offset_of_its_code():
+    from mtmodel.channel import ChannelModel, pick_registers, random_payload
+    from mtmodel.sector import run_sector
+    channel = ChannelModel(snr_db=8.6, jitter=0.05, seed=7)
+    rng = np.random.default_rng(7)
+    samples, erased, _, _ = channel.write_sector(random_payload(rng, "B"), "B")
+    p = pick_registers(channel)
+    results = []
+    for offset, offset_b in ((2, 2), (7, 2), (2, 7)):
+        q = ParamSet.from_regs(p.to_regs(), p.reader1_regs())
+        q.offset, q.offset_b = offset, offset_b
+        results.append(run_sector(samples, erased, q, code="B", keep_debug=False))
+    key = [(r.status, r.passes, r.iterations, r.dataword) for r in results]
+    assert key[0] == key[1]
+    assert key[0] != key[2]
