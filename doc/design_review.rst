@@ -486,3 +486,84 @@ units.
        training and on the landing edge), bit for bit against the model in
        LmsReader0 and LmsJoint
      - passes
+
+Code B
+------
+
+These cases concern the second code. They come from a trace of a 15-layer
+code through the layer pipeline, a recount of the memories, beats and
+budgets, and worked cases of firmware, measurement and accuracy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - B1
+     - The decoder took its check-state slot from the low bit of the
+       layer's position, while the writer flips its slot after every layer.
+       With 15 layers, position 14 and the next iteration's position 0 both
+       take slot 0. The writer then waits on slot 1, position 1 stalls on a
+       block that position 0 holds pending, and every code-B invocation of
+       more than one iteration hangs, with the slot never freed and the
+       stream stopped once six slots fill.
+     - high, deadlock
+     - The slot is a bit that flips at every layer issued and carries on
+       across the iteration wrap, carried with the layer through read,
+       prefetch, finalize, Q buffer and write. The decoder's checker asserts
+       that consecutive layers take different slots, at issue and at
+       finalize.
+     - decoder testbench (code-B invocations of two to six iterations,
+       kills at the end of position 14, in position 0 of the next iteration
+       and in every later phase, mixed-code invocations back to back),
+       top-level CodeBStream, MixedStream and MixedJointStream (long set)
+     - passes
+   * - B2
+     - Use case 3 was measured as 12 times the cycles per layer. A code-B
+       stream of 15 layers an iteration would read a true 430-cycle
+       iteration as 344, and a regressed 590-cycle one as 472, which passes.
+       A mixed stream blends layers of about 28 and 35 circulants.
+     - medium, target unmeasured
+     - The decoder counts layers and cycles apart for each code, and each
+       code's iteration figure is its own layer count times its cycles per
+       layer.
+     - decoder testbench test_code_b_cycles_per_iteration (exact counts of
+       both codes), the iteration figures of CodeBStream, MixedStream and
+       MixedJointStream
+     - passes
+   * - B3
+     - Code A's fixed point already fails 28% at the floating-point
+       reference's 10% point, with the loss on offset min-sum. Code B's lower
+       row weight changes little, so the use-case-4 rule will miss for code
+       B too.
+     - medium, target expected to miss
+     - The target stays, and a miss is listed as a known issue with the
+       first line of the loss breakdown for code B.
+     - the code-B accuracy run (verification plan, Code B)
+     - misses, 32.5%
+   * - B4
+     - The gain target placed each 10% point on a 0.25 dB grid, while the
+       waterfall spans about 0.15 dB, so a true gain of 0.40 dB could read
+       as 0.25 dB and fail.
+     - medium, target misjudged
+     - Each 10% point is placed as the accuracy calibration places it, on
+       a fine grid with interpolation, with the same seeds for both codes.
+       The 0.3 dB target stands.
+     - the gain run (verification plan, Code B)
+     - passes, 0.397 dB
+   * - B5
+     - A code register written before JOB_PUSH would make a push two
+       writes. Firmware interrupted between them, whose handler pushes a job
+       of the other code, binds a code-B sector to code A, which then runs
+       to its caps and fails, holding later in-order sectors behind it.
+     - medium, wrong decode under ordinary firmware
+     - A second push register, JOB_PUSH_B, with JOB_PUSH's fields, pushes a
+       code-B job in one write, and JOB_PUSH keeps code A.
+     - top-level CodeBPushes (pushes of both codes interleaved) and
+       CodeBRegisters (probes of the new address), the register testbench
+     - passes
