@@ -13,6 +13,7 @@ module mt_reg_tags_formal #(
     input wire [7:0] wr_new_tag,
     input wire wr_in_order,
     input wire wr_hold,
+    input wire wr_code,
 
     input wire sch_lkp_valid,
     input wire [10:0] sch_lkp_data,
@@ -81,6 +82,7 @@ module mt_reg_tags_formal #(
       .wr_new_tag(wr_new_tag),
       .wr_in_order(wr_in_order),
       .wr_hold(wr_hold),
+      .wr_code(wr_code),
       .wr_membership({MB_W{1'b0}}),
       .write_push(write_push),
       .write_abort(write_abort),

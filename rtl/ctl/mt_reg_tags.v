@@ -9,6 +9,7 @@ module mt_reg_tags #(
     wr_new_tag,
     wr_in_order,
     wr_hold,
+    wr_code,
     wr_membership,
     write_push,
     write_abort,
@@ -63,6 +64,7 @@ module mt_reg_tags #(
   input wire [TAG_W-1:0] wr_new_tag;
   input wire wr_in_order;
   input wire wr_hold;
+  input wire [CODE_SEL_W-1:0] wr_code;
   input wire [MB_W-1:0] wr_membership;
   input wire write_push;
   input wire write_abort;
@@ -113,6 +115,7 @@ module mt_reg_tags #(
   reg [TAG_W-1:0] queue_tag_q[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_in_order_q;
   reg [QUEUE_DEPTH-1:0] queue_hold_q;
+  reg [CODE_SEL_W-1:0] queue_code_q[0:QUEUE_DEPTH-1];
   reg [MB_W-1:0] queue_membership_q[0:QUEUE_DEPTH-1];
 
   // tag bookkeeping per slot, and reserved tags
@@ -252,14 +255,17 @@ module mt_reg_tags #(
 
   reg lkp_in_order;
   reg lkp_hold;
+  reg [CODE_SEL_W-1:0] lkp_code;
   always @* begin
     lkp_in_order = 1'b0;
     lkp_hold = 1'b0;
+    lkp_code = CODE_SEL_A;
     lkp_membership = {MB_W{1'b0}};
     for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
       if (lkp_queue_hit[i]) begin
         lkp_in_order = queue_in_order_q[i];
         lkp_hold = queue_hold_q[i];
+        lkp_code = queue_code_q[i];
         lkp_membership = queue_membership_q[i];
       end
     end
@@ -282,6 +288,7 @@ module mt_reg_tags #(
       cmd_data[CMD_SLOT_LSB+:SLOT_W] = lkp_slot;
       cmd_data[CMD_IN_ORDER_LSB] = lkp_in_order;
       cmd_data[CMD_HOLD_LSB] = lkp_hold;
+      cmd_data[CMD_CODE_LSB+:CODE_SEL_W] = lkp_code;
     end
   end
 
@@ -354,6 +361,7 @@ module mt_reg_tags #(
       job_count <= {QUEUE_COUNT_W{1'b0}};
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
         queue_tag_q[i] <= {TAG_W{1'b0}};
+        queue_code_q[i] <= CODE_SEL_A;
         queue_membership_q[i] <= {MB_W{1'b0}};
       end
     end else begin
@@ -374,6 +382,7 @@ module mt_reg_tags #(
         queue_tag_q[push_index] <= wr_tag;
         queue_in_order_q[push_index] <= wr_in_order;
         queue_hold_q[push_index] <= wr_hold;
+        queue_code_q[push_index] <= wr_code;
         queue_membership_q[push_index] <= wr_membership;
       end
       job_count <= job_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_ok} -
