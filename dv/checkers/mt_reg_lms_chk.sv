@@ -11,7 +11,7 @@ module mt_reg_lms_chk (
     input wire [31:0] pwdata,
     input wire pslverr,
 
-    input wire [256:0] cfg_pset_normal,
+    input wire [259:0] cfg_pset_normal,
     input wire [20:0] cfg_lms,
     input wire [7:0] cfg_lms_version,
 

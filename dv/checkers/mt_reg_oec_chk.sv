@@ -105,7 +105,7 @@ module mt_reg_oec_chk #(
   a_open_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
     reg_open_valid |-> open_setup_q &&
-    reg_open_data == {pwdata_q[29:28], pwdata_q[25:24], pwdata_q[21:16], pwdata_q[14:0]})
+    reg_open_data == {pwdata_q[31], pwdata_q[29:28], pwdata_q[25:24], pwdata_q[21:16], pwdata_q[14:0]})
   else $error("%m: open command without its setup phase or with other data");
 
   a_rbc_setup :

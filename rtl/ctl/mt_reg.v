@@ -84,6 +84,7 @@ module mt_reg #(
   localparam [11:0] ADDR_REC1 = 12'h124;
   localparam [11:0] ADDR_REC_POP = 12'h128;
   localparam [11:0] ADDR_EW_READERS = 12'h12C;
+  localparam [11:0] ADDR_JOB_PUSH_B = 12'h130;
   localparam [11:0] ADDR_COUNTERS = 12'h140;
   localparam [11:0] ADDR_COUNT_CLEAR = 12'h17C;
 
@@ -98,7 +99,7 @@ module mt_reg #(
   localparam [6:0] BANK_ACTIVE_RECOVERY_R1 = 7'h13;
 
   localparam [31:0] ID_VALUE = 32'h4D540100;
-  localparam [31:0] CAPS_VALUE = 32'h00000002;
+  localparam [31:0] CAPS_VALUE = 32'h00000012;
 
   // A set holds its eight release 1.0 registers at indices 0 to 7 and the
   // reader 1 block at 8 to 15.
@@ -135,7 +136,7 @@ module mt_reg #(
   localparam IRQ_GROUP_BROKEN = 7;
 
   // write targets
-  localparam WRITE_KINDS = 17;
+  localparam WRITE_KINDS = 18;
   localparam WR_IRQ_STATUS = 0;
   localparam WR_IRQ_ENABLE = 1;
   localparam WR_STAGE_NORMAL = 2;
@@ -153,13 +154,15 @@ module mt_reg #(
   localparam WR_COUNT_CLEAR = 14;
   localparam WR_EW_READERS = 15;
   localparam WR_CLOCK_CTRL = 16;
+  localparam WR_JOB_PUSH_B = 17;
 
   localparam NUM_COUNTERS = 12;
   localparam COUNTER_INDEX_W = 4;
   localparam QUEUE_COUNT_W = 5;
   localparam RECORD_TRAINED_BIT = REC_HELD_LSB + 1;
   localparam RECORD_VERSION_LSB = REC_HELD_LSB + 2;
-  localparam RECORD_FIELDS_W = RECORD_VERSION_LSB + LMS_SHADOW_VERSION_W;
+  localparam RECORD_CODE_LSB = RECORD_VERSION_LSB + LMS_SHADOW_VERSION_W;
+  localparam RECORD_FIELDS_W = RECORD_CODE_LSB + CODE_SEL_W;
   localparam PARAM_SET_W = PARAM_REGS * 32;
 
   input wire clk;
@@ -244,7 +247,7 @@ module mt_reg #(
       case (index)
         PR_TARGET0:      param_reset = 32'h00020C0A;
         PR_DET_SCALE:    param_reset = 32'h01040302;
-        PR_DEC_CTRL:     param_reset = 32'h0A280601;
+        PR_DEC_CTRL:     param_reset = 32'h0A280601 | OFFSET_B_RESET << 4;
         PR_R1_TARGET0:   param_reset = 32'h00020C0A;
         PR_R1_DET_SCALE: param_reset = 32'h00000002;
         default:         param_reset = 32'h00000000;
@@ -259,7 +262,7 @@ module mt_reg #(
         PR_TARGET0:      param_mask = 32'h3F3F3F3F;
         PR_TARGET1:      param_mask = 32'h0000003F;
         PR_DET_SCALE:    param_mask = 32'h0F0F0707;
-        PR_DEC_CTRL:     param_mask = 32'h3F3F0707;
+        PR_DEC_CTRL:     param_mask = 32'h3F3F0777;
         PR_R1_TARGET0:   param_mask = 32'h3F3F3F3F;
         PR_R1_TARGET1:   param_mask = 32'h0000003F;
         PR_R1_DET_SCALE: param_mask = 32'h00000007;
@@ -295,6 +298,7 @@ module mt_reg #(
       pset_bus[PS_OSHIFT_LSB+:OSHIFT_W] = regs[32*PR_DET_SCALE+16+:OSHIFT_W];
       pset_bus[PS_OSCALE_LSB+:OSCALE_W] = regs[32*PR_DET_SCALE+24+:OSCALE_W];
       pset_bus[PS_OFFSET_LSB+:OFFSET_W] = regs[32*PR_DEC_CTRL+:OFFSET_W];
+      pset_bus[PS_OFFSET_B_LSB+:OFFSET_W] = regs[32*PR_DEC_CTRL+4+:OFFSET_W];
       pset_bus[PS_PASS_CAP_LSB+:PASS_W] = regs[32*PR_DEC_CTRL+8+:PASS_W];
       pset_bus[PS_ITER_CAP_LSB+:ITER_W] = regs[32*PR_DEC_CTRL+16+:ITER_W];
       pset_bus[PS_BUDGET_LSB+:ITER_W]   = regs[32*PR_DEC_CTRL+24+:ITER_W];
@@ -374,6 +378,7 @@ module mt_reg #(
   wire hit_clock_ctrl = paddr == ADDR_CLOCK_CTRL;
   wire hit_apply = paddr == ADDR_APPLY;
   wire hit_job_push = paddr == ADDR_JOB_PUSH;
+  wire hit_job_push_b = paddr == ADDR_JOB_PUSH_B;
   wire hit_abort = paddr == ADDR_ABORT;
   wire hit_recover = paddr == ADDR_RECOVER;
   wire hit_release = paddr == ADDR_RELEASE;
@@ -412,6 +417,7 @@ module mt_reg #(
     write_hit[WR_COUNT_CLEAR] = hit_count_clear;
     write_hit[WR_EW_READERS] = hit_ew_readers;
     write_hit[WR_CLOCK_CTRL] = hit_clock_ctrl;
+    write_hit[WR_JOB_PUSH_B] = hit_job_push_b;
   end
   wire hit_writable = |write_hit || oec_writable || lms_writable;
 
@@ -442,7 +448,8 @@ module mt_reg #(
   wire [WRITE_KINDS-1:0] write_go = write_kind_q;
 
   // write requests
-  wire write_push = write_go[WR_JOB_PUSH];
+  wire write_push = write_go[WR_JOB_PUSH] || write_go[WR_JOB_PUSH_B];
+  wire [CODE_SEL_W-1:0] write_push_code = write_go[WR_JOB_PUSH_B] ? CODE_SEL_B : CODE_SEL_A;
   wire write_abort = write_go[WR_ABORT];
   wire write_release = write_go[WR_RELEASE];
   wire write_recover = write_go[WR_RECOVER];
@@ -461,8 +468,9 @@ module mt_reg #(
   wire push_reject = tags_push_reject || wr_tag_rebuild;
   wire recover_reject = tags_recover_reject || new_tag_rebuild;
 
+  wire hit_any_push = hit_job_push || hit_job_push_b;
   wire access_error = !(pwrite ? hit_writable : hit_readable) ||
-      pwrite && hit_job_push && push_reject || pwrite && hit_release && release_reject ||
+      pwrite && hit_any_push && push_reject || pwrite && hit_release && release_reject ||
       pwrite && hit_recover && recover_reject || pwrite && oec_write_reject;
 
   // The rejects look up the written tag and refuse writes only, so the read
@@ -539,6 +547,7 @@ module mt_reg #(
       .wr_new_tag(wr_new_tag),
       .wr_in_order(pwdata[8]),
       .wr_hold(pwdata[9]),
+      .wr_code(write_push_code),
       .wr_membership(wr_membership),
       .write_push(write_push),
       .write_abort(abort_other),
@@ -840,6 +849,7 @@ module mt_reg #(
       read_data[14:12] = record_head[REC_PASSES_LSB+:PASS_W];
       read_data[21:16] = record_head[REC_ITERS_LSB+:ITER_W];
       read_data[24] = record_head[REC_HELD_LSB];
+      read_data[25] = record_head[RECORD_CODE_LSB];
     end
     if (hit_rec1 && !record_empty) begin
       read_data[UNSAT_W-1:0] = record_head[REC_UNSAT_LSB+:UNSAT_W];
@@ -874,7 +884,7 @@ module mt_reg #(
         pslverr_q <= access_error;
         write_kind_q <= pwrite && !access_error ? write_hit : {WRITE_KINDS{1'b0}};
         write_index_q <= param_index;
-        push_rejected_q <= pwrite && hit_job_push && push_reject;
+        push_rejected_q <= pwrite && hit_any_push && push_reject;
       end
     end
   end

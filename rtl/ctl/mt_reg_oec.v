@@ -55,6 +55,9 @@ module mt_reg_oec #(
   localparam [1:0] CTX_BITMAP_LO = 2'd2;
 
   localparam ENABLE_BIT = 16;
+  localparam ENC_CODE_LSB = 24;
+  localparam OPEN_CODE_LSB = 31;
+  localparam STATUS_CODE_LSB = 31;
   localparam SUM_W = OEC_COUNT_W;
   localparam [SUM_W-1:0] MEMBERS_MAX = OEC_MEMBERS_MAX;
   localparam HALF_W = OEC_MEMBERS_MAX / 2;
@@ -122,6 +125,7 @@ module mt_reg_oec #(
   reg [OEC_CONTEXTS-1:0] ctx_drop;
   reg [OEC_CONTEXTS-1:0] ctx_frozen;
   reg [OEC_CONTEXTS-1:0] ctx_collecting;
+  reg [CODE_SEL_W-1:0] ctx_code[0:OEC_CONTEXTS-1];
   reg [OEC_GROUP_W-1:0] ctx_group[0:OEC_CONTEXTS-1];
   reg [OEC_G_W-1:0] ctx_g[0:OEC_CONTEXTS-1];
   reg [OEC_E_W-1:0] ctx_e[0:OEC_CONTEXTS-1];
@@ -135,6 +139,7 @@ module mt_reg_oec #(
       ctx_drop[i] = oec_ctx_state[i*CST_W+CST_DROP_LSB];
       ctx_frozen[i] = oec_ctx_state[i*CST_W+CST_FROZEN_LSB];
       ctx_collecting[i] = oec_ctx_state[i*CST_W+CST_COLLECTING_LSB];
+      ctx_code[i] = oec_ctx_state[i*CST_W+CST_CODE_LSB+:CODE_SEL_W];
       ctx_group[i] = oec_ctx_state[i*CST_W+CST_GROUP_LSB+:OEC_GROUP_W];
       ctx_g[i] = oec_ctx_state[i*CST_W+CST_G_LSB+:OEC_G_W];
       ctx_e[i] = oec_ctx_state[i*CST_W+CST_E_LSB+:OEC_E_W];
@@ -181,6 +186,7 @@ module mt_reg_oec #(
   wire [OEC_G_W-1:0] enc_g = pwdata[OEC_G_W-1:0];
   wire [OEC_E_W-1:0] enc_e = pwdata[8+:OEC_E_W];
   wire enc_enable = pwdata[ENABLE_BIT];
+  wire [CODE_SEL_W-1:0] enc_code = pwdata[ENC_CODE_LSB+:CODE_SEL_W];
   wire enc_reject = enc_enable && shape_bad(enc_g, enc_e);
 
   // OEC_OPEN
@@ -188,6 +194,7 @@ module mt_reg_oec #(
   wire [OEC_G_W-1:0] open_g = pwdata[16+:OEC_G_W];
   wire [OEC_E_W-1:0] open_e = pwdata[24+:OEC_E_W];
   wire [OEC_CTX_W-1:0] open_ctx = pwdata[28+:OEC_CTX_W];
+  wire [CODE_SEL_W-1:0] open_code = pwdata[OPEN_CODE_LSB+:CODE_SEL_W];
 
   reg open_group_taken;
   always @* begin
@@ -244,6 +251,7 @@ module mt_reg_oec #(
         reg_open_data[OPN_G_LSB+:OEC_G_W] <= open_g;
         reg_open_data[OPN_E_LSB+:OEC_E_W] <= open_e;
         reg_open_data[OPN_CTX_LSB+:OEC_CTX_W] <= open_ctx;
+        reg_open_data[OPN_CODE_LSB+:CODE_SEL_W] <= open_code;
       end
       reg_rbc_valid <= rebuild_accept;
       if (rebuild_accept) begin
@@ -288,6 +296,7 @@ module mt_reg_oec #(
   reg [OEC_G_W-1:0] enc_g_q;
   reg [OEC_E_W-1:0] enc_e_q;
   reg enc_enable_q;
+  reg [CODE_SEL_W-1:0] enc_code_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,6 +304,7 @@ module mt_reg_oec #(
       enc_g_q <= {OEC_G_W{1'b0}};
       enc_e_q <= {OEC_E_W{1'b0}};
       enc_enable_q <= 1'b0;
+      enc_code_q <= CODE_SEL_A;
       cfg_enc_group_write <= 1'b0;
     end else begin
       enc_write_q <= enc_accept;
@@ -303,6 +313,7 @@ module mt_reg_oec #(
         enc_g_q <= enc_g;
         enc_e_q <= enc_e;
         enc_enable_q <= enc_enable;
+        enc_code_q <= enc_code;
       end
     end
   end
@@ -310,6 +321,7 @@ module mt_reg_oec #(
   assign cfg_enc_group[EGR_G_LSB+:OEC_G_W] = enc_g_q;
   assign cfg_enc_group[EGR_E_LSB+:OEC_E_W] = enc_e_q;
   assign cfg_enc_group[EGR_ENABLE_LSB] = enc_enable_q;
+  assign cfg_enc_group[EGR_CODE_LSB+:CODE_SEL_W] = enc_code_q;
 
   // group membership of the job bound to each slot
   reg [MB_W-1:0] member_q[0:NUM_SLOTS-1];
@@ -355,6 +367,7 @@ module mt_reg_oec #(
       read_data[OEC_G_W-1:0] = enc_g_q;
       read_data[8+:OEC_E_W] = enc_e_q;
       read_data[ENABLE_BIT] = enc_enable_q;
+      read_data[ENC_CODE_LSB+:CODE_SEL_W] = enc_code_q;
     end
     if (hit_status && rebuild_busy) begin
       read_data[0] = 1'b1;
@@ -369,6 +382,7 @@ module mt_reg_oec #(
           read_data[16+:OEC_G_W] = ctx_g[read_ctx];
           read_data[22+:OEC_E_W] = ctx_e[read_ctx];
           read_data[24+:OEC_COUNT_W] = ctx_count[read_ctx];
+          read_data[STATUS_CODE_LSB+:CODE_SEL_W] = ctx_code[read_ctx];
         end
         CTX_FLAGS: begin
           read_data[0] = ctx_broken[read_ctx];

@@ -24,7 +24,8 @@ module mt_reg_rec (
   localparam RECORD_COUNT_W = 5;
   localparam RECORD_TRAINED_BIT = REC_HELD_LSB + 1;
   localparam RECORD_VERSION_LSB = REC_HELD_LSB + 2;
-  localparam RECORD_FIELDS_W = RECORD_VERSION_LSB + LMS_SHADOW_VERSION_W;
+  localparam RECORD_CODE_LSB = RECORD_VERSION_LSB + LMS_SHADOW_VERSION_W;
+  localparam RECORD_FIELDS_W = RECORD_CODE_LSB + CODE_SEL_W;
   localparam NUM_COUNTERS = 12;
   localparam COUNTER_INDEX_W = 4;
 
@@ -90,6 +91,7 @@ module mt_reg_rec (
     rec_fields[RECORD_TRAINED_BIT] = rec_data[REC_TRAINED_LSB];
     rec_fields[RECORD_VERSION_LSB+:LMS_SHADOW_VERSION_W] =
         rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W];
+    rec_fields[RECORD_CODE_LSB+:CODE_SEL_W] = rec_data[REC_CODE_LSB+:CODE_SEL_W];
   end
 
   // record fifo

@@ -368,7 +368,7 @@ async def test_enc_group(dut):
     last = 0
     for g, e, enable in accepted:
         # bits outside the fields are ignored
-        value = enc_group(g, e, enable) | 0xFFFE_0000 | 0x0000_FC00 | 0xC0
+        value = enc_group(g, e, enable) | 0xFEFE_0000 | 0x0000_FC00 | 0xC0
         setup = await env.expect_write(ENC_GROUP, value, True, f"ENC_GROUP G={g} E={e} ENABLE={enable}")
         env.expect_pulse("enc", setup + 1, egr(g, e, enable), f"ENC_GROUP G={g} E={e} ENABLE={enable}")
         last = enc_group(g, e, enable)
@@ -407,7 +407,7 @@ async def test_open(dut):
     # the same context may be opened again for its group, a closed context's number does not count
     cases = [(0x1234, 8, 2, 1), (0x0777, 4, 1, 3), (0x7FFF, 62, 2, 0), (0x0000, 63, 1, 2), (0x1234, 1, 1, 1)]
     for group, g, e, context in cases:
-        value = oec_open(group, g, e, context) | 0xC0C0_8000
+        value = oec_open(group, g, e, context) | 0x40C0_8000
         setup = await env.expect_write(OEC_OPEN, value, True, f"OEC_OPEN {group:#x} G={g} E={e} ctx {context}")
         env.expect_pulse("open", setup, open_data(group, g, e, context), f"OEC_OPEN {group:#x} into {context}")
 
