@@ -156,6 +156,7 @@ module mt_sched #(
   wire [PSET_W-1:0] slot_pset[0:NUM_SLOTS-1];
   wire [EWIN_W-1:0] slot_ewin[0:NUM_SLOTS-1];
   wire [LMS_SHADOW_VERSION_W-1:0] slot_version[0:NUM_SLOTS-1];
+  wire [CODE_SEL_W-1:0] slot_code[0:NUM_SLOTS-1];
   wire [NUM_SLOTS-1:0] slot_recovery;
   wire [NUM_SLOTS-1:0] slot_bound;
   wire [NUM_SLOTS-1:0] slot_killed;
@@ -244,6 +245,7 @@ module mt_sched #(
   wire [SLOT_W-1:0] cmd_slot = reg_cmd_data[CMD_SLOT_LSB+:SLOT_W];
   wire cmd_in_order = reg_cmd_data[CMD_IN_ORDER_LSB];
   wire cmd_hold = reg_cmd_data[CMD_HOLD_LSB];
+  wire [CODE_SEL_W-1:0] cmd_code = reg_cmd_data[CMD_CODE_LSB+:CODE_SEL_W];
   wire cmd_job = reg_cmd_valid && cmd_kind == CMD_JOB;
   wire [SLOT_W-1:0] rjob_slot = rec_rjob_data[RJ_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] ddone_slot = det_ddone_data[DDONE_SLOT_LSB+:SLOT_W];
@@ -292,6 +294,7 @@ module mt_sched #(
   wire [NUM_SLOTS*EWIN_W-1:0] slot_ewin_bus;
   wire [NUM_SLOTS*PASS_W-1:0] slot_pass_bus;
   wire [NUM_SLOTS*ITER_W-1:0] slot_iters_bus;
+  wire [NUM_SLOTS*CODE_SEL_W-1:0] slot_code_bus;
   wire dec_final;
   generate
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_bus
@@ -301,6 +304,7 @@ module mt_sched #(
       assign slot_ewin_bus[s*EWIN_W+:EWIN_W] = slot_ewin[s];
       assign slot_pass_bus[s*PASS_W+:PASS_W] = slot_pass[s];
       assign slot_iters_bus[s*ITER_W+:ITER_W] = slot_iters[s];
+      assign slot_code_bus[s*CODE_SEL_W+:CODE_SEL_W] = slot_code[s];
     end
   endgenerate
 
@@ -316,6 +320,7 @@ module mt_sched #(
       .slot_ewin_bus(slot_ewin_bus),
       .slot_pass_bus(slot_pass_bus),
       .slot_iters_bus(slot_iters_bus),
+      .slot_code_bus(slot_code_bus),
       .det_ddone_valid(det_ddone_valid),
       .dec_cdone_valid(dec_cdone_valid),
       .sch_dgo_valid(sch_dgo_valid),
@@ -368,6 +373,7 @@ module mt_sched #(
       cpl_data[CPL_VERSION_LSB+:LMS_SHADOW_VERSION_W] = slot_version[cpl_index];
       cpl_data[CPL_NORMAL_LSB] = !slot_recovery[cpl_index];
       cpl_data[CPL_MODE_LSB+:MODE_W] = slot_pset[cpl_index][PS_MODE_LSB+:MODE_W];
+      cpl_data[CPL_CODE_LSB+:CODE_SEL_W] = slot_code[cpl_index];
       if (cpl_status == ST_FAILED) begin
         cpl_data[CPL_UNSAT_LSB+:UNSAT_W] = slot_unsat[cpl_index];
       end
@@ -488,6 +494,7 @@ module mt_sched #(
           .job_seq(seq_next_q),
           .job_in_order(cmd_in_order),
           .job_hold(cmd_hold),
+          .job_code(cmd_code),
           .ev_unknown(ev_unknown[s]),
           .ev_abort(ev_abort[s]),
           .ev_release(ev_release[s]),
@@ -516,6 +523,7 @@ module mt_sched #(
           .pset(slot_pset[s]),
           .ewin(slot_ewin[s]),
           .version(slot_version[s]),
+          .code(slot_code[s]),
           .recovery(slot_recovery[s]),
           .bound(slot_bound[s]),
           .killed(slot_killed[s]),
@@ -553,19 +561,22 @@ module mt_sched #(
   wire [TRAIN_ENTRY_W-1:0] train_head = train_queue_q[TRAIN_ENTRY_W-1:0];
   wire [SLOT_W-1:0] go_slot = train_head[SLOT_W-1:0];
 
-  // head slot's state and targets
+  // head slot's state, targets and code
   reg go_training;
   reg [TARGET_W-1:0] go_taps0;
   reg [TARGET_W-1:0] go_taps1;
+  reg [CODE_SEL_W-1:0] go_code;
   always @* begin
     go_training = 1'b0;
     go_taps0 = {TARGET_W{1'b0}};
     go_taps1 = {TARGET_W{1'b0}};
+    go_code = CODE_SEL_A;
     for (i = 0; i < NUM_SLOTS; i = i + 1) begin
       if (go_slot == i[SLOT_W-1:0]) begin
         go_training = slot_state[i] == SS_TRAIN;
         go_taps0 = slot_pset[i][PS_TAPS_LSB+:TARGET_W];
         go_taps1 = slot_pset[i][PS_TAPS1_LSB+:TARGET_W];
+        go_code = slot_code[i];
       end
     end
   end
@@ -603,6 +614,7 @@ module mt_sched #(
     go_data[LGO_EPOCH_LSB+:LMS_EPOCH_W] = train_head[SLOT_W+READERS+LMS_MU_W+:LMS_EPOCH_W];
     go_data[LGO_TAPS0_LSB+:TARGET_W] = go_taps0;
     go_data[LGO_TAPS1_LSB+:TARGET_W] = go_taps1;
+    go_data[LGO_CODE_LSB+:CODE_SEL_W] = go_code;
   end
 
   mt_eb #(

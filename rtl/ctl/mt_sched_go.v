@@ -12,6 +12,7 @@ module mt_sched_go #(
     slot_ewin_bus,
     slot_pass_bus,
     slot_iters_bus,
+    slot_code_bus,
     det_ddone_valid,
     dec_cdone_valid,
     sch_dgo_valid,
@@ -38,6 +39,7 @@ module mt_sched_go #(
   input wire [NUM_SLOTS*EWIN_W-1:0] slot_ewin_bus;
   input wire [NUM_SLOTS*PASS_W-1:0] slot_pass_bus;
   input wire [NUM_SLOTS*ITER_W-1:0] slot_iters_bus;
+  input wire [NUM_SLOTS*CODE_SEL_W-1:0] slot_code_bus;
 
   input wire det_ddone_valid;
   input wire dec_cdone_valid;
@@ -67,6 +69,7 @@ module mt_sched_go #(
   wire [EWIN_W-1:0] slot_ewin[0:NUM_SLOTS-1];
   wire [PASS_W-1:0] slot_pass[0:NUM_SLOTS-1];
   wire [ITER_W-1:0] slot_iters[0:NUM_SLOTS-1];
+  wire [CODE_SEL_W-1:0] slot_code[0:NUM_SLOTS-1];
   generate
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_field
       assign slot_state[s] = slot_state_bus[s*SLOT_STATE_W+:SLOT_STATE_W];
@@ -75,6 +78,7 @@ module mt_sched_go #(
       assign slot_ewin[s]  = slot_ewin_bus[s*EWIN_W+:EWIN_W];
       assign slot_pass[s]  = slot_pass_bus[s*PASS_W+:PASS_W];
       assign slot_iters[s] = slot_iters_bus[s*ITER_W+:ITER_W];
+      assign slot_code[s]  = slot_code_bus[s*CODE_SEL_W+:CODE_SEL_W];
     end
   endgenerate
 
@@ -198,9 +202,12 @@ module mt_sched_go #(
   wire budget_covers = budget_cap >= iters_left;
   wire [ITER_W-1:0] dec_budget = budget_covers ? iters_left : budget_cap;
   wire dec_final = dec_pass == pass_cap || budget_covers;
-  wire [CGO_W-1:0] cgo_data = {
-    dec_pset[PS_OFFSET_LSB-DET_PARAM_W+:OFFSET_W], dec_final, dec_budget, dec_pass, dec_pick_slot_q
-  };
+
+  // the offset of the sector's code
+  wire [CODE_SEL_W-1:0] dec_code = dec_pick < NUM_SLOTS ? slot_code[dec_pick] : CODE_SEL_A;
+  wire [OFFSET_W-1:0] dec_offset = dec_code == CODE_SEL_B ?
+      dec_pset[PS_OFFSET_B_LSB-DET_PARAM_W+:OFFSET_W] : dec_pset[PS_OFFSET_LSB-DET_PARAM_W+:OFFSET_W];
+  wire [CGO_W-1:0] cgo_data = {dec_code, dec_offset, dec_final, dec_budget, dec_pass, dec_pick_slot_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

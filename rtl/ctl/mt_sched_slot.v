@@ -14,6 +14,7 @@ module mt_sched_slot (
     job_seq,
     job_in_order,
     job_hold,
+    job_code,
     ev_unknown,
     ev_abort,
     ev_release,
@@ -42,6 +43,7 @@ module mt_sched_slot (
     pset,
     ewin,
     version,
+    code,
     recovery,
     bound,
     killed,
@@ -73,6 +75,7 @@ module mt_sched_slot (
   input wire [SEQ_W-1:0] job_seq;
   input wire job_in_order;
   input wire job_hold;
+  input wire [CODE_SEL_W-1:0] job_code;
   input wire ev_unknown;
   input wire ev_abort;
   input wire ev_release;
@@ -102,6 +105,7 @@ module mt_sched_slot (
   output wire [PSET_W-1:0] pset;
   output wire [EWIN_W-1:0] ewin;
   output wire [LMS_SHADOW_VERSION_W-1:0] version;
+  output wire [CODE_SEL_W-1:0] code;
   output wire recovery;
   output wire bound;
   output wire killed;
@@ -121,6 +125,7 @@ module mt_sched_slot (
   reg [PSET_W-1:0] pset_q;
   reg [EWIN_W-1:0] ewin_q;
   reg [LMS_SHADOW_VERSION_W-1:0] version_q;
+  reg [CODE_SEL_W-1:0] code_q;
   reg recovery_q;
   reg answered_q;
   reg bound_q;
@@ -152,6 +157,7 @@ module mt_sched_slot (
   reg kill_acted_n;
   reg in_order_n;
   reg hold_n;
+  reg [CODE_SEL_W-1:0] code_n;
   reg recovery_n;
   reg final_n;
   reg released_n;
@@ -171,6 +177,7 @@ module mt_sched_slot (
   assign pset = pset_q;
   assign ewin = ewin_q;
   assign version = version_q;
+  assign code = code_q;
   assign recovery = recovery_q;
 
   // a held slot restarts at pass 1 under the tag of its recovery job
@@ -200,6 +207,7 @@ module mt_sched_slot (
     kill_acted_n = kill_acted_q;
     in_order_n = in_order_q;
     hold_n = hold_q;
+    code_n = code_q;
     recovery_n = recovery_q;
     final_n = final_q;
     released_n = released_q;
@@ -239,6 +247,7 @@ module mt_sched_slot (
           kill_acted_n = 1'b0;
           in_order_n = 1'b0;
           hold_n = 1'b0;
+          code_n = CODE_SEL_A;
           recovery_n = 1'b0;
           final_n = 1'b0;
           released_n = 1'b0;
@@ -257,6 +266,7 @@ module mt_sched_slot (
           bound_n = 1'b1;
           in_order_n = job_in_order;
           hold_n = job_hold;
+          code_n = job_code;
         end
         if (ev_unknown) begin
           answered_n = 1'b1;
@@ -339,6 +349,7 @@ module mt_sched_slot (
           kill_acted_n = 1'b0;
           in_order_n = 1'b0;
           hold_n = 1'b1;
+          // the code stays that of the held job
           recovery_n = 1'b1;
           final_n = 1'b0;
           released_n = 1'b0;
@@ -452,6 +463,7 @@ module mt_sched_slot (
       kill_acted_q <= 1'b0;
       in_order_q <= 1'b0;
       hold_q <= 1'b0;
+      code_q <= CODE_SEL_A;
       recovery_q <= 1'b0;
       final_q <= 1'b0;
       released_q <= 1'b0;
@@ -477,6 +489,7 @@ module mt_sched_slot (
       kill_acted_q <= kill_acted_n;
       in_order_q <= in_order_n;
       hold_q <= hold_n;
+      code_q <= code_n;
       recovery_q <= recovery_n;
       final_q <= final_n;
       released_q <= released_n;

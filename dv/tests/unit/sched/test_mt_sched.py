@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 # channel layouts of the parameter file
 NUM_SLOTS = 6
-PSET_W = 257
+PSET_W = 260
 EWIN_W = 70
 PS_TAPS_LSB = 0
 PS_TAPS1_LSB = 126
