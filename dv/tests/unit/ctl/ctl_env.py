@@ -31,6 +31,7 @@ ACTIVE_NORMAL = 0x080
 ACTIVE_RECOVERY = 0x0A0
 APPLY = 0x0C0
 JOB_PUSH = 0x100
+JOB_PUSH_B = 0x130
 ABORT = 0x104
 RECOVER = 0x108
 RELEASE = 0x10C
@@ -93,11 +94,12 @@ def hd_word(tag, block):
 
 
 # reset values and writable fields of a parameter set, from the interface specification
-PARAM_RESET = (0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280601)
+# DEC_CTRL holds OFFSET_B in bits 6:4
+PARAM_RESET = (0x00020C0A, 0, 0, 0, 0, 0, 0x01040302, 0x0A280601 | P["OFFSET_B_RESET"] << 4)
 
 
 def param_mask(index):
-    return {0: 0x3F3F3F3F, 1: 0x3F, 6: 0x0F0F0707, 7: 0x3F3F0707}.get(index, 0x1F1F1F1F)
+    return {0: 0x3F3F3F3F, 1: 0x3F, 6: 0x0F0F0707, 7: 0x3F3F0777}.get(index, 0x1F1F1F1F)
 
 
 # the reader 1 block of a set: R1_TARGET0, R1_TARGET1, R1_NP0 to R1_NP3, R1_DET_SCALE, READER_MODE

@@ -10,7 +10,7 @@ from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY, AC
                      CLOCK_CTRL, LMS_CTRL, LMS_STATUS,
                      COUNT_CLEAR, COUNTERS, EW0, EW1, EW_CTRL, EW_READERS, FAILED, FORMAT_ERROR, GOOD, ID,
                      IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR, IRQ_JOB_REJECT, IRQ_RECORD,
-                     IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG, JOB_PUSH, MISCORRECTED, ABORTED,
+                     IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG, JOB_PUSH, JOB_PUSH_B, MISCORRECTED, ABORTED,
                      MODE_JOINT, MODE_READER0, MODE_READER1, R1_RESET, READER_MODE, REC0, REC1, REC_POP,
                      RECOVER, RELEASE, STAGE_NORMAL, STAGE_NORMAL_R1, STAGE_RECOVERY, STAGE_RECOVERY_R1,
                      STATUS, TAG_UNRESERVE, P, PARAM_RESET, CtlEnv, Pset, Sector, bits, param_mask, r1_mask)
@@ -100,11 +100,11 @@ async def test_registers(dut):
         if not await env.write(addr, 0x12345678):
             env.error(f"write to read-only {addr:#x} without PSLVERR")
         await expect_reg(env, addr, before)
-    for addr in (APPLY, JOB_PUSH, ABORT, RECOVER, RELEASE, TAG_UNRESERVE, REC_POP, COUNT_CLEAR):
+    for addr in (APPLY, JOB_PUSH, JOB_PUSH_B, ABORT, RECOVER, RELEASE, TAG_UNRESERVE, REC_POP, COUNT_CLEAR):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of write-only {addr:#x}: data {rdata:#x} slverr {slverr}")
-    for addr in (0x020, 0x03C, 0x0C4, 0x0E0, 0x130, 0x170, 0x178, 0x180, 0x350, 0xFFC, 0x001, 0x042, 0x102):
+    for addr in (0x020, 0x03C, 0x0C4, 0x0E0, 0x134, 0x170, 0x178, 0x180, 0x350, 0xFFC, 0x001, 0x042, 0x102):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -1357,7 +1357,7 @@ async def test_reader_registers(dut):
     await env.start()
 
     await expect_reg(env, ID, 0x4D540100, "ID")
-    await expect_reg(env, CAPS, 0x00000002, "CAPS")
+    await expect_reg(env, CAPS, 0x00000012, "CAPS")
     await expect_reg(env, EW_READERS, 0, "EW_READERS")
     if tuple(RESET_READER1_REGS) != R1_RESET:
         env.error("the model's reader 1 reset values differ from the register specification")
@@ -1375,7 +1375,7 @@ async def test_reader_registers(dut):
     # CAPS is read-only, EW_READERS keeps four bits
     if not await env.write(CAPS, 0x7):
         env.error("write to CAPS without PSLVERR")
-    await expect_reg(env, CAPS, 0x00000002, "CAPS after a write")
+    await expect_reg(env, CAPS, 0x00000012, "CAPS after a write")
     await env.write(EW_READERS, 0xFFFFFFFF)
     await expect_reg(env, EW_READERS, 0xF, "EW_READERS written with ones")
     await env.write(EW_READERS, 0x6)
@@ -1440,7 +1440,7 @@ async def test_reader_registers(dut):
         if not await env.write(addr, 0x12345678):
             env.error(f"write to read-only {addr:#x} without PSLVERR")
         await expect_reg(env, addr, before_value)
-    for addr in (0x020, 0x130, 0x13C, 0x1FC, 0x280, 0x2A0, 0x350, 0x201, 0x222):
+    for addr in (0x020, 0x134, 0x13C, 0x1FC, 0x280, 0x2A0, 0x350, 0x201, 0x222):
         rdata, slverr = await env.read(addr)
         if not slverr or rdata:
             env.error(f"read of unmapped {addr:#x}: data {rdata:#x} slverr {slverr}")
@@ -1577,7 +1577,7 @@ async def test_clock_ctrl(dut):
     await env.write(CLOCK_CTRL, 0)
     await env.write(APPLY, 3)
     await expect_reg(env, CLOCK_CTRL, 0, "CLOCK_CTRL cleared, after APPLY")
-    await expect_reg(env, CAPS, 0x00000002, "CAPS beside CLOCK_CTRL")
+    await expect_reg(env, CAPS, 0x00000012, "CAPS beside CLOCK_CTRL")
     # LMS_CTRL follows CLOCK_CTRL, and the address after LMS_STATUS is unmapped
     await expect_reg(env, LMS_CTRL, P["LMS_MU_RESET"] << 4, "LMS_CTRL beside CLOCK_CTRL")
     rdata, slverr = await env.read(0x020)
