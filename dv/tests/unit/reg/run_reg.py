@@ -42,7 +42,7 @@ def run_seed(runner, build_dir, seed, testcase):
         results.unlink()
     sys.path[:0] = [str(HERE)]
     try:
-        runner.test(test_module=["test_mt_reg", "test_mt_reg_lms"], hdl_toplevel="mt_reg", testcase=testcase, seed=seed,
+        runner.test(test_module=["test_mt_reg", "test_mt_reg_lms", "test_mt_reg_code"], hdl_toplevel="mt_reg", testcase=testcase, seed=seed,
                     plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                     extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")]),
                                "MT_REPO": str(ROOT)},
