@@ -13,6 +13,8 @@ EWIN_W = 70
 PS_TAPS_LSB = 0
 PS_TAPS1_LSB = 126
 PS_MODE_LSB = 124
+PS_OFFSET_LSB = 239
+PS_OFFSET_B_LSB = 257
 TARGET_W = 30
 
 SEV_START = 0
@@ -23,6 +25,7 @@ SEV_VERSION_LSB = SEV_PSET_LSB + PSET_W
 CMD_JOB = 0
 CMD_ABORT = 2
 CMD_HOLD_LSB = 14
+CMD_CODE_LSB = 15
 
 RJ_TAG_LSB = 3
 RJ_PSET_LSB = 11 + EWIN_W
@@ -30,6 +33,10 @@ RJ_PSET_LSB = 11 + EWIN_W
 CDONE_CONVERGED_LSB = 3
 CDONE_ITERS_LSB = 4
 CDONE_CRC_OK_LSB = 22
+
+CGO_OFFSET_LSB = 13
+CGO_CODE_LSB = 16
+CPL_CODE_LSB = 57
 
 ST_GOOD = 0
 ST_MISCORRECTED = 2
@@ -45,6 +52,7 @@ LGO_MU_LSB = 5
 LGO_EPOCH_LSB = 8
 LGO_TAPS0_LSB = 24
 LGO_TAPS1_LSB = 54
+LGO_CODE_LSB = 84
 
 CLOCK_NS = 2
 
@@ -54,8 +62,9 @@ def field(value, lsb, width):
 
 
 class Job:
-    def __init__(self, tag, pset, version, normal, slot, fail=False):
+    def __init__(self, tag, pset, version, normal, slot, fail=False, code=0):
         self.tag = tag
+        self.code = code
         self.pset = pset
         self.version = version
         self.normal = normal
@@ -86,10 +95,12 @@ class Env:
         self.fail_chance = 0.15
         self.rjob_chance = 0.02
         self.go_stop_chance = 0.3
+        self.code_b_chance = 0.0
         self.cpl_stop_chance = 0.2
         self.start_jobs = True
         self.counts = dict(trained=0, training_aborts=0, window_aborts=0, recoveries=0,
-                           training_resets=0, gos=0, abandoned=0)
+                           training_resets=0, gos=0, abandoned=0, code_b_gos=0, code_b_cpls=0,
+                           code_b_trainings=0, code_b_recoveries=0)
         self.jobs = {}
         self.reset_state()
 
@@ -129,7 +140,8 @@ class Env:
         pset = self.rng.getrandbits(PSET_W)
         version = self.rng.getrandbits(8)
         fail = self.rng.random() < self.fail_chance
-        job = Job(tag, pset, version, True, slot, fail)
+        code = int(self.code_b_chance > 0 and self.rng.random() < self.code_b_chance)
+        job = Job(tag, pset, version, True, slot, fail, code)
         self.jobs[tag] = job
         self.slot_job[slot] = job
         start = SEV_START | slot << 1 | tag << 4 | pset << SEV_PSET_LSB | version << SEV_VERSION_LSB
@@ -163,7 +175,8 @@ class Env:
             slot = rng.choice(sorted(self.held))
             tag = self.new_tag()
             pset = rng.getrandbits(PSET_W)
-            self.rjob = (slot, Job(tag, pset, 0, False, slot))
+            # a recovery job keeps the held job's code
+            self.rjob = (slot, Job(tag, pset, 0, False, slot, code=self.slot_job[slot].code))
         if self.rjob is not None:
             slot, job = self.rjob
             dut.rec_rjob_valid.value = 1
@@ -243,8 +256,8 @@ class Env:
             tag, slot = field(value, 0, 8), field(value, 8, 3)
             job = self.jobs[tag]
             hold = int(job.fail)
-            self.later(rng.randrange(1, 4),
-                       lambda v=CMD_JOB | tag << 2 | slot << 10 | hold << CMD_HOLD_LSB: self.cmds.append(v))
+            answer = CMD_JOB | tag << 2 | slot << 10 | hold << CMD_HOLD_LSB | job.code << CMD_CODE_LSB
+            self.later(rng.randrange(1, 4), lambda v=answer: self.cmds.append(v))
 
         if self.rjob is not None and not int(dut.rec_rjob_stop.value):
             slot, job = self.rjob
@@ -252,6 +265,7 @@ class Env:
             self.jobs[job.tag] = job
             self.slot_job[slot] = job
             self.counts["recoveries"] += 1
+            self.counts["code_b_recoveries"] += job.code
             self.rjob = None
 
         if int(dut.sch_dgo_valid.value) and not int(dut.sch_dgo_stop.value):
@@ -259,8 +273,13 @@ class Env:
             self.answers.append((self.cycle + rng.randrange(3, 20), "det_ddone", slot))
 
         if int(dut.sch_cgo_valid.value) and not int(dut.sch_cgo_stop.value):
-            slot = field(int(dut.sch_cgo_data.value), 0, 3)
+            cgo = int(dut.sch_cgo_data.value)
+            slot = field(cgo, 0, 3)
             job = self.slot_job[slot]
+            offset = field(job.pset, PS_OFFSET_B_LSB if job.code else PS_OFFSET_LSB, 3)
+            assert (field(cgo, CGO_CODE_LSB, 1), field(cgo, CGO_OFFSET_LSB, 3)) == (job.code, offset), (
+                f"tag {job.tag}: decoder go {cgo:#x}, expected code {job.code} and offset {offset}")
+            self.counts["code_b_gos"] += job.code
             value = slot | 1 << CDONE_CONVERGED_LSB | 1 << CDONE_ITERS_LSB
             if not job.fail or not job.normal:
                 value |= 1 << CDONE_CRC_OK_LSB
@@ -303,6 +322,8 @@ class Env:
         assert version == job.version and normal == int(job.normal), (
             f"tag {tag}: version {version}, normal {normal}; expected {job.version}, {int(job.normal)}")
         assert mode == field(job.pset, PS_MODE_LSB, 2), f"tag {tag}: mode {mode}"
+        assert field(value, CPL_CODE_LSB, 1) == job.code, f"tag {tag}: completion {value:#x}, code {job.code}"
+        self.counts["code_b_cpls"] += job.code
         if job.aborted:
             assert status in (ST_GOOD, ST_ABORTED, ST_MISCORRECTED)
         elif job.fail and job.normal:
@@ -327,7 +348,7 @@ class Env:
             self.counts["trained"] += 1
             taps0 = field(job.pset, PS_TAPS_LSB, TARGET_W)
             taps1 = field(job.pset, PS_TAPS1_LSB, TARGET_W)
-            self.go_order.append((job.slot, readers, mu, epoch, taps0, taps1))
+            self.go_order.append((job.slot, readers, mu, epoch, taps0, taps1, job.code))
 
             def released(job=job):
                 self.training[job.slot] = self.cycle
@@ -346,13 +367,14 @@ class Env:
 
     def go(self, value):
         assert self.go_order, f"go to mt_lms without a release that trains: {value:#x}"
-        slot, readers, mu, epoch, taps0, taps1 = self.go_order.popleft()
+        slot, readers, mu, epoch, taps0, taps1, code = self.go_order.popleft()
         seen = (field(value, 0, 3), field(value, LGO_READERS_LSB, 2), field(value, LGO_MU_LSB, 3),
                 field(value, LGO_EPOCH_LSB, 16), field(value, LGO_TAPS0_LSB, TARGET_W),
-                field(value, LGO_TAPS1_LSB, TARGET_W))
-        assert seen == (slot, readers, mu, epoch, taps0, taps1), (
-            f"go {seen}, expected {(slot, readers, mu, epoch, taps0, taps1)}")
+                field(value, LGO_TAPS1_LSB, TARGET_W), field(value, LGO_CODE_LSB, 1))
+        assert seen == (slot, readers, mu, epoch, taps0, taps1, code), (
+            f"go {seen}, expected {(slot, readers, mu, epoch, taps0, taps1, code)}")
         self.counts["gos"] += 1
+        self.counts["code_b_trainings"] += code
         self.later(self.rng.randrange(20, 400), lambda slot=slot: self.finish(slot))
 
     def finish(self, slot):
@@ -461,3 +483,30 @@ async def test_reset_in_training(dut):
     dut._log.info("jobs %d, %s", len(env.completed), env.counts)
     assert env.counts["gos"] + env.counts["abandoned"] == env.counts["trained"]
     assert env.counts["gos"] > 10
+
+
+@cocotb.test()
+async def test_codes(dut):
+    """Jobs of both codes at random, with recoveries, training and a reset among them. Every decoder go carries
+    the job's code and the offset of that code from its shadow, every completion and training go the job's
+    code, and a recovery job the code of the held job."""
+    env = await start(dut, cocotb.RANDOM_SEED * 1000 + 3)
+    env.code_b_chance = 0.5
+    env.abort_chance = 0.005
+    env.fail_chance = 0.3
+    env.rjob_chance = 0.05
+    while len(env.completed) < 150:
+        await step(env)
+        assert env.cycle < 200000, "watchdog"
+    env.reset_cycles = 3
+    for _ in range(4):
+        await step(env)
+    while len(env.completed) < 250:
+        await step(env)
+        assert env.cycle < 400000, "watchdog"
+    await drain(env, 5000)
+    dut._log.info("jobs %d, %s", len(env.completed), env.counts)
+    codes = [job.code for job in env.jobs.values()]
+    assert 0 < sum(codes) < len(codes)
+    assert env.counts["code_b_gos"] > 40 and env.counts["code_b_cpls"] > 40
+    assert env.counts["code_b_trainings"] > 10 and env.counts["code_b_recoveries"] > 2
