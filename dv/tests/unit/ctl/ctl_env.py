@@ -66,6 +66,8 @@ STATUS_NAMES = ["GOOD", "FAILED", "MISCORRECTED", "ABORTED", "FORMAT_ERROR"]
 
 OUT_BEATS = 264
 INFO_BLOCKS = 132
+OUT_BEATS_B = 258
+CODE_A, CODE_B = 0, 1
 
 
 def load_params(path):
@@ -181,6 +183,7 @@ class Sector:
     wait_dec: int = None
     windows: int = 0
     recovery: bool = False
+    code: int = CODE_A
     dgo_cycles: list = field(default_factory=list)
     dgo_params: list = field(default_factory=list)
     dgo_windows: list = field(default_factory=list)
@@ -197,6 +200,7 @@ class Packet:
     beats: list
     first_status: int
     cycle: int
+    code: int = CODE_A
 
 
 class Source:
@@ -607,9 +611,13 @@ class CtlEnv:
             self.error(f"tag {sector.tag}: decoder pass {pass_number} outside the schedule")
             return
         _, want_budget, want_final, converged, counted, unsat, crc_ok = invocations[pass_number - 1]
-        if (budget, final, offset) != (want_budget, int(want_final), sector.pset.offset):
+        code = bits(payload, P["CGO_CODE_LSB"], P["CODE_SEL_W"])
+        want_offset = sector.pset.offset_b if sector.code == CODE_B else sector.pset.offset
+        if (budget, final, offset, code) != (want_budget, int(want_final), want_offset, sector.code):
             self.error(f"tag {sector.tag} pass {pass_number}: decoder go budget {budget} final {final} "
-                       f"offset {offset}, expected {want_budget} {int(want_final)} {sector.pset.offset}")
+                       f"offset {offset} code {code}, expected {want_budget} {int(want_final)} {want_offset} "
+                       f"{sector.code}")
+        sector.cgo_codes = getattr(sector, "cgo_codes", []) + [(code, offset)]
         if not want_final and not converged:
             unsat = self.rng.randrange(1 << 12)
         latency = sector.dec_latency if sector.dec_latency is not None else self.rng.randint(*self.dec_latency)
@@ -672,12 +680,12 @@ class CtlEnv:
             last_diff = (first_user ^ user) & ~(0x7 << 8)
             if last_diff:
                 self.error(f"last beat TUSER differs outside the status: {first_user:#x} {user:#x}")
-            if user & (1 << 15 | 0x3 << 22):
+            if user & 0x3 << 22:
                 self.error(f"TUSER reserved bits set {user:#x}")
             packet = Packet(tag=bits(user, 0, 8), status=bits(user, 8, 3), status_only=bits(user, 11, 1),
                             passes=bits(user, 12, 3), iters=bits(user, 16, 6), unsat=bits(user, 24, 12),
                             beats=[d for d, _ in self.beats], first_status=bits(first_user, 8, 3),
-                            cycle=self.cycle)
+                            cycle=self.cycle, code=bits(user, P["OU_CODE_LSB"], 1))
             self.packets.append(packet)
             self.beats = []
 
@@ -798,8 +806,9 @@ class CtlEnv:
         _, slverr, _ = await self.apb(addr, True, data)
         return slverr
 
-    async def push(self, tag, in_order=False, hold=False, expect_ok=True):
-        slverr = await self.write(JOB_PUSH, tag | int(in_order) << 8 | int(hold) << 9)
+    async def push(self, tag, in_order=False, hold=False, expect_ok=True, code=CODE_A):
+        register = JOB_PUSH_B if code == CODE_B else JOB_PUSH
+        slverr = await self.write(register, tag | int(in_order) << 8 | int(hold) << 9)
         if expect_ok is not None and bool(slverr) == expect_ok:
             self.error(f"push of tag {tag}: PSLVERR {slverr}, expected {int(not expect_ok)}")
         if hold and not slverr:
@@ -828,7 +837,7 @@ class CtlEnv:
             return
         script, latencies = job
         sector = Sector(tag=new_tag, script=script, slot=held.slot, recovery=True, started=True, filled=True,
-                        **latencies)
+                        code=held.code, **latencies)
         sector.pset = Pset(self.active_recovery, self.active_recovery_r1)
         sector.windows = self.window_bus()
         sector.start_cycle = cycle
@@ -856,7 +865,8 @@ class CtlEnv:
             rec1, _ = await self.read(REC1)
             await self.write(REC_POP, 0)
             self.records.append(dict(tag=bits(rec0, 0, 8), status=bits(rec0, 8, 3), passes=bits(rec0, 12, 3),
-                                     iters=bits(rec0, 16, 6), held=bits(rec0, 24, 1), unsat=bits(rec1, 0, 12)))
+                                     iters=bits(rec0, 16, 6), held=bits(rec0, 24, 1), unsat=bits(rec1, 0, 12),
+                                     code=bits(rec0, 25, 1)))
             self.lms_records.append(dict(tag=bits(rec0, 0, 8), trained=bits(rec1, 12, 1), version=bits(rec1, 16, 8)))
 
     async def record_poller(self):
@@ -919,8 +929,10 @@ class CtlEnv:
         want = (result["status"], result["passes"], result["iters"], result["unsat"])
         if got != want:
             self.error(f"tag {packet.tag}: status, passes, iterations, unsat {got}, expected {want}")
+        if packet.code != sector.code:
+            self.error(f"tag {packet.tag}: TUSER code {packet.code}, expected {sector.code}")
         if result["data"]:
-            if packet.status_only or len(packet.beats) != OUT_BEATS:
+            if packet.status_only or len(packet.beats) != (OUT_BEATS_B if sector.code == CODE_B else OUT_BEATS):
                 self.error(f"tag {packet.tag}: {len(packet.beats)} beats, status only {packet.status_only}")
             else:
                 for index, data in enumerate(packet.beats):
@@ -965,7 +977,7 @@ class CtlEnv:
             self.error(f"{len(self.records)} records for {len(self.packets)} packets")
         for record, packet in zip(self.records, self.packets):
             want = dict(tag=packet.tag, status=packet.status, passes=packet.passes, iters=packet.iters,
-                        unsat=packet.unsat)
+                        unsat=packet.unsat, code=packet.code)
             got = {k: record[k] for k in want}
             if got != want:
                 self.error(f"record {got} for packet {want}")

@@ -2,12 +2,13 @@
 sample buffer, the detector, the decoder and the hard-decision reads."""
 
 import collections
+import random
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from ctl_env import (ABORT, ACTIVE_NORMAL, ACTIVE_NORMAL_R1, ACTIVE_RECOVERY, ACTIVE_RECOVERY_R1, APPLY, CAPS,
-                     CLOCK_CTRL, LMS_CTRL, LMS_STATUS,
+                     CLOCK_CTRL, CODE_A, CODE_B, LMS_CTRL, LMS_STATUS,
                      COUNT_CLEAR, COUNTERS, EW0, EW1, EW_CTRL, EW_READERS, FAILED, FORMAT_ERROR, GOOD, ID,
                      IRQ_ABORT_UNKNOWN, IRQ_ENABLE, IRQ_ENC_ERROR, IRQ_JOB_REJECT, IRQ_RECORD,
                      IRQ_RECORD_OVERFLOW, IRQ_STATUS, IRQ_UNKNOWN_TAG, JOB_PUSH, JOB_PUSH_B, MISCORRECTED, ABORTED,
@@ -1648,4 +1649,54 @@ async def test_training(dut):
     if status != 0:
         env.error(f"LMS_STATUS {status:#x} after every training ended")
     await env.check_counters()
+    env.finish()
+
+
+@cocotb.test()
+async def test_code_b_jobs(dut):
+    """Jobs of both codes pushed interleaved by JOB_PUSH and JOB_PUSH_B: every decoder go carries the job's code
+    and the offset of that code in the sector's shadow, and the packet and record carry the code. A held code-B
+    sector is recovered in code B with the recovery set's OFFSET_B."""
+    env = await start_env(dut, timeout=200000)
+    rng = random.Random(cocotb.RANDOM_SEED)
+    await env.write(STAGE_NORMAL + 0x1C, dec_ctrl(3, 3, 40, 10) | 6 << 4)
+    await env.write(STAGE_RECOVERY + 0x1C, dec_ctrl(2, 7, 63, 20) | 5 << 4)
+    await env.write(APPLY, 3)
+
+    scripts = [[("conv", 3, True)], [("fail", 17), ("conv", 9, True)], [("fail", 40)] * 3,
+               [("fail", 2), ("conv", 4, False)]]
+    codes = [CODE_B, CODE_A, CODE_B, CODE_B, CODE_A, CODE_A, CODE_B, CODE_A, CODE_B, CODE_A]
+    for index, code in enumerate(codes):
+        tag = 60 + index
+        await env.push(tag, in_order=bool(index % 3), code=code)
+        env.add_sector(Sector(tag=tag, fill=rng.randint(10, 60), code=code, script=scripts[index % len(scripts)]))
+        if index == 4:
+            # the offsets change between pushes and apply from the next start beat
+            await env.write(STAGE_NORMAL + 0x1C, dec_ctrl(4, 3, 40, 10) | 7 << 4)
+            await env.write(APPLY, 1)
+
+    # a code-B sector that fails and is held, recovered in code B
+    await env.push(90, hold=True, code=CODE_B)
+    env.add_sector(Sector(tag=90, fill=10, code=CODE_B, script=[("fail", 12)] * 3))
+    await env.settle()
+    await env.recover(90, 91, [("fail", 0), ("conv", 6, True)])
+    await env.settle()
+
+    for tag, sector in env.sectors.items():
+        gos = getattr(sector, "cgo_codes", [])
+        if not gos:
+            env.error(f"tag {tag}: no decoder go")
+        if any(code != sector.code for code, _ in gos):
+            env.error(f"tag {tag}: decoder go codes {gos}, expected {sector.code}")
+    recovery = env.sectors[91]
+    if recovery.code != CODE_B or getattr(recovery, "cgo_codes", [])[:1] != [(CODE_B, 5)]:
+        env.error(f"recovery of tag 90: decoder gos {getattr(recovery, 'cgo_codes', [])}, expected code B "
+                  f"with offset 5")
+    env.record_poll = False
+    await env.drain_records()
+    env.check_records()
+    env.check_all()
+    codes_seen = collections.Counter(p.code for p in env.packets)
+    if codes_seen[CODE_B] != 7 or codes_seen[CODE_A] != 5:
+        env.error(f"packets by code {dict(codes_seen)}, expected 7 of code B and 5 of code A")
     env.finish()
