@@ -26,7 +26,7 @@ module mt_sched_formal #(
     input wire [10:0] lkp_data,
     input wire cmd_valid,
     input wire cmd_stop,
-    input wire [14:0] cmd_data,
+    input wire [15:0] cmd_data,
     input wire rjob_valid,
     input wire rjob_stop,
     input wire [10:0] rjob_head,
@@ -39,12 +39,14 @@ module mt_sched_formal #(
     input wire cgo_valid,
     input wire cgo_stop,
     input wire [2:0] cgo_slot,
+    input wire cgo_code,
     input wire cdone_valid,
     input wire cdone_stop,
     input wire [2:0] cdone_slot,
     input wire cpl_valid,
     input wire cpl_stop,
     input wire [2:0] cpl_slot,
+    input wire cpl_code,
     input wire rel_valid,
     input wire rel_stop,
     input wire [2:0] rel_slot,
@@ -52,6 +54,7 @@ module mt_sched_formal #(
     input wire go_valid,
     input wire go_stop,
     input wire [2:0] go_slot,
+    input wire go_code,
     input wire done_valid,
     input wire done_stop,
     input wire [2:0] done_slot
@@ -84,6 +87,7 @@ module mt_sched_formal #(
   wire [2:0] sev_slot = sev_head[3:1];
   wire [1:0] cmd_kind = cmd_data[1:0];
   wire [2:0] cmd_slot = cmd_data[12:10];
+  wire cmd_code = cmd_data[15];
   wire [2:0] lkp_slot = lkp_data[10:8];
   wire [2:0] rjob_slot = rjob_head[2:0];
   wire [7:0] rjob_tag = rjob_head[10:3];
@@ -135,6 +139,9 @@ module mt_sched_formal #(
   logic [NUM_SLOTS-1:0] job_open;
   logic [NUM_SLOTS-1:0] job_discarded;
 
+  // code of the last job answer of each slot, which a recovery job keeps
+  logic [NUM_SLOTS-1:0] job_code;
+
   // last-cycle channel state for the retry rule
   logic sev_retry_q;
   logic [13:0] sev_head_q;
@@ -171,6 +178,7 @@ module mt_sched_formal #(
       done_seen <= '0;
       job_open <= '0;
       job_discarded <= '0;
+      job_code <= '0;
       sev_retry_q <= 1'b0;
       sev_head_q <= '0;
     end else begin
@@ -196,6 +204,9 @@ module mt_sched_formal #(
           lkp_open[s] <= 1'b0;
           if (cmd_kind == CMD_UNKNOWN) begin
             job_discarded[s] <= 1'b1;
+          end
+          if (cmd_kind == CMD_JOB) begin
+            job_code[s] <= cmd_code;
           end
         end
         if (rjob_accept[s]) begin
@@ -323,6 +334,17 @@ module mt_sched_formal #(
       if (go_xfer) begin
         a_go_once : assert (go_slot < NUM_SLOTS && train_released[go_slot] && !lms_token[go_slot]);
       end
+
+      // every go and completion carries the code of the slot's job
+      if (cgo_xfer && cgo_slot < NUM_SLOTS) begin
+        a_cgo_code : assert (cgo_code == job_code[cgo_slot]);
+      end
+      if (cpl_xfer && cpl_slot < NUM_SLOTS) begin
+        a_cpl_code : assert (cpl_code == job_code[cpl_slot]);
+      end
+      if (go_xfer && go_slot < NUM_SLOTS) begin
+        a_go_code : assert (go_code == job_code[go_slot]);
+      end
       if (cpl_xfer) begin
         a_cpl_once : assert (cpl_slot < NUM_SLOTS && !out_token[cpl_slot]);
         a_cpl_not_training : assert (slot_state[cpl_slot] != SS_TRAIN && !lms_token[cpl_slot]);
@@ -403,6 +425,7 @@ module mt_sched_formal #(
       c_held : cover (slot_state[0] == SS_HELD);
       c_recovery : cover (|rjob_accept);
       c_recovery_done : cover (slot_recovery[1] && cpl_xfer && cpl_slot == 1);
+      c_recovery_code_b : cover (slot_recovery[1] && cpl_xfer && cpl_slot == 1 && cpl_code);
       c_all_busy : cover (slot_free == '0 && det_token != '0 && dec_token != '0);
       c_training : cover (lms_token[0] && slot_state[1] == SS_TRAIN);
       c_train_abort : cover (slot_state[0] == SS_TRAIN && abort_xfer && cmd_data[9:2] == slot_tag[0]);
@@ -448,12 +471,14 @@ bind mt_sched mt_sched_formal #(
     .cgo_valid(sch_cgo_valid),
     .cgo_stop(sch_cgo_stop),
     .cgo_slot(sch_cgo_data[2:0]),
+    .cgo_code(sch_cgo_data[CGO_CODE_LSB]),
     .cdone_valid(dec_cdone_valid),
     .cdone_stop(dec_cdone_stop),
     .cdone_slot(dec_cdone_data[2:0]),
     .cpl_valid(sch_cpl_valid),
     .cpl_stop(sch_cpl_stop),
     .cpl_slot(sch_cpl_data[2:0]),
+    .cpl_code(sch_cpl_data[CPL_CODE_LSB]),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
     .rel_slot(out_rel_data[2:0]),
@@ -461,6 +486,7 @@ bind mt_sched mt_sched_formal #(
     .go_valid(sch_lms_go_valid),
     .go_stop(sch_lms_go_stop),
     .go_slot(sch_lms_go_data[2:0]),
+    .go_code(sch_lms_go_data[LGO_CODE_LSB]),
     .done_valid(lms_done_valid),
     .done_stop(lms_done_stop),
     .done_slot(lms_done_data)
