@@ -333,7 +333,10 @@ class Sector:
     results: dict = field(default_factory=dict)
     seen_version: Optional[int] = None
     code: int = CODE_A
-    offset_b: int = OFFSET_B_RESET
+
+    @property
+    def offset_b(self):
+        return None if self.params is None else self.params.offset_b
 
     @property
     def out_beats(self):
@@ -531,9 +534,7 @@ class TopModel:
     def decoding_params(self, sector, params=None):
         """The set a sector decodes with, its OFFSET taken from the field of the sector's code."""
         params = sector.params if params is None else params
-        if sector.code == CODE_B:
-            return dataclasses.replace(params, offset=sector.offset_b)
-        return params
+        return params.for_code(sector.code)
 
     @property
     def enc_expected(self):
@@ -1492,8 +1493,7 @@ class TopModel:
         job = Job(new_tag, False, True, cycle, source.job.member if source.job is not None else None, source.code)
         params = ParamSet.from_regs(self.active[1], self.active1[1])
         sector = Sector(new_tag, None, job, params, cycle, data=source.data, user=source.user, state="filled",
-                        end_cycle=cycle, recovery=True, windows=self.windows(), code=source.code,
-                        offset_b=params.offset_b)
+                        end_cycle=cycle, recovery=True, windows=self.windows(), code=source.code)
         self.cover("recover_code", CODE_NAMES[source.code])
         self.sectors.append(sector)
         self.expected[new_tag] = sector
@@ -1545,7 +1545,7 @@ class TopModel:
             del self.queue[tag]
             self.last_queue_change = cycle
             params = self.active_params(cycle)
-            sector = Sector(tag, self.next_seq, job, params, cycle, code=job.code, offset_b=params.offset_b)
+            sector = Sector(tag, self.next_seq, job, params, cycle, code=job.code)
             self.next_seq += 1
             self.sectors.append(sector)
             self.expected[tag] = sector
