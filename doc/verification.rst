@@ -1096,6 +1096,71 @@ after a kill, and no hang while the output takes what is offered. Its
 properties are the assertions of ``mt_oec_rbd_chk``, which the unit and
 top-level tests run as well.
 
+Code B, unit testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit testbench keeps its code-A tests unchanged and adds tests of code
+B, with expected values from the model's code-B Code, decoder, outer-code and
+adaptation modules, or from a computation of the testbench's own where
+named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - code-B tests
+     - checks
+   * - decoder cluster (``make test-dec``, flip-flop and macro builds)
+     - test_code_b_sectors (2 to 6 iterations, failing sweeps, budgets run
+       out), test_code_b_wrong_crc, test_code_b_codeword_at_cap,
+       test_code_b_kill_at_wrap (kills at the end of position 14, in
+       position 0 of the next iteration, which takes slot 1, and at position
+       14 of iteration 2), test_code_b_kill_phases (load, sweep and both
+       unloads), test_mixed_codes (A, A, B, A, B, B back to back),
+       test_code_b_cycles_per_iteration
+     - done word, hard decisions or extrinsic values, unsatisfied count and
+       CRC bit for bit, a gap of one cycle between invocations of either
+       code, exact layer and cycle counts of each code, neither code's
+       counters moving during the other's invocations
+   * - encoder (``make test-enc``)
+     - test_code_b_back_to_back, test_code_b_random (200 payloads),
+       test_code_b_length, test_code_change_in_payload,
+       test_code_change_paused, test_code_b_group (G = 16, E = 2),
+       test_code_b_group_model, test_code_write_drops_group
+     - codewords equal to the model's, H c = 0 computed in NumPy from the
+       base matrix alone, the CRC, ENC_ERROR for every wrong length in
+       either code, the code taken at the payload boundary, the group's code
+       kept by its parity codewords, the parity of the testbench's own
+       GF(2^8) computation and of the model
+   * - register unit (``make test-reg``, ``test_mt_reg_code.py``)
+     - interleaved pushes, JOB_PUSH_B rejections, OFFSET_B through APPLY,
+       the new bits of CAPS, REC0, ENC_GROUP, OEC_OPEN and CTX_STATUS, reset
+     - the code of every job answer in push order, the parameter-set bus,
+       the recovery command, every read-back
+   * - scheduler (``make test-sched``, test_codes)
+     - random traffic of both codes with recoveries, trainings and a reset
+     - the code and offset of every decoder go, the code of every
+       completion and training go, the code kept by a recovery
+   * - control cluster and output unit (``make test-ctl``)
+     - test_code_b_jobs (cluster), and in the output bench packets of both
+       codes in both delivery modes and out of order, an ABORT cutting a
+       code-B packet at several beats, a code-B sector killed before its
+       first beat, a code-B FORMAT_ERROR, a job aborted in the queue,
+       code-B collection beats and rebuilt code-B packets
+     - lengths of 264 and 258 beats, TUSER bit 15 on every beat, record
+       codes, the exact hard-decision blocks read
+   * - outer code (``make test-oec``)
+     - a code-B group (G = 6, E = 2) beside a code-A group, two failed data
+       members rebuilt both ways, the check passing and failing, members of
+       the wrong code in both directions
+     - every beat of 258, CRC included, against the model, NOT_COLLECTED
+       and the drop pulse
+   * - adaptation (``make test-lms``)
+     - code-B training in every reader mode and queued between code-A
+       sectors
+     - every publish against the model over 129 blocks, and no read past
+       block 128
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 
