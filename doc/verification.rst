@@ -1096,6 +1096,112 @@ after a kill, and no hang while the output takes what is offered. Its
 properties are the assertions of ``mt_oec_rbd_chk``, which the unit and
 top-level tests run as well.
 
+Code B
+~~~~~~
+
+The top-level tests of code B are in ``test_codeb.py``. The transaction
+model takes each job's code from the register that pushed it and carries it
+to the binding, the slot, the packet's length and TUSER bit 15, and the
+record. A sector's expected result is the model's decode in its code with
+the offset of that code from the shadow. The encoder's scoreboard checks
+every codeword's H c = 0 with the parity-check matrix of its own code, and
+the model judges a payload's length against the code in force in each
+possible state of the encoder. A code-B sector trains over information bits
+4 to 33,023, and the bits after block 128 add nothing to the sums. The
+decoder's layers and cycles are read apart for each code, and each code's
+iteration figure is its own layer count times its cycles per layer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - review cases
+   * - CodeBPushes
+     - JOB_PUSH and JOB_PUSH_B interleaved, with rejections of a full queue
+       and a tag in use, sectors of both codes in both delivery modes
+     - every packet (264 or 258 beats), TUSER bit 15, record and count, the
+       in-order packets of both lengths in sequence order
+     - B5
+   * - CodeBAborts
+     - an ABORT cutting a code-B packet, and one of a queued code-B job
+     - the cut packet, the status-only packet of code A of the queued job
+     -
+   * - CodeBRecover
+     - use case 5 with a code-B sector, held and recovered with an erasure
+       window
+     - code B kept by the recovery job, recovered whenever the model
+       recovers
+     -
+   * - CodeBOffsetApply
+     - OFFSET_B written and applied mid-sector
+     - the new offset from the next sector on, OFFSET never used for code B
+     -
+   * - CodeBOuterGroup
+     - a code-B group (G = 3, E = 2) written through the encoder with
+       ENC_GROUP.CODE set, read back with a failed member, and a code-A
+       member of the group
+     - the rebuilt 258-beat packet, NOT_COLLECTED and MEMBER_DROP for the
+       code-A member, CTX_STATUS bit 31
+     -
+   * - CodeBLms
+     - reader-0 adaptation over sectors of both codes from all-zero
+       predictors
+     - every packet, record, VERSION and the final predictors
+     -
+   * - CodeBReset
+     - reset with six sectors of both codes in the slots and a code-B
+       codeword leaving the encoder
+     - reset values, then sectors and payloads of both codes
+     -
+   * - CodeBRegisters
+     - probes of JOB_PUSH_B, CAPS bit 4, DEC_CTRL 6:4 of every set, REC0 bit
+       25, ENC_GROUP bit 24, OEC_OPEN and CTX_STATUS bit 31
+     - read-back, access errors and TUSER bit 15
+     - B5
+   * - CodeBEncoder
+     - random code-B payloads (6 in the CI set, 200 in the long set) and
+       code-B length errors
+     - codewords equal to the model's, H c = 0 of code B computed apart
+       from the model, ENC_ERROR
+     -
+   * - CodeBStream (long)
+     - the use-case-1 stream with every sector in code B at 9.00 dB, the
+       lowest SNR in steps of 0.25 dB at which the model averages at most 2
+       passes and 8 iterations for code B
+     - no input stall after the first sector, at most 7,373 cycles a
+       sector, every packet bit for bit, code B's iteration at most 480
+       cycles
+     - B1, B2
+   * - MixedStream, MixedJointStream (long)
+     - 24 sectors alternating between the codes at the use-case-1 SNR in
+       reader-0 mode (9.25 dB) and at the joint stream's SNR (6.25 dB)
+     - as CodeBStream, with each code's iteration figure apart
+     - B1, B2
+   * - CodeBHardSector (long)
+     - use case 2 with a hard code-B sector among sectors of both codes, in
+       order and by completion
+     - every packet and the order of delivery
+     -
+   * - CodeBOuterLarge (long)
+     - a code-B group with G = 16 and E = 2 written through the encoder,
+       read back with two data sectors failed
+     - both payloads rebuilt bit for bit
+     -
+   * - CodeBNetlist (long)
+     - a code-B sector, then a GOOD code-A sector trained with the
+       adaptation on
+     - the short run behind the gate-level vectors
+     -
+
+The earlier tests keep their stimulus and checks. Only their probes of the
+new map changed: the unmapped-address probe of Registers and ReaderRegisters
+moved from 0x130 to 0x134, ResetAccessEdge takes DEC_CTRL's reset value
+0x0A280621 from the model, and WriteGroupReject, whose write of all ones to
+ENC_GROUP now sets CODE, expects 0x0100033F and clears CODE before its
+code-A payloads.
+
 Code B, unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2976,7 +3082,12 @@ Formal proofs
 -------------
 
 The control units are proved at three slots by SymbiYosys (``make formal``,
-which runs every task of every script in ``formal/``). Each harness drives the
+which runs every task of every script in ``formal/``). The slot table's
+properties are proved in three tasks that run in parallel, each on one group
+of the property file: the answers and codes of every grant, go and
+completion (``prove_once``), the progress bounds (``prove_progress``), and
+the ownership, training, freeing and tag properties of each slot
+(``prove_slots``). Each harness drives the
 unit's inputs freely within the channel rules and a model of the neighbouring
 units, and every property of the unit is also a concurrent assertion of its
 bound checker, so the unit and top-level tests check it at six slots. Every
@@ -3038,6 +3149,12 @@ checker follows tags.
      - ``a_go_once``, ``a_lms_owner``, ``a_cpl_not_training``,
        ``a_train_released``, ``a_train_quiet``, ``a_train_left_on_done``,
        ``a_train_pending``
+     - unbounded
+     - abc pdr
+   * - mt_sched
+     - every decoder go, completion and training go carries the code of its
+       slot's job, which a recovery job keeps
+     - ``a_cgo_code``, ``a_cpl_code``, ``a_go_code``
      - unbounded
      - abc pdr
    * - mt_out
