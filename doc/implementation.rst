@@ -1113,6 +1113,217 @@ the update's multiplier in mt_lms (17 ps for mt_lms alone in its tight
 run). Both paths met in the layouts of their blocks, with +133.5 ps
 (mt_reg) and +248.4 ps (mt_lms) at WC.
 
+Code B units
+------------
+
+The units that code B changed were synthesized and laid out with the
+settings above, the decoder's units at 386850e and the control and output
+units at cacc975, and mt_enc at a3752cd, whose RTL of these units is that of
+this tree. mt_shf's magnitude store is 4,352 x 15
+(15 layers), still on the same macro tiling, and its sign store is sized for
+421 circulants as before. mt_cnu's Q buffer and mt_lms's arrays keep their
+sizes. Every unit has at least 208 ps to spare except mt_lms, whose tight
+run judges it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - registers
+     - macros
+     - worst slack (ps)
+     - ideal-clock worst / total slack (ps)
+     - headroom (ps)
+     - headroom by
+   * - mt_lseq
+     - 111,754
+     - 22,947
+     - 0
+     - +0.6
+     - +112.6 / 0
+     - 945
+     - spare
+   * - mt_shf
+     - 46,769
+     - 7,441
+     - 97
+     - +20.7
+     - -27.0 / -217.5
+     - 960
+     - spare
+   * - mt_cnu
+     - 174,327
+     - 37,914
+     - 36
+     - +17.4
+     - -256.6 / -297,908.2
+     - 855
+     - spare
+   * - mt_synd
+     - 6,022
+     - 748
+     - 0
+     - +295.8
+     - +454.5 / 0
+     - 1,035
+     - spare
+   * - mt_enc
+     - 60,875
+     - 7,144
+     - 20
+     - +10.3
+     - +95.6 / 0
+     - 938
+     - spare
+   * - mt_reg
+     - 19,734
+     - 4,659
+     - 0
+     - +59.5
+     - -96.2 / -1,055.9
+     - 521
+     - spare
+   * - mt_sched
+     - 14,306
+     - 3,642
+     - 0
+     - +137.3
+     - +13.7 / 0
+     - 889
+     - spare
+   * - mt_out
+     - 9,272
+     - 2,560
+     - 0
+     - +402.9
+     - +274.4 / 0
+     - 1,011
+     - spare
+   * - mt_oec
+     - 27,819
+     - 4,475
+     - 48
+     - +86.4
+     - -787.3 / -675,056.3
+     - 979
+     - spare
+   * - mt_lms
+     - 162,615
+     - 27,428
+     - 0
+     - +2.6
+     - -10.7 / -10.7
+     - at least 208 (tight run +12.6)
+     - tight run
+
+mt_lseq's worst path is the extrinsic unload from the read unit's column
+register into the write queue of the unload, whose logic code B did not
+change. The decoder takes each code's table word apart and selects between
+the two last, from the code bit registered at the go, so the code adds one
+select to the table paths and no adder. mt_reg's read multiplexer from
+``paddr`` to ``prdata`` meets the ideal clock with 77.6 ps to spare. The
+ideal-clock misses of mt_shf, mt_cnu, mt_oec and mt_lms are those of their
+earlier figures, on wide nets and on the update's multiplier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - unrouted nets, DRC
+     - equivalence
+     - minutes
+   * - mt_lseq
+     - 111,754
+     - 0
+     - +163.9 / +841.7
+     - +41.5 / +11.8
+     - 0, 0
+     - proved
+     - 11.3
+   * - mt_shf
+     - 46,769
+     - 97
+     - +19.6 / +751.3
+     - +59.6 / +9.7
+     - 0, 0
+     - proved, macros at their pins
+     - 12.4
+   * - mt_cnu
+     - 174,327
+     - 36
+     - +6.7 / +724.8
+     - +57.7 / +17.2
+     - 0, 0
+     - proved, macros at their pins
+     - 13.6
+   * - mt_synd
+     - 6,022
+     - 0
+     - +619.1 / +1,035.0
+     - +33.4 / +11.2
+     - 0, 0
+     - proved
+     - 1.2
+   * - mt_enc
+     - 60,875
+     - 20
+     - +276.7 / +956.7
+     - +58.1 / +7.1
+     - 0, 0
+     - proved
+     - 3.2
+   * - mt_reg
+     - 19,734
+     - 0
+     - +223.9 / +679.3
+     - +65.4 / +20.4
+     - 0, 0
+     - proved
+     - 2.8
+   * - mt_sched
+     - 14,306
+     - 0
+     - +344.6 / +918.9
+     - +61.7 / +19.2
+     - 0, 0
+     - proved
+     - 2.2
+   * - mt_out
+     - 9,272
+     - 0
+     - +797.9 / +1,124.6
+     - +62.9 / +17.3
+     - 0, 0
+     - proved
+     - 1.9
+   * - mt_oec
+     - 27,819
+     - 48
+     - +223.8 / +858.3
+     - +55.2 / +17.2
+     - 0, 0
+     - proved, macros at their pins
+     - 4.3
+   * - mt_lms
+     - 162,615
+     - 0
+     - +273.6 / +913.8
+     - +53.1 / +13.9
+     - 0, 0
+     - proved
+     - 12.0
+
+Every block passed at its first layout on the default settings, two blocks at
+a time on three threads each while other runs shared the machine, so the
+minutes are long. mt_cnu's worst setup path at WC ends at its Q register, as
+in its earlier layouts. mt_sbuf, mt_rec and the detector's units did not
+change.
+
 Gate-level simulation
 ---------------------
 

@@ -3238,6 +3238,7 @@ checker follows tags.
      - smtbmc bitwuzla, k-induction
 
 Each script also has a cover task that reaches a held slot, a recovery, a
+recovery of a code-B job, a
 slotless abort, a cut packet, a start of a killed entry, two in-order
 entries waiting together, a tag pushed again after it was released from
 its slot or after its slotless abort left, and a second ABORT of a bound
