@@ -413,9 +413,10 @@ $(BUILD)/pnr/%/layout.done: FORCE
 # and pnr. All read the netlist that make synth writes, the kit's cell models
 # and the macro models of the testbenches. gls-reset starts the netlist from
 # unknown values in the four-state simulator and fails if a control output is
-# unknown after reset. gls-test runs three sectors, one of them in joint
-# mode, and the register checks of dv/tests/gls/tb_gls_test.sv on it, also in
-# four states, with the stimulus, the expected packets and the register values
+# unknown after reset. gls-test runs five sectors and the register checks of
+# dv/tests/gls/tb_gls_test.sv on it, also in four states: two of code A, one
+# of code B, one trained by the noise-predictor adaptation and one in joint
+# mode. The stimulus, the expected packets and the register values are
 # written by the model (vectors.py).
 GLS_NETLIST ?= $(BUILD)/syn/mt_top/mt_top.v
 GLS_DIR ?= $(BUILD)/gls

@@ -16,7 +16,7 @@ module tb_gls_test;
   localparam int PACKET_W = OUT_TUSER_W + OUT_DATA_W;
   localparam int PROGRAM_W = 128;
   localparam int BEAT_W = 128;
-  localparam int TAG_LINE_W = 72;
+  localparam int TAG_LINE_W = 84;
 
   localparam realtime HALF_PERIOD = 1.0415ns;
   localparam realtime SAMPLE_DELAY = 0.5ns;
@@ -139,7 +139,12 @@ module tb_gls_test;
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic logic [TAG_W-1:0] slot_tag(int slot);
-    return tag_mem[slot][TAG_LINE_W-1-:TAG_W];
+    return tag_mem[slot][71:64];
+  endfunction
+
+  // packet length of the sector's code
+  function automatic int slot_beats(int slot);
+    return int'(tag_mem[slot][83:72]);
   endfunction
 
   function automatic void fail(string text);
@@ -395,11 +400,11 @@ module tb_gls_test;
                ));
         if (m_axis_tkeep !== {OUT_KEEP_W{1'b1}})
           fail($sformatf("tag %0d beat %0d TKEEP %h", slot_tag(slot), beat, m_axis_tkeep));
-        if (m_axis_tlast !== (beat == VEC_PACKET_BEATS - 1))
+        if (m_axis_tlast !== (beat == slot_beats(slot) - 1))
           fail($sformatf("tag %0d beat %0d TLAST %b", slot_tag(slot), beat, m_axis_tlast));
         beats_checked += 1;
         beat += 1;
-        if (beat == VEC_PACKET_BEATS || m_axis_tlast === 1'b1) begin
+        if (beat == slot_beats(slot) || m_axis_tlast === 1'b1) begin
           $display("gls-test: packet of tag %0d, %0d beats, ended at cycle %0d", slot_tag(slot), beat, cycle + 1);
           delivered[packets_done] = slot;
           packets_done += 1;
@@ -442,14 +447,17 @@ module tb_gls_test;
     $readmemh(VEC_INPUT_FILE, input_mem);
     $readmemh(VEC_PACKET_FILE, packet_mem);
     $readmemh(VEC_TAG_FILE, tag_mem);
+    if ($isunknown(tag_mem[VEC_SECTORS-1]))
+      $fatal(1, "gls-test: the tag file is shorter than gls_vectors.svh says");
+    for (int slot = 0; slot < VEC_SECTORS; slot++)
+      if (slot_beats(slot) < 1 || slot_beats(slot) > VEC_PACKET_BEATS)
+        $fatal(1, "gls-test: sector %0d has a packet of %0d beats", slot, slot_beats(slot));
     if ($isunknown(
             program_mem[VEC_PROGRAM_LINES-1]
         ) || $isunknown(
             input_mem[VEC_INPUT_BEATS-1]
         ) || $isunknown(
-            packet_mem[VEC_SECTORS*VEC_PACKET_BEATS-1]
-        ) || $isunknown(
-            tag_mem[VEC_SECTORS-1]
+            packet_mem[(VEC_SECTORS-1)*VEC_PACKET_BEATS+slot_beats(VEC_SECTORS-1)-1]
         ))
       $fatal(1, "gls-test: the vector files are shorter than gls_vectors.svh says");
 
@@ -489,12 +497,12 @@ module tb_gls_test;
     run_program();
 
     if (packets_done != VEC_SECTORS) fail($sformatf("%0d packets delivered, expected %0d", packets_done, VEC_SECTORS));
-    if (beats_checked != VEC_SECTORS * VEC_PACKET_BEATS)
-      fail($sformatf("%0d packet beats checked, expected %0d", beats_checked, VEC_SECTORS * VEC_PACKET_BEATS));
+    if (beats_checked != VEC_PACKET_TOTAL)
+      fail($sformatf("%0d packet beats checked, expected %0d", beats_checked, VEC_PACKET_TOTAL));
     if (reads_done != VEC_READS) fail($sformatf("%0d register reads, expected %0d", reads_done, VEC_READS));
     if (errors != 0) $fatal(1, "gls-test: %0d errors", errors);
-    $display("gls-test: seed %0d passed: %0d packets of %0d beats checked, %0d register reads, %0d cycles", VEC_SEED,
-             packets_done, VEC_PACKET_BEATS, reads_done, cycle);
+    $display("gls-test: seed %0d passed: %0d packets with %0d beats checked, %0d register reads, %0d cycles",
+             VEC_SEED, packets_done, beats_checked, reads_done, cycle);
     $finish;
   end
 

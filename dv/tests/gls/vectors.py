@@ -15,11 +15,18 @@ from mtmodel.sector import GOOD  # noqa: E402
 from stimulus import JointStimulus, Stimulus, reader_regs  # noqa: E402
 from stream import START_BIT  # noqa: E402
 
-# two sectors in reader-0 mode, then one in joint mode
-SECTORS = 3
-READER0_SECTORS = 2
+# sectors in order: two of code A and one of code B in reader-0 mode, one of code A trained by
+# the adaptation, then one of code A in joint mode
+CODES = (tlm.CODE_A, tlm.CODE_A, tlm.CODE_B, tlm.CODE_A, tlm.CODE_A)
+SECTORS = len(CODES)
+READER0_SECTORS = 3
+TRAINED_TAG = 3
 SNR_DB = 12.0
 JOINT_SNR_DB = 9.0
+
+# adaptation of reader 0 at the reset step size
+LMS_ON = 1 | tlm.LMS_MU_RESET << tlm.LMS_MU_LSB
+LMS_OFF = tlm.LMS_MU_RESET << tlm.LMS_MU_LSB
 
 # registers of the second reader
 CAPS = 0x010
@@ -81,6 +88,12 @@ class Program:
         self.add(OP_READ, addr, expected, tlm.MASK32)
         self.reads += 1
 
+    def read_status(self, expected):
+        """LMS_STATUS with no place taken, which the model checks before the line is kept."""
+        self.access(tlm.LMS_STATUS, False, 0, expected)
+        self.add(OP_READ, tlm.LMS_STATUS, expected, tlm.MASK32)
+        self.reads += 1
+
     def idle(self, cycles):
         self.cycle += cycles
         self.add(OP_IDLE, data=cycles)
@@ -100,10 +113,10 @@ def sector_beats(items, rng):
 def expected_packet(model, sector, cycle):
     result = model.result(sector)
     user = model.expected_tuser(sector)
+    beats = sector.out_beats
     data = [int.from_bytes(result.dataword[tlm.BYTES_PER_BEAT * index:tlm.BYTES_PER_BEAT * (index + 1)], "little")
-            for index in range(tlm.OUT_BEATS)]
-    return tlm.Packet(data, [user] * tlm.OUT_BEATS, [tlm.KEEP_ALL] * tlm.OUT_BEATS,
-                      list(range(cycle, cycle + tlm.OUT_BEATS)))
+            for index in range(beats)]
+    return tlm.Packet(data, [user] * beats, [tlm.KEEP_ALL] * beats, list(range(cycle, cycle + beats)))
 
 
 def set_params(program, params, reader1=False):
@@ -155,17 +168,29 @@ def build(seed):
     program.read(CAPS)
     set_params(program, stim.params)
     for tag in tags:
-        program.write(tlm.JOB_PUSH, tag)
+        program.write(tlm.push_address(CODES[tag]), tag)
     program.idle(PUSH_LEAD)
 
     # sectors at the full rate, the last one in joint mode; packets are matched by tag
-    items = [stim.sector(tag) for tag in tags[:READER0_SECTORS]] + [joint.sector(tag) for tag in tags[READER0_SECTORS:]]
+    items = [stim.sector(tag, code=CODES[tag]) for tag in tags[:TRAINED_TAG + 1]]
+    items += [joint.sector(tag, code=CODES[tag]) for tag in tags[TRAINED_TAG + 1:]]
     beats = sector_beats(items, rng)
-    split = READER0_SECTORS * tlm.SECTOR_BEATS
     packets = {}
-    stream(program, model, beats, 0, split, packets)
+    stream(program, model, beats, 0, READER0_SECTORS * tlm.SECTOR_BEATS, packets)
+
+    # One sector is trained. LMS_STATUS is read once the update has had its full answer time, and the
+    # adaptation is switched off again so that the joint sector only reports the new VERSION.
+    program.write(tlm.LMS_CTRL, LMS_ON)
+    program.read(tlm.LMS_CTRL)
+    stream(program, model, beats, READER0_SECTORS * tlm.SECTOR_BEATS, (TRAINED_TAG + 1) * tlm.SECTOR_BEATS, packets)
+    program.idle(tlm.LMS_ANSWER_CYCLES)
+    if model.lms_version != 1:
+        raise ValueError(f"stimulus: {model.lms_version} updates landed in the model, expected 1")
+    program.read_status(model.lms_version & tlm.LMS_VERSION_MASK)
+    program.write(tlm.LMS_CTRL, LMS_OFF)
+
     set_params(program, joint.params, reader1=True)
-    stream(program, model, beats, split, len(beats), packets)
+    stream(program, model, beats, (TRAINED_TAG + 1) * tlm.SECTOR_BEATS, len(beats), packets)
     if len(packets) != SECTORS:
         raise ValueError(f"stimulus: {len(packets)} sectors bound in the model, expected {SECTORS}")
 
@@ -186,9 +211,13 @@ def build(seed):
     # records in delivery order, which the testbench takes from the packets it saw
     records = {}
     for order, record in enumerate(list(model.records)):
+        if record.trained is None or record.version is None:
+            raise ValueError(f"stimulus: the model leaves TRAINED or VERSION of tag {record.tag} open")
         rec0 = ((1 << 31) | record.tag | (record.status << 8) | (record.passes << 12)
-                | (record.iterations << 16) | (int(record.held) << 24))
-        records[record.tag] = (rec0, record.unsat)
+                | (record.iterations << 16) | (int(record.held) << 24) | (record.code << tlm.REC0_CODE_BIT))
+        rec1 = (record.unsat | int(record.trained) << tlm.REC1_TRAINED_BIT
+                | record.version << tlm.REC1_VERSION_LSB)
+        records[record.tag] = (rec0, rec1)
         program.add(OP_RECORD, tlm.REC0, order)
         program.add(OP_RECORD, tlm.REC1, order)
         program.reads += 2
@@ -220,18 +249,23 @@ def main():
     (out / "program.hex").write_text("".join(f"{line:032x}\n" for line in program.lines))
     (out / "input.hex").write_text("".join(f"{last:01x}{tid:02x}{user:05x}{data:024x}\n"
                                            for data, user, tid, last in beats))
+    # every sector has a block of the longest packet, and a shorter packet leaves the rest unset
     expected = []
-    for tag in tags:
+    for slot, tag in enumerate(tags):
         packet = packets[tag]
+        expected.append(f"@{slot * tlm.OUT_BEATS:x}\n")
         expected += [f"{user:09x}{data:032x}\n" for data, user in zip(packet.data, packet.user)]
     (out / "packets.hex").write_text("".join(expected))
-    (out / "tags.hex").write_text("".join(f"{tag:02x}{records[tag][0]:08x}{records[tag][1]:08x}\n" for tag in tags))
+    (out / "tags.hex").write_text("".join(f"{len(packets[tag].data):03x}{tag:02x}{records[tag][0]:08x}"
+                                          f"{records[tag][1]:08x}\n" for tag in tags))
+    total = sum(len(packets[tag].data) for tag in tags)
 
     include = [
         f"localparam int VEC_PROGRAM_LINES = {len(program.lines)};",
         f"localparam int VEC_INPUT_BEATS = {len(beats)};",
         f"localparam int VEC_SECTORS = {len(tags)};",
         f"localparam int VEC_PACKET_BEATS = {tlm.OUT_BEATS};",
+        f"localparam int VEC_PACKET_TOTAL = {total};",
         f"localparam int VEC_READS = {program.reads};",
         f"localparam int VEC_SEED = {args.seed};",
         f'localparam string VEC_PROGRAM_FILE = "{out / "program.hex"}";',
@@ -240,8 +274,9 @@ def main():
         f'localparam string VEC_TAG_FILE = "{out / "tags.hex"}";',
     ]
     (out / "gls_vectors.svh").write_text("\n".join(include) + "\n")
-    print(f"gls-vectors: seed {args.seed}, {len(tags)} sectors of {len(beats) // len(tags)} beats, "
-          f"{len(tags) * tlm.OUT_BEATS} packet beats, {len(program.lines)} bus operations with {program.reads} reads")
+    codes = "".join(tlm.CODE_NAMES[code] for code in CODES)
+    print(f"gls-vectors: seed {args.seed}, {len(tags)} sectors of {len(beats) // len(tags)} beats in codes {codes}, "
+          f"{total} packet beats, {len(program.lines)} bus operations with {program.reads} reads")
     return 0
 
 
