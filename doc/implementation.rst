@@ -1097,7 +1097,7 @@ The full design at 301110e, with mt_lms, synthesized to 3,496,181 cells and
 missed by 24.2 ps on one path, from the reset synchronizer's last stage to
 ``pready`` through one inverter on the synchronized reset's net. ``pready``
 now comes from a copy of that stage that drives nothing else (4ed20a0).
-At 3150421, whose RTL is this tree's, the full design synthesized to
+At 3150421 the full design synthesized to
 3,494,070 cells, 700,830 registers and 517 macros in 13.7 minutes, with
 +1.8 ps by the estimate at the period and +3.6 ps in the tight run
 (3,519,063 cells), and no path from an input to an output. Its worst path
@@ -1324,6 +1324,17 @@ minutes are long. mt_cnu's worst setup path at WC ends at its Q register, as
 in its earlier layouts. mt_sbuf, mt_rec and the detector's units did not
 change.
 
+The full design at cacc975, whose RTL is this tree's, synthesized to
+3,523,989 cells, 701,818 registers and 517 macros in 19.2 minutes (both
+runs), with +1.8 ps by the estimate at the period, from the first stage of
+mt_lms's path to a sum register, and +32.7 ps in the tight run (3,539,189
+cells), and no path from an input to an output. Synthesis's summary figure
+meets the period with 28 ps and misses the tight run by 96 ps on the path
+from ``pwdata`` to mt_reg's decode of the write. By the estimate the worst
+path of the register bus at the period is ``pwdata`` to the rebuild command
+register of mt_reg_oec, with +236.8 ps, and in the tight run ``paddr`` to
+``prdata`` has +128.0 ps.
+
 Gate-level simulation
 ---------------------
 
@@ -1360,6 +1371,17 @@ vectors.
 With the noise-predictor adaptation, both runs passed again on the netlist
 of the full design at 301110e (``gls-test`` with seeds 1 and 2, 22,386
 cycles and 48 register reads each, 183 s and 224 s, a peak of 8.7 GB) and
-at 3150421, whose RTL is this tree's (``gls-reset`` and ``gls-test`` with
-seed 1). The vectors leave the adaptation off, so its unit runs through
-reset and idle only.
+at 3150421 (``gls-reset`` and ``gls-test`` with seed 1), with the
+adaptation left off.
+
+With code B the sector test runs five sectors: the two of code A in
+reader-0 mode, one of code B pushed by JOB_PUSH_B, whose 258-beat packet,
+TUSER bit 15 and REC0 bit 25 are checked, one of code A trained with the
+adaptation on, whose record must show TRAINED with VERSION 0 and after which
+LMS_STATUS must read VERSION 1 once the update has landed, and the joint-mode
+sector, whose record shows VERSION 1. The testbench takes each packet's
+length from the vectors. On the netlist of the full design at cacc975,
+whose RTL is this tree's, ``gls-reset`` passed in 15 s and ``gls-test``
+passed with seed 1 in 5.8 minutes and with seed 2 in 6.5 minutes, each in
+38,038 cycles with 54 register reads and 1,314 beats checked, at a peak of
+8.7 GB.
