@@ -3082,12 +3082,7 @@ Formal proofs
 -------------
 
 The control units are proved at three slots by SymbiYosys (``make formal``,
-which runs every task of every script in ``formal/``). The slot table's
-properties are proved in three tasks that run in parallel, each on one group
-of the property file: the answers and codes of every grant, go and
-completion (``prove_once``), the progress bounds (``prove_progress``), and
-the ownership, training, freeing and tag properties of each slot
-(``prove_slots``). Each harness drives the
+which runs every task of every script in ``formal/``). Each harness drives the
 unit's inputs freely within the channel rules and a model of the neighbouring
 units, and every property of the unit is also a concurrent assertion of its
 bound checker, so the unit and top-level tests check it at six slots. Every

@@ -318,19 +318,7 @@ module mt_sched_formal #(
     end
   end
 
-  // Properties, in three groups that the proof script can take apart to prove
-  // them in parallel. Without a group named, every group is taken.
-`ifndef PROPS_ONCE
-`ifndef PROPS_PROGRESS
-`ifndef PROPS_SLOTS
-`define PROPS_ONCE
-`define PROPS_PROGRESS
-`define PROPS_SLOTS
-`endif
-`endif
-`endif
-
-`ifdef PROPS_ONCE
+  // properties
   always @(*) begin
     if (rst_n) begin
       // every go and every completion is answered before the next
@@ -363,13 +351,7 @@ module mt_sched_formal #(
         // a completion only for a started job, and one only
         a_cpl_started : assert (job_open[cpl_slot] && !job_discarded[cpl_slot]);
       end
-    end
-  end
-`endif
 
-`ifdef PROPS_PROGRESS
-  always @(*) begin
-    if (rst_n) begin
       // bounded progress
       a_grant_progress : assert (grant_wait_q < GRANT_BOUND);
       a_det_progress : assert (det_wait_q < GO_BOUND);
@@ -377,9 +359,7 @@ module mt_sched_formal #(
       a_cpl_progress : assert (cpl_wait_q < CPL_BOUND);
     end
   end
-`endif
 
-`ifdef PROPS_SLOTS
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     wire [4:0] owners = {lms_token[s], sbf_token[s], det_token[s], dec_token[s], out_token[s]};
     wire one_owner = owners == 5'b00000 || owners == 5'b00001 || owners == 5'b00010 ||
@@ -438,7 +418,6 @@ module mt_sched_formal #(
       end
     end
   end
-`endif
 
   // reachability
   always @(*) begin
