@@ -3872,7 +3872,7 @@ default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
 The figures below come from ``make coverage`` on the results of ``.ci/run``
-on a fresh clone of 3150421, with every test passing, and the exclusions of
+on a fresh clone of b23a92f, with every test passing, and the exclusions of
 this tree. The field tables of the outer code are packed constants read by
 index, so they hold no line or branch of their own, and the model tests
 check every entry.
@@ -3887,38 +3887,38 @@ check every entry.
      - 100.0% (70/70)
      - 93.2% (55/59)
    * - dec
-     - 99.3% (609/613)
-     - 99.1% (211/213)
+     - 99.4% (660/664)
+     - 99.2% (254/256)
    * - det
      - 96.8% (452/467)
      - 96.9% (185/191)
    * - enc
-     - 100.0% (387/387)
-     - 100.0% (177/177)
+     - 100.0% (415/415)
+     - 100.0% (203/203)
    * - lms
-     - 99.0% (479/484)
+     - 99.0% (488/493)
      - 98.4% (189/192)
    * - oec
-     - 100.0% (287/287)
-     - 100.0% (138/138)
+     - 100.0% (294/294)
+     - 100.0% (141/141)
    * - out
-     - 100.0% (376/376)
-     - 99.3% (138/139)
+     - 100.0% (392/392)
+     - 99.3% (142/143)
    * - rec
      - 100.0% (38/38)
      - 95.5% (21/22)
    * - reg
-     - 99.8% (586/587)
-     - 99.6% (262/263)
+     - 99.8% (602/603)
+     - 99.6% (264/265)
    * - sbuf
      - 100.0% (153/153)
      - 100.0% (90/90)
    * - sched
-     - 98.9% (455/460)
-     - 96.4% (190/197)
+     - 98.9% (467/472)
+     - 96.5% (194/201)
    * - total
-     - 99.2% (3892/3922)
-     - 98.5% (1656/1681)
+     - 99.3% (4031/4061)
+     - 98.6% (1738/1763)
 
 The branch of ``mt_ram_sp``'s flop array that reads the last word for an
 address past a depth that is not a power of two was hit only by the flop
