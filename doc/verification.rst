@@ -3872,7 +3872,7 @@ default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
 The figures below come from ``make coverage`` on the results of ``.ci/run``
-on a fresh clone of b23a92f, with every test passing, and the exclusions of
+on a fresh clone of 9e4324b, with every test passing, and the exclusions of
 this tree. The field tables of the outer code are packed constants read by
 index, so they hold no line or branch of their own, and the model tests
 check every entry.
