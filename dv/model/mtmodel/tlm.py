@@ -1030,14 +1030,18 @@ class TopModel:
 
     # APB
 
-    def apb(self, cycle, addr, write, wdata, rdata, slverr):
-        """Check one completed access and apply its effects; returns the errors found."""
+    def apb(self, cycle, addr, write, wdata, rdata, slverr, setup=None):
+        """Check one completed access and apply its effects; returns the errors found.
+
+        setup is the edge that ended the access's setup phase. Without it, an access that completes on the
+        edge after the block left reset is taken to have been set up before that edge."""
         found = self.take_found(self.outer.advance(cycle))
         access = register_access(addr)
         name = f"{'write' if write else 'read'} 0x{addr:03X}"
 
-        # an access set up before the block left reset ends with PSLVERR and has no effect
-        if self.leave_cycle is not None and cycle == self.leave_cycle + 1:
+        # an access set up on or before the edge that left reset ends with PSLVERR and has no effect
+        if self.leave_cycle is not None and (cycle == self.leave_cycle + 1 if setup is None
+                                             else setup <= self.leave_cycle < cycle):
             self.cover("after_reset", "setup_in_reset")
             if not slverr:
                 found.append(self.error(f"cycle {cycle}: {name} set up before the block left reset at cycle "
