@@ -16,6 +16,7 @@ class ApbItem(uvm_sequence_item):
         self.rdata = None
         self.slverr = None
         self.cycle = None
+        self.setup_cycle = None
         self.strobe = 0xF
         self.waits = 0
 
@@ -91,17 +92,21 @@ class ApbMonitor(uvm_monitor):
 
     async def run_phase(self):
         dut = self.dut
+        setup = None
         while True:
             # the bus is only sampled while it is selected
             if dut.psel.value != 1:
                 await RisingEdge(dut.psel)
             await RisingEdge(dut.clk)
+            if dut.psel.value == 1 and dut.penable.value != 1:
+                setup = cycle_now()
             if dut.psel.value == 1 and dut.penable.value == 1 and dut.pready.value == 1 and dut.rst_n.value == 1:
                 item = ApbItem("observed", dut.paddr.value.to_unsigned(), bool(dut.pwrite.value),
                                dut.pwdata.value.to_unsigned())
                 item.rdata = dut.prdata.value.to_unsigned()
                 item.slverr = int(dut.pslverr.value)
                 item.cycle = cycle_now()
+                item.setup_cycle = setup
                 self.ap.write(item)
 
 
