@@ -108,6 +108,11 @@ stimulus, and the model stops the test. SECTORS is checked to count bound
 sectors only, never a recovery job. Every read is checked to have no bit set
 outside the fields of its register.
 
+The APB monitor gives the model the edge that ends the setup phase of every
+access. An access set up on or before the edge on which the block leaves
+reset is checked to end with PSLVERR and to have no effect, whenever its
+access phase completes.
+
 Two tests give the model facts that the ports do not carry. A test that
 times record pushes reports the edge of each push, seen as the rise of
 ``irq`` with RECORD alone enabled, and the model applies every REC_POP that
@@ -466,6 +471,65 @@ the findings and S for the second reading.
      - ABORT_UNKNOWN rising on the edge of the second ABORT and not the
        first, one packet for the tag, counters and record as the model
        gives them, the tag pushed and decoded again at the end
+     -
+
+Binding of a waiting start beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of a start beat that waits for a slot, and of the first APB
+access after reset, are in ``test_binding.py``. In the tests of a waiting
+start beat, six code-A sectors held by a closed output fill every slot. The
+start beat of a seventh sector is taken right after the last beat of the
+sixth and waits in the input buffer. A push or ABORT of its tag ends 200
+cycles after that start beat, and the output opens 200 cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - review cases
+   * - LatePushWaitingStart
+     - a code-B seventh sector with no job at its start beat, JOB_PUSH_B of
+       its tag 200 cycles later, then an eighth sector with that tag
+     - UNKNOWN 1 and UNKNOWN_TAG once the seventh sector has arrived, the
+       six packets, one code-B packet of the tag and only after the last
+       beat of the eighth sector
+     -
+   * - LatePushWaitingStartCodeA
+     - as LatePushWaitingStart, with code A and JOB_PUSH
+     - as LatePushWaitingStart
+     -
+   * - LatePushOpenSector
+     - as LatePushWaitingStartCodeA, with the seventh start beat after 3,000
+       beats of the sixth sector
+     - a status-only FORMAT_ERROR packet for the sixth sector, the rest as
+       LatePushWaitingStart
+     -
+   * - AbortWaitingStart
+     - JOB_PUSH_B of the seventh sector's tag before its start beat, ABORT
+       of the tag 200 cycles after it, a push of the tag 8 cycles after the
+       ABORTED packet has left, then sectors with that tag and another
+     - one status-only ABORTED packet with CODE 1, the push accepted,
+       SECTORS 7 and ABORTED 1 before the later sectors, which are GOOD
+     -
+   * - AbortWaitingStartCodeA
+     - as AbortWaitingStart, with JOB_PUSH
+     - as AbortWaitingStart, with CODE 0
+     -
+   * - EarlyPushWaitingStart
+     - JOB_PUSH_B of the seventh sector's tag 48 beats before the last beat
+       of the sixth, the start beat waiting at least 400 cycles
+     - the seventh sector's code-B packet as the model gives it, UNKNOWN 0
+     -
+   * - ResetReadyEdge
+     - three resets, each with a JOB_PUSH whose setup phase ends one edge
+       before, on, or one edge after the edge on which the block leaves
+       reset
+     - the first two end with PSLVERR two edges after that edge, with no
+       job queued and the tag free. The third ends normally on the same
+       edge, a second push of its tag is rejected and its sector is GOOD
      -
 
 Two readers
