@@ -10,6 +10,8 @@
 #define MT_IRQ_ENABLE 0x00Cu
 #define MT_CAPS 0x010u
 #define MT_CLOCK_CTRL 0x014u
+#define MT_LMS_CTRL 0x018u
+#define MT_LMS_STATUS 0x01Cu
 #define MT_STAGE_NORMAL 0x040u
 #define MT_STAGE_RECOVERY 0x060u
 #define MT_ACTIVE_NORMAL 0x080u
@@ -27,6 +29,7 @@
 #define MT_REC1 0x124u
 #define MT_REC_POP 0x128u
 #define MT_EW_READERS 0x12Cu
+#define MT_JOB_PUSH_B 0x130u
 #define MT_COUNTERS 0x140u
 #define MT_COUNT_CLEAR 0x17Cu
 #define MT_R1_STAGE_NORMAL 0x200u
@@ -55,7 +58,7 @@
 
 #define MT_TARGET0_RESET 0x00020C0Au
 #define MT_DET_SCALE_RESET 0x01040302u
-#define MT_DEC_CTRL_RESET 0x0A280601u
+#define MT_DEC_CTRL_RESET 0x0A280621u
 
 /* reader 1 block, offsets within a block; target and predictor fields as in a set */
 #define MT_R1_TARGET0 0x00u
@@ -76,11 +79,26 @@
 /* CAPS */
 #define MT_CAPS_READERS_SHIFT 0
 #define MT_CAPS_READERS_MASK 0xFu
+#define MT_CAPS_CODE_B (1u << 4)
 
 /* CLOCK_CTRL */
 #define MT_CLOCK_CTRL_ENGINE_CLOCKS_ON_SHIFT 0
 #define MT_CLOCK_CTRL_ENGINE_CLOCKS_ON_MASK 0x1u
 #define MT_CLOCK_CTRL_RESET 0x00000000u
+
+/* LMS_CTRL */
+#define MT_LMS_CTRL_EN0 (1u << 0)
+#define MT_LMS_CTRL_EN1 (1u << 1)
+#define MT_LMS_CTRL_MU_SHIFT 4
+#define MT_LMS_CTRL_MU_MASK 0x7u
+#define MT_LMS_CTRL_RESET 0x00000020u
+
+/* LMS_STATUS */
+#define MT_LMS_STATUS_VERSION_SHIFT 0
+#define MT_LMS_STATUS_VERSION_MASK 0xFFFFu
+#define MT_LMS_STATUS_TRAINING (1u << 16)
+#define MT_LMS_STATUS_PLACES_SHIFT 17
+#define MT_LMS_STATUS_PLACES_MASK 0x3u
 
 /* STATUS */
 #define MT_STATUS_QUEUED_SHIFT 0
@@ -139,6 +157,8 @@
 /* DEC_CTRL */
 #define MT_DEC_CTRL_OFFSET_SHIFT 0
 #define MT_DEC_CTRL_OFFSET_MASK 0x7u
+#define MT_DEC_CTRL_OFFSET_B_SHIFT 4
+#define MT_DEC_CTRL_OFFSET_B_MASK 0x7u
 #define MT_DEC_CTRL_PASS_CAP_SHIFT 8
 #define MT_DEC_CTRL_PASS_CAP_MASK 0x7u
 #define MT_DEC_CTRL_ITER_CAP_SHIFT 16
@@ -146,7 +166,7 @@
 #define MT_DEC_CTRL_BUDGET_SHIFT 24
 #define MT_DEC_CTRL_BUDGET_MASK 0x3Fu
 
-/* JOB_PUSH, ABORT, RELEASE, TAG_UNRESERVE */
+/* JOB_PUSH and JOB_PUSH_B, ABORT, RELEASE, TAG_UNRESERVE */
 #define MT_JOB_TAG_SHIFT 0
 #define MT_JOB_TAG_MASK 0xFFu
 #define MT_JOB_IN_ORDER (1u << 8)
@@ -189,8 +209,12 @@
 #define MT_REC0_ITERS_SHIFT 16
 #define MT_REC0_ITERS_MASK 0x3Fu
 #define MT_REC0_HELD (1u << 24)
+#define MT_REC0_CODE (1u << 25)
 #define MT_REC1_UNSAT_SHIFT 0
 #define MT_REC1_UNSAT_MASK 0xFFFu
+#define MT_REC1_TRAINED (1u << 12)
+#define MT_REC1_VERSION_SHIFT 16
+#define MT_REC1_VERSION_MASK 0xFFu
 
 /* completion status */
 #define MT_ST_GOOD 0u
@@ -222,6 +246,7 @@
 #define MT_ENC_GROUP_E_SHIFT 8
 #define MT_ENC_GROUP_E_MASK 0x3u
 #define MT_ENC_GROUP_ENABLE (1u << 16)
+#define MT_ENC_GROUP_CODE (1u << 24)
 #define MT_ENC_GROUP_RESET 0x00000000u
 
 /* OEC_OPEN */
@@ -233,6 +258,7 @@
 #define MT_OEC_OPEN_E_MASK 0x3u
 #define MT_OEC_OPEN_CTX_SHIFT 28
 #define MT_OEC_OPEN_CTX_MASK 0x3u
+#define MT_OEC_OPEN_CODE (1u << 31)
 
 /* OEC_REBUILD, with index b only where MT_OEC_REBUILD_B_NAMED is set */
 #define MT_OEC_REBUILD_TAG_SHIFT 0
@@ -262,6 +288,7 @@
 #define MT_CTX_STATUS_E_MASK 0x3u
 #define MT_CTX_STATUS_COUNT_SHIFT 24
 #define MT_CTX_STATUS_COUNT_MASK 0x7Fu
+#define MT_CTX_STATUS_CODE (1u << 31)
 
 /* CTX_FLAGS */
 #define MT_CTX_FLAGS_BROKEN (1u << 0)
