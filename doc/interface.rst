@@ -184,8 +184,12 @@ sample buffer can take the beat. While no slot is free it goes low, after at
 most two beats that wait in the input buffer for the next free slot. Once a
 sector has started, a new slot is granted ahead of the next start beat
 whenever one is free, so the stream does not stall between sectors. A beat
-arrives every cycle at most; the line rate is 5 samples per cycle on
-average, so the input never stalls while a slot is free.
+arrives every cycle at most. The line rate is 5 samples per cycle on
+average, and at that rate the input never stalls while a slot is free.
+Above the line rate, ``s_axis_tready`` can also go low while a slot is
+free. While beats wait for a slot, ``s_axis_tready`` rises at most 16 cycles
+after the edge that transfers the last beat of a packet whose slot is freed
+(neither held nor training).
 
 Framing rules
 ~~~~~~~~~~~~~
@@ -363,7 +367,8 @@ a packet, except the status of a packet cut short by an abort.
    * - 23:22
      - zero
    * - 35:24
-     - unsatisfied checks (FAILED only, else zero)
+     - unsatisfied checks (FAILED only, else zero; a FAILED packet cut
+       short by an abort keeps its count on every beat and in its record)
 
 Aborted and format-error packets report the passes and iterations run up to
 that point, or zero. Every tag accepted by a push leaves ``m_axis`` exactly
@@ -402,7 +407,8 @@ An ABORT write names a tag.
    * - completed, first beat of the packet not yet offered
      - the packet becomes one status-only ABORTED beat
    * - packet in progress, from the cycle its first beat is offered
-     - the packet ends at its next beat, which has TLAST and status ABORTED
+     - the packet ends at its next beat, which has TLAST, TDATA zero and
+       status ABORTED
    * - held
      - the slot is released, no packet
    * - bound to a sector already aborted by an earlier ABORT, from the
@@ -626,7 +632,8 @@ An ABORT of the rebuild's tag while it is in progress ends it:
    * - packet ready, first beat not yet offered
      - the packet becomes one status-only ABORTED beat
    * - packet in progress, from the cycle its first beat is offered
-     - the packet ends at its next beat, which has TLAST and status ABORTED
+     - the packet ends at its next beat, which has TLAST, TDATA zero and
+       status ABORTED
 
 A second ABORT of the tag, from the access after the first until the tag is
 free, sets ABORT_UNKNOWN and has no other effect.
@@ -804,7 +811,8 @@ zero.
 IRQ_STATUS, IRQ_ENABLE and ``irq`` change on the same clock edge. A rejected
 push sets JOB_REJECT, and an ABORT of a tag not in use sets ABORT_UNKNOWN, on
 the edge that ends its access phase. A write to IRQ_STATUS or IRQ_ENABLE
-acts on the same edge. In every cycle ``irq`` is high exactly when an enabled
+acts on the same edge. A bit that an event sets on the edge of a write that
+clears it stays set. In every cycle ``irq`` is high exactly when an enabled
 bit of IRQ_STATUS is set, so a read of IRQ_STATUS decided on an edge returns
 the bits that drove ``irq`` in the cycle before that edge.
 
@@ -822,9 +830,10 @@ the bits that drove ``irq`` in the cycle before that edge.
    * - 0x004
      - STATUS
      - RO
-     - 4:0 queued jobs, 15:8 slot busy bitmap (a slot not FREE, including
-       the slot granted to the input ahead of the next sector, held slots
-       and slots in training), 23:16 held bitmap, 24 record available
+     - 4:0 queued jobs, 15:8 slot busy bitmap (a slot that holds a
+       sector, held slots and slots in training included; the slot granted
+       to the input ahead of the next sector reads as free until a sector
+       starts in it), 23:16 held bitmap, 24 record available
    * - 0x008
      - IRQ_STATUS
      - RW1C
