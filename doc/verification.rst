@@ -380,7 +380,7 @@ the findings and S for the second reading.
      - six resets, each with a push, a parameter write, an ID read or an
        IRQ_ENABLE write whose setup phase ends one or two edges before the
        block leaves reset
-     - PSLVERR one edge after the block leaves reset, no queued job, reset
+     - PSLVERR two edges after the block leaves reset, no queued job, reset
        values kept, the tags free and a later sector GOOD
      -
    * - RecoverRules

@@ -1396,7 +1396,7 @@ class ZeroCaps(SectorTest):
 
 @pyuvm.test()
 class ResetAccessEdge(SectorTest):
-    """Accesses set up before the block leaves reset end with PSLVERR one edge after it and have no effect."""
+    """Accesses set up before the block leaves reset wait for pready and end with PSLVERR, without effect."""
 
     async def reset_with_access(self, addr, write, data, lead):
         """Reset, with an access whose setup phase ends lead edges before the block leaves reset."""
@@ -1415,9 +1415,10 @@ class ResetAccessEdge(SectorTest):
         leave = cycle_now()
         self.model.left_reset(leave)
         item = await task
-        self.expect(item.slverr == 1 and item.cycle == leave + 1,
+        # pready rises one edge after the block leaves reset
+        self.expect(item.slverr == 1 and item.cycle == leave + 2,
                     f"{item} set up {lead} edges before the block left reset at cycle {leave} completed at "
-                    f"cycle {item.cycle}, expected PSLVERR at cycle {leave + 1}")
+                    f"cycle {item.cycle}, expected PSLVERR at cycle {leave + 2}")
         return item
 
     async def body(self):
