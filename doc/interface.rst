@@ -153,12 +153,13 @@ Reset
 ``rst_n`` resets every control register, queue, slot and counter, and the
 registers take their reset values. It is synchronized internally, so the
 block leaves reset on the second rising edge of ``clk`` at which ``rst_n`` is
-sampled high. Before that edge ``pready``, ``s_axis_tready`` and
-``s_axis_enc_tready`` are low, ``m_axis_tvalid`` and ``m_axis_enc_tvalid``
-are low, and ``irq`` is low. An APB access or a stream beat presented in the
-first cycle after reset completes normally. An access phase that completes
-in the first cycle after the block leaves reset, with its setup phase before
-that edge, ends with PSLVERR and has no effect. A packet in progress on
+sampled high, and ``pready`` rises on the edge after that one. Before the
+block leaves reset, ``s_axis_tready`` and ``s_axis_enc_tready`` are low,
+``m_axis_tvalid`` and ``m_axis_enc_tvalid`` are low, and ``irq`` is low. A
+stream beat presented in the first cycle after reset completes normally, and
+so does an APB access whose setup phase is in that cycle. An access whose
+setup phase ends on or before the edge on which the block leaves reset waits
+while ``pready`` is low, then ends with PSLVERR and has no effect. A packet in progress on
 ``m_axis`` or ``m_axis_enc`` when reset is asserted is cut off without
 TLAST, and the receiver must drop its partial packet. A sector in progress on
 ``s_axis`` is lost, and its beats after reset are discarded up to the next
@@ -796,7 +797,8 @@ Registers
 ---------
 
 All registers are 32 bits wide at word-aligned byte addresses. PREADY is high
-in every access phase after reset, so accesses take two cycles. An access is
+in every access phase once it has risen after reset, so accesses take two
+cycles. An access is
 decided on the clock edge that ends its setup phase. Read data, PSLVERR and
 the acceptance of a push, RECOVER or RELEASE reflect the state before that
 edge, and an accepted write takes effect on the edge that ends its access
