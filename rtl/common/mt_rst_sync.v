@@ -10,10 +10,9 @@ module mt_rst_sync (
   reg meta_q;
   reg sync_q;
 
-  // A copy of the last stage drives the APB ready alone, because the fan-out
-  // of the synchronized reset made that output path miss the clock. The
-  // attribute keeps synthesis from joining the two equal registers.
-  (* keep *) reg ready_q;
+  // The APB ready is a stage of its own after the last one, so that the first
+  // stage feeds a single register and the ready output has its own driver.
+  reg ready_q;
 
   assign rst_n_out = sync_q;
   assign ready_out = ready_q;
@@ -26,7 +25,7 @@ module mt_rst_sync (
     end else begin
       meta_q  <= 1'b1;
       sync_q  <= meta_q;
-      ready_q <= meta_q;
+      ready_q <= sync_q;
     end
   end
 

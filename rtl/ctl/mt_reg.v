@@ -15,6 +15,7 @@ module mt_reg #(
     prdata,
     pready,
     pslverr,
+    apb_ready,
     irq,
     cfg_pset_normal,
     cfg_engine_clocks_on,
@@ -181,6 +182,7 @@ module mt_reg #(
   output reg [31:0] prdata;
   output wire pready;
   output wire pslverr;
+  input wire apb_ready;
   output wire irq;
 
   output wire [PSET_W-1:0] cfg_pset_normal;
@@ -477,10 +479,11 @@ module mt_reg #(
   // data is decided without them and no path runs from pwdata to prdata.
   wire read_error = !hit_readable;
 
-  // An access phase in the first cycle after reset had its setup phase in
-  // reset, so nothing was decided for it. It ends with PSLVERR and has no
-  // effect, not even JOB_REJECT.
-  assign pready  = rst_n;
+  // An access whose setup phase was in reset had nothing decided for it. It
+  // waits while the ready is still low after reset and then ends with PSLVERR
+  // and no effect, not even JOB_REJECT. An access set up in that cycle is
+  // decided as usual.
+  assign pready  = apb_ready;
   assign pslverr = pslverr_q || reset_exit_q;
 
   // active sets as parameter buses
@@ -877,7 +880,9 @@ module mt_reg #(
       push_rejected_q <= 1'b0;
       reset_exit_q <= 1'b1;
     end else begin
-      reset_exit_q <= 1'b0;
+      if (apb_setup || apb_ready) begin
+        reset_exit_q <= 1'b0;
+      end
       write_kind_q <= {WRITE_KINDS{1'b0}};
       if (apb_setup) begin
         prdata <= pwrite || read_error ? 32'd0 : read_data;

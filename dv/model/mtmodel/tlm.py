@@ -1030,14 +1030,16 @@ class TopModel:
 
     # APB
 
-    def apb(self, cycle, addr, write, wdata, rdata, slverr):
-        """Check one completed access and apply its effects; returns the errors found."""
+    def apb(self, cycle, addr, write, wdata, rdata, slverr, waits=0):
+        """Check one completed access, which waited the given cycles in its access phase, and apply its
+        effects; returns the errors found."""
         found = self.take_found(self.outer.advance(cycle))
         access = register_access(addr)
         name = f"{'write' if write else 'read'} 0x{addr:03X}"
 
-        # an access set up before the block left reset ends with PSLVERR and has no effect
-        if self.leave_cycle is not None and cycle == self.leave_cycle + 1:
+        # An access set up before the block left reset waits while PREADY is low, then ends with PSLVERR
+        # in the first cycle with PREADY high and has no effect.
+        if self.leave_cycle is not None and cycle == self.leave_cycle + 2 and waits:
             self.cover("after_reset", "setup_in_reset")
             if not slverr:
                 found.append(self.error(f"cycle {cycle}: {name} set up before the block left reset at cycle "

@@ -91,18 +91,26 @@ class ApbMonitor(uvm_monitor):
 
     async def run_phase(self):
         dut = self.dut
+        waits = 0
         while True:
             # the bus is only sampled while it is selected
             if dut.psel.value != 1:
+                waits = 0
                 await RisingEdge(dut.psel)
             await RisingEdge(dut.clk)
-            if dut.psel.value == 1 and dut.penable.value == 1 and dut.pready.value == 1 and dut.rst_n.value == 1:
+            if dut.psel.value != 1 or dut.penable.value != 1:
+                waits = 0
+            elif dut.pready.value != 1:
+                waits += 1
+            elif dut.rst_n.value == 1:
                 item = ApbItem("observed", dut.paddr.value.to_unsigned(), bool(dut.pwrite.value),
                                dut.pwdata.value.to_unsigned())
                 item.rdata = dut.prdata.value.to_unsigned()
                 item.slverr = int(dut.pslverr.value)
                 item.cycle = cycle_now()
+                item.waits = waits
                 self.ap.write(item)
+                waits = 0
 
 
 class ApbAgent(uvm_agent):

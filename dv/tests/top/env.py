@@ -142,7 +142,8 @@ class Scoreboard(uvm_component):
             raise AssertionError(f"scoreboard: {len(self.model.errors)} mismatches, stopping")
 
     def on_apb(self, item):
-        self.report(self.model.apb(item.cycle, item.addr, item.write, item.data, item.rdata, item.slverr))
+        self.report(self.model.apb(item.cycle, item.addr, item.write, item.data, item.rdata, item.slverr,
+                                   item.waits))
 
     def on_beat(self, beat):
         opened = self.model.open

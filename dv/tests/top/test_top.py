@@ -1396,7 +1396,8 @@ class ZeroCaps(SectorTest):
 
 @pyuvm.test()
 class ResetAccessEdge(SectorTest):
-    """Accesses set up before the block leaves reset end with PSLVERR one edge after it and have no effect."""
+    """Accesses set up before the block leaves reset wait while PREADY is low, end with PSLVERR two edges after
+    it and have no effect."""
 
     async def reset_with_access(self, addr, write, data, lead):
         """Reset, with an access whose setup phase ends lead edges before the block leaves reset."""
@@ -1415,9 +1416,9 @@ class ResetAccessEdge(SectorTest):
         leave = cycle_now()
         self.model.left_reset(leave)
         item = await task
-        self.expect(item.slverr == 1 and item.cycle == leave + 1,
+        self.expect(item.slverr == 1 and item.cycle == leave + 2 and item.waits == 1 + lead,
                     f"{item} set up {lead} edges before the block left reset at cycle {leave} completed at "
-                    f"cycle {item.cycle}, expected PSLVERR at cycle {leave + 1}")
+                    f"cycle {item.cycle} after {item.waits} wait states, expected PSLVERR at cycle {leave + 2}")
         return item
 
     async def body(self):

@@ -216,6 +216,7 @@ module tb_mt_ctl #(
   wire [RBC_W-1:0] reg_rbc_data;
   wire reg_rkill_valid;
   wire [TAG_W-1:0] reg_rkill_tag;
+  wire apb_ready;
 
   // records reach mt_reg unstopped, so the valid marks the edge they are taken
   assign rec_seen = out_rec_valid;
@@ -224,7 +225,7 @@ module tb_mt_ctl #(
       .clk(clk),
       .rst_n_in(rst_n),
       .rst_n_out(rst_n_sync),
-      .ready_out()
+      .ready_out(apb_ready)
   );
 
   mt_reg #(
@@ -242,6 +243,7 @@ module tb_mt_ctl #(
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
+      .apb_ready(apb_ready),
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),
       .cfg_engine_clocks_on(cfg_engine_clocks_on),

@@ -9,7 +9,7 @@ import re
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 REPO = os.environ.get("MT_REPO", os.path.abspath(os.path.join(os.path.dirname(__file__), "../../../..")))
@@ -136,6 +136,7 @@ class RegEnv:
         dut = self.dut
         dut.clk.value = Immediate(0)
         dut.rst_n.value = Immediate(1)
+        dut.apb_ready.value = Immediate(0)
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "sch_lkp_valid",
                      "sch_lkp_data", "reg_cmd_stop", "reg_qab_stop", "reg_rcmd_stop", "out_rec_valid",
                      "out_rec_data", "sch_busy_map", "sch_held_map", "enc_error", "oec_ctx_state",
@@ -146,6 +147,7 @@ class RegEnv:
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.ready())
         for _ in range(4):
             await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
@@ -162,6 +164,36 @@ class RegEnv:
         await Timer(1, unit="ns")
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
+
+    async def ready(self):
+        """The reset synchronizer's ready register: high an edge after the reset, cleared with it."""
+        dut = self.dut
+        cocotb.start_soon(self.ready_clear())
+        while True:
+            await RisingEdge(dut.clk)
+            dut.apb_ready.value = int(dut.rst_n.value)
+
+    async def ready_clear(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.rst_n)
+            dut.apb_ready.value = 0
+
+    async def end_access(self):
+        """Ends the access phase on offer once PREADY is high; returns PSLVERR and the cycles it waited."""
+        dut = self.dut
+        waits = 0
+        while True:
+            await ReadOnly()
+            if int(dut.pready.value):
+                break
+            waits += 1
+            await RisingEdge(dut.clk)
+        slverr = int(dut.pslverr.value)
+        await RisingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        return slverr, waits
 
     async def monitor(self):
         dut = self.dut
@@ -802,11 +834,8 @@ async def test_first_access_after_reset(dut):
         await Timer(1, unit="ns")
         dut.rst_n.value = 1
         dut.penable.value = 1
-        await ReadOnly()
-        slverr = int(dut.pslverr.value)
-        await RisingEdge(dut.clk)
-        dut.psel.value = 0
-        dut.penable.value = 0
+        slverr, waits = await env.end_access()
+        env.check(waits == 1, f"access to {addr:#x} after reset: {waits} wait states, expected 1")
         env.check(slverr == 1, f"access to {addr:#x} in the first cycle after reset: PSLVERR {slverr}")
         await env.cycles(2)
         env.expect_no_pulse(None, f"access to {addr:#x} in the first cycle after reset")
@@ -815,6 +844,37 @@ async def test_first_access_after_reset(dut):
     # the first access after that completes normally
     setup = await env.expect_write(OEC_REBUILD, oec_rebuild(0x42, 2, 3), True, "rebuild after reset")
     env.expect_pulse("rbc", setup, rbc_data(0x42, 2, 3), "rebuild after reset")
+    env.finish()
+
+
+@cocotb.test()
+async def test_setup_while_not_ready(dut):
+    """An access whose setup phase is in the first cycle after reset, while PREADY is still low, is decided
+    and completes normally."""
+    env = await start(dut)
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 1
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = ENC_GROUP
+    dut.pwdata.value = enc_group(4, 2, 1)
+    await ReadOnly()
+    env.check(int(dut.pready.value) == 0, "PREADY high in the first cycle after reset")
+    await RisingEdge(dut.clk)
+    setup = env.edge()
+    dut.penable.value = 1
+    slverr, waits = await env.end_access()
+    env.check(waits == 0 and slverr == 0,
+              f"ENC_GROUP set up in the first cycle after reset: {waits} wait states, PSLVERR {slverr}")
+    await env.cycles(2)
+    env.expect_pulse("enc", setup + 1, egr(4, 2, 1), "ENC_GROUP set up in the first cycle after reset")
+    await env.expect(ENC_GROUP, enc_group(4, 2, 1), "ENC_GROUP after a write set up in the first cycle after reset")
     env.finish()
 
 

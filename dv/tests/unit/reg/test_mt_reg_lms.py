@@ -463,11 +463,8 @@ async def test_lms_ctrl_after_reset(dut):
     await Timer(1, unit="ns")
     dut.rst_n.value = 1
     dut.penable.value = 1
-    await ReadOnly()
-    slverr = int(dut.pslverr.value)
-    await RisingEdge(dut.clk)
-    dut.psel.value = 0
-    dut.penable.value = 0
+    slverr, waits = await env.end_access()
+    env.check(waits == 1, f"LMS_CTRL write after reset: {waits} wait states, expected 1")
     env.check(slverr == 1, f"LMS_CTRL write in the first cycle after reset: PSLVERR {slverr}")
     await env.cycles(2)
     await env.check_all("after a write in the first cycle after reset")
