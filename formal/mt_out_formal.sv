@@ -100,6 +100,8 @@ module mt_out_formal #(
       .out_rdone(out_rdone),
       .reg_rkill_valid(1'b0),
       .reg_rkill_tag({TAG_W{1'b0}}),
+      .reg_okill_valid(1'b0),
+      .reg_okill_tag({TAG_W{1'b0}}),
       .cfg_lms(cfg_lms),
       .lms_place_free(lms_place_free),
       .out_lms_places(out_lms_places)

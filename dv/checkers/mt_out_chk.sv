@@ -573,7 +573,7 @@ module mt_out_lms_chk #(
     input wire [45:0] rec_data,
     input wire rel_valid,
     input wire rel_stop,
-    input wire [24:0] rel_data,
+    input wire [25:0] rel_data,
 
     input wire [20:0] cfg_lms,
     input wire place_free,

@@ -30,7 +30,7 @@ module mt_sched_lms_chk #(
     input wire [1:0] cpl_mode,
     input wire rel_valid,
     input wire rel_stop,
-    input wire [24:0] rel_data,
+    input wire [25:0] rel_data,
     input wire go_valid,
     input wire go_stop,
     input wire [83:0] go_data,

@@ -47,6 +47,8 @@ module mt_out #(
     out_rdone,
     reg_rkill_valid,
     reg_rkill_tag,
+    reg_okill_valid,
+    reg_okill_tag,
     cfg_lms,
     lms_place_free,
     out_lms_places
@@ -133,6 +135,9 @@ module mt_out #(
 
   input wire reg_rkill_valid;
   input wire [TAG_W-1:0] reg_rkill_tag;
+
+  input wire reg_okill_valid;
+  input wire [TAG_W-1:0] reg_okill_tag;
 
   input wire [LCF_W-1:0] cfg_lms;
   input wire lms_place_free;
@@ -250,6 +255,7 @@ module mt_out #(
   wire start_qab;
   wire [SLOT_W-1:0] pick_slot;
   wire start_killed;
+  wire head_killed;
   wire [TAG_W-1:0] pick_tag;
   wire [STATUS_W-1:0] pick_status;
   wire [PASS_W-1:0] pick_passes;
@@ -284,6 +290,8 @@ module mt_out #(
       .sch_kill_out_data(sch_kill_out_data),
       .sch_live_valid(sch_live_valid),
       .sch_live_seq(sch_live_seq),
+      .reg_okill_valid(reg_okill_valid),
+      .reg_okill_tag(reg_okill_tag),
       .engine_idle(eng_q == ENG_IDLE),
       .rebuilt_busy(rbd_busy),
       .done_valid(finish && !cur_slotless_q),
@@ -307,7 +315,8 @@ module mt_out #(
       .head_tag(head_tag),
       .head_status(head_status),
       .head_status_only(head_status_only),
-      .head_code(head_code)
+      .head_code(head_code),
+      .head_killed(head_killed)
   );
 
   // outer code side
@@ -335,6 +344,12 @@ module mt_out #(
   wire kill_cur = eng_q == ENG_SEND && (sch_kill_out_valid && !cur_slotless_q &&
       kill_slot == cur_slot_q || kill_rebuilt);
 
+  // An ABORT stops every load in the cycle after it takes effect and cuts the
+  // packet of its tag on the next edge, so the beat on offer is the last one
+  // before the cut. The pause keeps the tag compare out of the load enables.
+  wire okill_pause = reg_okill_valid;
+  wire okill_cur = eng_q == ENG_SEND && reg_okill_valid && reg_okill_tag == cur_tag_q;
+
   // beats
   wire out_free = !m_valid_q || m_transfer;
   wire hd_empty = hd_count_q == {HD_COUNT_W{1'b0}};
@@ -342,11 +357,13 @@ module mt_out #(
   wire [BEAT_DATA_W-1:0] beat_half = beat_q[0] ? hd_head[HD_WORD_W-1:BEAT_DATA_W] :
       hd_head[BEAT_DATA_W-1:0];
   wire started_data = beat_q != {BEAT_W{1'b0}};
-  wire send_status = eng_q == ENG_SEND && out_free && (!cur_data_q || cur_cut_q && !started_data);
-  wire send_cut = eng_q == ENG_SEND && out_free && cur_data_q && cur_cut_q && started_data;
+  wire send_status = eng_q == ENG_SEND && out_free && !okill_pause &&
+      (!cur_data_q || cur_cut_q && !started_data);
+  wire send_cut = eng_q == ENG_SEND && out_free && !okill_pause && cur_data_q && cur_cut_q &&
+      started_data;
   wire word_ready = cur_rebuilt_q ? beat_valid : !hd_empty;
-  wire send_data = eng_q == ENG_SEND && out_free && cur_data_q && !cur_cut_q && word_ready &&
-      !(cur_rebuilt_q && kill_pause);
+  wire send_data = eng_q == ENG_SEND && out_free && !okill_pause && cur_data_q && !cur_cut_q &&
+      word_ready && !(cur_rebuilt_q && kill_pause);
   // packet length by the code: 264 beats, or 258 for code B
   wire code_b = cur_code_q == CODE_SEL_B;
   wire [BEAT_W-1:0] last_beat = code_b ? LAST_BEAT_B : LAST_BEAT;
@@ -403,6 +420,9 @@ module mt_out #(
   assign finish = eng_q == ENG_LAST && !m_valid_q && pending_q == {HD_COUNT_W{1'b0}} &&
       !rec_in_stop && !(rel_in_stop && !cur_slotless_q);
 
+  // an aborted packet never holds its slot
+  wire last_aborted = last_status_q == ST_ABORTED;
+
   reg [REC_W-1:0] rec_data;
   always @* begin
     rec_data = {REC_W{1'b0}};
@@ -411,7 +431,7 @@ module mt_out #(
     rec_data[REC_PASSES_LSB+:PASS_W] = cur_passes_q;
     rec_data[REC_ITERS_LSB+:ITER_W] = cur_iters_q;
     rec_data[REC_UNSAT_LSB+:UNSAT_W] = last_unsat_q;
-    rec_data[REC_HELD_LSB] = cur_held_q;
+    rec_data[REC_HELD_LSB] = cur_held_q && !last_aborted;
     rec_data[REC_SLOT_LSB+:SLOT_W] = cur_slotless_q ? SLOT_NONE : cur_slot_q;
     rec_data[REC_TRAINED_LSB] = train_q;
     rec_data[REC_VERSION_LSB+:LMS_SHADOW_VERSION_W] = cur_version_q;
@@ -423,6 +443,7 @@ module mt_out #(
     rel_data = {REL_W{1'b0}};
     rel_data[REL_SLOT_LSB+:SLOT_W] = cur_slot_q;
     rel_data[REL_TRAIN_LSB] = train_q;
+    rel_data[REL_ABORTED_LSB] = last_aborted;
     rel_data[REL_READERS_LSB+:READERS] = train_readers_q;
     rel_data[REL_MU_LSB+:LMS_MU_W] = train_mu_q;
     rel_data[REL_EPOCH_LSB+:LMS_EPOCH_W] = train_epoch_q;
@@ -528,7 +549,7 @@ module mt_out #(
         cur_unsat_q <= {UNSAT_W{1'b0}};
         cur_held_q <= 1'b0;
         cur_data_q <= !head_status_only;
-        cur_cut_q <= 1'b0;
+        cur_cut_q <= head_killed;
         cur_rebuilt_q <= head_rebuilt;
         cur_collect_q <= 1'b0;
         cur_version_q <= {LMS_SHADOW_VERSION_W{1'b0}};
@@ -570,7 +591,7 @@ module mt_out #(
         req_block_q <= {BLOCK_W{1'b0}};
       end
 
-      if (kill_cur) begin
+      if (kill_cur || okill_cur) begin
         cur_cut_q <= 1'b1;
       end
       if (req_push) begin

@@ -17,6 +17,8 @@ module mt_out_table #(
     sch_kill_out_data,
     sch_live_valid,
     sch_live_seq,
+    reg_okill_valid,
+    reg_okill_tag,
     engine_idle,
     rebuilt_busy,
     done_valid,
@@ -40,7 +42,8 @@ module mt_out_table #(
     head_tag,
     head_status,
     head_status_only,
-    head_code
+    head_code,
+    head_killed
 );
 
   `include "mt_params.vh"
@@ -70,6 +73,9 @@ module mt_out_table #(
   input wire sch_live_valid;
   input wire [SEQ_W-1:0] sch_live_seq;
 
+  input wire reg_okill_valid;
+  input wire [TAG_W-1:0] reg_okill_tag;
+
   input wire engine_idle;
   input wire rebuilt_busy;
   input wire done_valid;
@@ -95,6 +101,7 @@ module mt_out_table #(
   output wire [STATUS_W-1:0] head_status;
   output wire head_status_only;
   output wire [CODE_SEL_W-1:0] head_code;
+  output wire head_killed;
 
   integer i;
   integer j;
@@ -135,6 +142,7 @@ module mt_out_table #(
   reg [QAB_DEPTH-1:0] qab_status_only_q;
   reg [STATUS_W-1:0] qab_status_q[0:QAB_DEPTH-1];
   reg [CODE_SEL_W-1:0] qab_code_q[0:QAB_DEPTH-1];
+  reg [QAB_DEPTH-1:0] qab_killed_q;
   reg [QAB_INDEX_W-1:0] qab_head_q;
   reg [QAB_INDEX_W-1:0] qab_tail_q;
   reg [QAB_COUNT_W-1:0] qab_count_q;
@@ -149,6 +157,8 @@ module mt_out_table #(
   wire [SLOT_W-1:0] kill_slot = sch_kill_out_data;
   wire [SLOT_INDEX_W-1:0] cpl_index = cpl_slot[SLOT_INDEX_W-1:0];
   wire [SLOT_INDEX_W-1:0] done_index = done_slot[SLOT_INDEX_W-1:0];
+  wire [TAG_W-1:0] cpl_tag = sch_cpl_data[CPL_TAG_LSB+:TAG_W];
+  wire [TAG_W-1:0] rcp_tag = rcp_data[RCP_TAG_LSB+:TAG_W];
 
   // next packet: the oldest eligible entry by sequence number, unless the
   // slotless completion at the head of its queue came first
@@ -246,6 +256,11 @@ module mt_out_table #(
   assign head_status_only = qab_status_only_q[qab_head_q];
   assign head_code = qab_code_q[qab_head_q];
 
+  // an ABORT kills every waiting completion of its tag
+  wire head_okill = reg_okill_valid && reg_okill_tag == head_tag;
+  wire pick_okill = reg_okill_valid && reg_okill_tag == pick_tag;
+  assign head_killed = qab_killed_q[qab_head_q] || head_okill;
+
   // The pick is a cycle old, so it is confirmed before the start. A rebuilt
   // packet also waits for the end of the one before.
   wire pick_ok = pick_valid_q && (pick_qab_q ? !qab_empty && !(head_rebuilt && rebuilt_busy) :
@@ -253,7 +268,7 @@ module mt_out_table #(
   wire start = engine_idle && pick_ok;
   assign start_qab = start && pick_qab_q;
   assign start_slot = start && !pick_qab_q;
-  assign pick_killed = entry_killed || sch_kill_out_valid && kill_slot == pick_slot_q;
+  assign pick_killed = entry_killed || sch_kill_out_valid && kill_slot == pick_slot_q || pick_okill;
 
   // table
   always @(posedge clk or negedge rst_n) begin
@@ -282,7 +297,8 @@ module mt_out_table #(
         if (start_qab && ent_qab_ahead_q[i] != {QAB_COUNT_W{1'b0}}) begin
           ent_qab_ahead_q[i] <= ent_qab_ahead_q[i] - 1'b1;
         end
-        if (sch_kill_out_valid && kill_slot == i[SLOT_W-1:0] && ent_valid_q[i] &&
+        if ((sch_kill_out_valid && kill_slot == i[SLOT_W-1:0] ||
+             reg_okill_valid && reg_okill_tag == ent_tag_q[i]) && ent_valid_q[i] &&
             !ent_active_q[i]) begin
           ent_killed_q[i] <= 1'b1;
         end
@@ -298,8 +314,9 @@ module mt_out_table #(
       if (sch_cpl_valid) begin
         ent_valid_q[cpl_index] <= 1'b1;
         ent_active_q[cpl_index] <= 1'b0;
-        ent_killed_q[cpl_index] <= sch_kill_out_valid && kill_slot == cpl_slot;
-        ent_tag_q[cpl_index] <= sch_cpl_data[CPL_TAG_LSB+:TAG_W];
+        ent_killed_q[cpl_index] <= sch_kill_out_valid && kill_slot == cpl_slot ||
+            reg_okill_valid && reg_okill_tag == cpl_tag;
+        ent_tag_q[cpl_index] <= cpl_tag;
         ent_seq_q[cpl_index] <= sch_cpl_data[CPL_SEQ_LSB+:SEQ_W];
         ent_status_q[cpl_index] <= sch_cpl_data[CPL_STATUS_LSB+:STATUS_W];
         ent_passes_q[cpl_index] <= sch_cpl_data[CPL_PASSES_LSB+:PASS_W];
@@ -325,20 +342,28 @@ module mt_out_table #(
       qab_count_q <= {QAB_COUNT_W{1'b0}};
       qab_rebuilt_q <= {QAB_DEPTH{1'b0}};
       qab_status_only_q <= {QAB_DEPTH{1'b0}};
+      qab_killed_q <= {QAB_DEPTH{1'b0}};
       for (i = 0; i < QAB_DEPTH; i = i + 1) begin
         qab_tag_q[i] <= {TAG_W{1'b0}};
         qab_status_q[i] <= {STATUS_W{1'b0}};
         qab_code_q[i] <= CODE_SEL_A;
       end
     end else begin
+      for (i = 0; i < QAB_DEPTH; i = i + 1) begin
+        if (reg_okill_valid && reg_okill_tag == qab_tag_q[i]) begin
+          qab_killed_q[i] <= 1'b1;
+        end
+      end
       if (qab_push) begin
+        qab_killed_q[qab_tail_q] <= reg_okill_valid && reg_okill_tag == reg_qab_data;
         qab_tag_q[qab_tail_q] <= reg_qab_data;
         qab_rebuilt_q[qab_tail_q] <= 1'b0;
         qab_status_only_q[qab_tail_q] <= 1'b1;
         qab_status_q[qab_tail_q] <= ST_ABORTED;
         qab_code_q[qab_tail_q] <= CODE_SEL_A;
       end else if (rcp_take) begin
-        qab_tag_q[qab_tail_q] <= rcp_data[RCP_TAG_LSB+:TAG_W];
+        qab_killed_q[qab_tail_q] <= reg_okill_valid && reg_okill_tag == rcp_tag;
+        qab_tag_q[qab_tail_q] <= rcp_tag;
         qab_rebuilt_q[qab_tail_q] <= 1'b1;
         qab_status_only_q[qab_tail_q] <= rcp_data[RCP_STATUS_ONLY_LSB];
         qab_status_q[qab_tail_q] <= rcp_data[RCP_STATUS_LSB+:STATUS_W];

@@ -46,6 +46,8 @@ module mt_reg #(
     reg_rbc_data,
     reg_rkill_valid,
     reg_rkill_tag,
+    reg_okill_valid,
+    reg_okill_tag,
     oec_ctx_state,
     oec_rbd_busy,
     oec_rbd_ctx,
@@ -222,6 +224,8 @@ module mt_reg #(
   output wire [RBC_W-1:0] reg_rbc_data;
   output wire reg_rkill_valid;
   output wire [TAG_W-1:0] reg_rkill_tag;
+  output reg reg_okill_valid;
+  output reg [TAG_W-1:0] reg_okill_tag;
   input wire [OEC_CONTEXTS*CST_W-1:0] oec_ctx_state;
   input wire oec_rbd_busy;
   input wire [OEC_CTX_W-1:0] oec_rbd_ctx;
@@ -890,6 +894,20 @@ module mt_reg #(
         write_kind_q <= pwrite && !access_error ? write_hit : {WRITE_KINDS{1'b0}};
         write_index_q <= param_index;
         push_rejected_q <= pwrite && hit_any_push && push_reject;
+      end
+    end
+  end
+
+  // The output cuts a packet by the tag of an ABORT in the cycle after the
+  // write takes effect, ahead of the tag bookkeeping's kill.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_okill_valid <= 1'b0;
+      reg_okill_tag   <= {TAG_W{1'b0}};
+    end else begin
+      reg_okill_valid <= write_abort;
+      if (write_abort) begin
+        reg_okill_tag <= wr_tag;
       end
     end
   end

@@ -211,7 +211,8 @@ localparam REL_TRAIN_LSB = 3;
 localparam REL_READERS_LSB = 4;
 localparam REL_MU_LSB = 6;
 localparam REL_EPOCH_LSB = 9;
-localparam REL_W = 25;
+localparam REL_ABORTED_LSB = 25;
+localparam REL_W = 26;
 
 // completion record, out to reg
 localparam REC_TAG_LSB = 0;

@@ -208,6 +208,8 @@ module mt_top #(
   wire [RBC_W-1:0] reg_rbc_data;
   wire reg_rkill_valid;
   wire [TAG_W-1:0] reg_rkill_tag;
+  wire reg_okill_valid;
+  wire [TAG_W-1:0] reg_okill_tag;
   wire out_rdone;
   wire [OEC_CONTEXTS*CST_W-1:0] oec_ctx_state;
   wire oec_rbd_busy;
@@ -317,6 +319,8 @@ module mt_top #(
       .reg_rbc_data(reg_rbc_data),
       .reg_rkill_valid(reg_rkill_valid),
       .reg_rkill_tag(reg_rkill_tag),
+      .reg_okill_valid(reg_okill_valid),
+      .reg_okill_tag(reg_okill_tag),
       .oec_ctx_state(oec_ctx_state),
       .oec_rbd_busy(oec_rbd_busy),
       .oec_rbd_ctx(oec_rbd_ctx),
@@ -591,6 +595,8 @@ module mt_top #(
       .out_rdone(out_rdone),
       .reg_rkill_valid(reg_rkill_valid),
       .reg_rkill_tag(reg_rkill_tag),
+      .reg_okill_valid(reg_okill_valid),
+      .reg_okill_tag(reg_okill_tag),
       .cfg_lms(cfg_lms),
       .lms_place_free(lms_place_free),
       .out_lms_places(out_lms_places),

@@ -216,6 +216,8 @@ module tb_mt_ctl #(
   wire [RBC_W-1:0] reg_rbc_data;
   wire reg_rkill_valid;
   wire [TAG_W-1:0] reg_rkill_tag;
+  wire reg_okill_valid;
+  wire [TAG_W-1:0] reg_okill_tag;
   wire apb_ready;
 
   // records reach mt_reg unstopped, so the valid marks the edge they are taken
@@ -274,6 +276,8 @@ module tb_mt_ctl #(
       .reg_rbc_data(reg_rbc_data),
       .reg_rkill_valid(reg_rkill_valid),
       .reg_rkill_tag(reg_rkill_tag),
+      .reg_okill_valid(reg_okill_valid),
+      .reg_okill_tag(reg_okill_tag),
       .oec_ctx_state({(OEC_CONTEXTS * CST_W) {1'b0}}),
       .oec_rbd_busy(1'b0),
       .oec_rbd_ctx({OEC_CTX_W{1'b0}}),
@@ -430,6 +434,8 @@ module tb_mt_ctl #(
       .out_rdone(out_rdone),
       .reg_rkill_valid(1'b0),
       .reg_rkill_tag({TAG_W{1'b0}}),
+      .reg_okill_valid(reg_okill_valid),
+      .reg_okill_tag(reg_okill_tag),
       .cfg_lms(cfg_lms),
       .lms_place_free(lms_place_free),
       .out_lms_places(out_lms_places)

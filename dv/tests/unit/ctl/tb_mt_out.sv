@@ -47,6 +47,8 @@ module tb_mt_out #(
     out_rdone,
     reg_rkill_valid,
     reg_rkill_tag,
+    reg_okill_valid,
+    reg_okill_tag,
     cfg_lms,
     lms_place_free,
     out_lms_places
@@ -98,6 +100,8 @@ module tb_mt_out #(
   output wire out_rdone;
   input wire reg_rkill_valid;
   input wire [TAG_W-1:0] reg_rkill_tag;
+  input wire reg_okill_valid;
+  input wire [TAG_W-1:0] reg_okill_tag;
   input wire [LCF_W-1:0] cfg_lms;
   input wire lms_place_free;
   output wire [LMS_PLACES_W-1:0] out_lms_places;
@@ -149,6 +153,8 @@ module tb_mt_out #(
       .out_rdone(out_rdone),
       .reg_rkill_valid(reg_rkill_valid),
       .reg_rkill_tag(reg_rkill_tag),
+      .reg_okill_valid(reg_okill_valid),
+      .reg_okill_tag(reg_okill_tag),
       .cfg_lms(cfg_lms),
       .lms_place_free(lms_place_free),
       .out_lms_places(out_lms_places)

@@ -87,6 +87,8 @@ class OutEnv:
         self.members = [0] * SLOTS
         self.slot_tag = {}
         self.kill_pulse = None
+        self.abort_pulse = None
+        self.hold_last = False
         self.rebuilds = collections.deque()
         # adaptation: the setting driven, the shadow fields by tag, and mt_lms played by the test
         self.cfg = 0
@@ -129,7 +131,8 @@ class OutEnv:
         dut.clk.value = Immediate(0)
         dut.rst_n.value = Immediate(1)
         for name in ["m_axis_tready", "sch_live_valid", "sch_live_seq", "reg_member_map",
-                     "reg_rkill_valid", "reg_rkill_tag", "cfg_lms", "lms_place_free"]:
+                     "reg_rkill_valid", "reg_rkill_tag", "reg_okill_valid", "reg_okill_tag", "cfg_lms",
+                     "lms_place_free"]:
             getattr(dut, name).value = 0
         for port in self.sources + self.sinks:
             port.reset()
@@ -190,6 +193,8 @@ class OutEnv:
                 if self.meet_armed:
                     # hold the last beat of the packet until the cycle of the meeting
                     ready = self.meet_now or len(self.beats) != OUT_BEATS - 1
+                if self.hold_last:
+                    ready = ready and len(self.beats) != OUT_BEATS - 1
                 dut.m_axis_tready.value = int(ready)
                 self._lms_stand_in()
             else:
@@ -202,6 +207,9 @@ class OutEnv:
                 dut.reg_rkill_tag.value = self.kill_pulse
             else:
                 dut.reg_rkill_valid.value = 0
+            dut.reg_okill_valid.value = int(self.abort_pulse is not None)
+            if self.abort_pulse is not None:
+                dut.reg_okill_tag.value = self.abort_pulse
             await ReadOnly()
             if in_reset:
                 if int(dut.m_axis_tvalid.value) or int(dut.out_rdone.value) or int(dut.out_col_valid.value):
@@ -213,6 +221,9 @@ class OutEnv:
             if self.kill_pulse is not None:
                 self.kill_offered[self.kill_pulse] = self.offered + int(dut.m_axis_tvalid.value)
                 self.kill_pulse = None
+            if self.abort_pulse is not None:
+                self.kill_offered[self.abort_pulse] = self.offered + int(dut.m_axis_tvalid.value)
+                self.abort_pulse = None
             self._sample_output()
             if int(dut.out_rdone.value):
                 self.rdones.append(self.cycle)
@@ -366,6 +377,13 @@ class OutEnv:
             if rebuild.tag == tag and not rebuild.status_only and not rebuild.last_sent:
                 rebuild.beats.clear()
                 rebuild.beats.append((0xDEAD, 1))
+
+    def abort(self, tag, rebuilt=False):
+        """An ABORT of the tag, high in the cycle after its write takes effect. mt_reg sends the kill of a
+        rebuild in progress in the same cycle."""
+        self.abort_pulse = tag
+        if rebuilt:
+            self.kill(tag)
 
     def rebuild_done(self):
         """The model of mt_oec ends its rebuild at the done pulse."""
@@ -791,6 +809,126 @@ async def test_kill_states(dut):
         env.error(f"records {statuses}")
     if len(env.rdones) != 8:
         env.error(f"{len(env.rdones)} done pulses for 8 rebuilds")
+    env.finish()
+
+
+def released(env, slot, what):
+    """The release value of the slot's packet, taken from the log."""
+    for index, value in enumerate(env.release_values):
+        if bits(value, 0, 3) == slot:
+            env.release_values.pop(index)
+            env.releases.remove(slot)
+            return value
+    env.error(f"{what}: no release of slot {slot}")
+    return 0
+
+
+@cocotb.test()
+async def test_abort_cut(dut):
+    """An ABORT acts in the cycle after its write takes effect: the beat on offer leaves and the next beat is
+    the cut, a packet with no beat offered and every completion of the tag still waiting leave as one
+    status-only ABORTED beat, and a cut packet neither trains nor holds its slot."""
+    env = await start_env(dut)
+    env.cfg = lms_cfg(3, mu=2, epoch=7)
+    env.free_delay = (5, 10)
+
+    # in progress, with the output ready on every cycle or at random, and a held sector
+    cases = [(0, 0x40, 104, 1.0, GOOD, False), (1, 0x41, 5, 0.8, GOOD, False), (2, 0x42, 200, 1.0, FAILED, True),
+             (3, 0x43, 262, 0.8, FAILED, True), (4, 0x44, 1, 1.0, GOOD, False)]
+    for slot, tag, after, chance, status, held in cases:
+        env.tready_chance = chance
+        count = len(env.packets)
+        env.complete(slot, tag, slot, status, unsat=5 if status == FAILED else 0, held=held, normal=1,
+                     mode=MODE_READER0)
+        await env.until(lambda: len(env.beats) >= after, what=f"{after} beats of {tag:#x}")
+        env.abort(tag)
+        await env.until(lambda: len(env.packets) > count, what=f"packet {tag:#x}")
+        offered = env.kill_offered[tag]
+        env.check_sector(env.packets[-1], tag, status, unsat=5 if status == FAILED else 0, cut=offered)
+        await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+        value = released(env, slot, f"tag {tag:#x}")
+        if not bits(value, P["REL_ABORTED_LSB"], 1) or bits(value, P["REL_TRAIN_LSB"], 1):
+            env.error(f"tag {tag:#x}: release {value:#x} of a cut packet")
+        await env.until(lambda: len(env.records) > count, what=f"record of {tag:#x}")
+        env.check_record(env.records[-1], tag, ABORTED, passes=2, iters=9, unsat=5 if status == FAILED else 0,
+                         slot=slot)
+        if env.decisions[-1]["train"]:
+            env.error(f"tag {tag:#x}: a cut packet trains")
+
+    # the last beat loaded: the packet is whole and the held flag stands
+    env.tready_chance = 0.8
+    env.hold_last = True
+    count = len(env.packets)
+    env.complete(5, 0x45, 5, FAILED, unsat=3, held=True)
+    await env.until(lambda: len(env.beats) == OUT_BEATS - 1 and int(dut.m_axis_tvalid.value), what="last beat")
+    env.abort(0x45)
+    await env.cycles(4)
+    env.hold_last = False
+    await env.until(lambda: len(env.packets) > count, what="packet 0x45")
+    env.check_sector(env.packets[-1], 0x45, FAILED, unsat=3)
+    await env.until(lambda: env.release(5), what="release of slot 5")
+    if bits(released(env, 5, "tag 0x45"), P["REL_ABORTED_LSB"], 1):
+        env.error("tag 0x45: a whole packet released as cut")
+    await env.until(lambda: len(env.records) > count, what="record of 0x45")
+    env.check_record(env.records[-1], 0x45, FAILED, passes=2, iters=9, unsat=3, slot=5, held=1)
+
+    # waiting behind a held packet, one of them in order and not yet live
+    env.tready_chance = 0.0
+    count = len(env.packets)
+    env.complete(0, 0x50, 10, GOOD)
+    await env.until(lambda: int(dut.m_axis_tvalid.value), what="offer of 0x50")
+    env.complete(1, 0x51, 11, FAILED, unsat=4, held=True)
+    env.complete(2, 0x52, 12, GOOD)
+    env.complete(3, 0x53, 13, GOOD, in_order=True)
+    await env.cycles(10)
+    env.abort(0x51)
+    await env.cycles(1)
+    env.abort(0x53)
+    await env.cycles(3)
+    env.tready_chance = 0.8
+    await live_sequence(env, [(13, 0x53)])
+    await settle(env)
+    tags = [packet.tag for packet in env.packets[count:]]
+    if sorted(tags) != [0x50, 0x51, 0x52, 0x53]:
+        env.error(f"packets {[hex(t) for t in tags]}")
+    for packet in env.packets[count:]:
+        if packet.tag in (0x51, 0x53):
+            env.check_sector(packet, packet.tag, ABORTED, cut=0)
+        else:
+            env.check_sector(packet, packet.tag, GOOD)
+    for record in env.records[count:]:
+        if record["tag"] == 0x51:
+            env.check_record(record, 0x51, ABORTED, passes=2, iters=9, slot=1)
+
+    # a completion that arrives in the cycle of the ABORT, and one that starts in it
+    for delay in range(6):
+        count = len(env.packets)
+        for slot in range(SLOTS):
+            if slot in env.releases:
+                env.releases.remove(slot)
+        env.release_values.clear()
+        env.tready_chance = 1.0
+        tag = 0x60 + delay
+        env.complete(4, tag, 20 + delay, GOOD)
+        await env.cycles(delay)
+        env.abort(tag)
+        await env.until(lambda: len(env.packets) > count, what=f"packet {tag:#x}")
+        offered = env.kill_offered[tag]
+        env.check_sector(env.packets[-1], tag, ABORTED if offered == 0 else GOOD, cut=offered)
+        await settle(env)
+
+    # a rebuilt packet in progress, with the output ready on every cycle
+    env.tready_chance = 1.0
+    done = len(env.rdones)
+    env.rebuild(0x70, MISMATCH)
+    await env.until(lambda: len(env.beats) >= 50, what="50 beats of rebuilt 0x70")
+    env.abort(0x70, rebuilt=True)
+    await env.until(lambda: len(env.rdones) > done, what="done of 0x70")
+    env.rebuild_done()
+    env.check_rebuilt(env.packets[-1], 0x70, MISMATCH, cut=env.kill_offered[0x70])
+
+    await settle(env)
+    env.check_drained()
     env.finish()
 
 
