@@ -252,6 +252,7 @@ module mt_sched #(
   wire [SLOT_W-1:0] cdone_slot = dec_cdone_data[CDONE_SLOT_LSB+:SLOT_W];
   wire [SLOT_W-1:0] rel_slot = out_rel_data[REL_SLOT_LSB+:SLOT_W];
   wire rel_train = out_rel_data[REL_TRAIN_LSB];
+  wire rel_aborted = out_rel_data[REL_ABORTED_LSB];
   wire [SLOT_W-1:0] done_slot = lms_done_data[SLOT_W-1:0];
 
   reg [SEQ_W-1:0] seq_next_q;
@@ -514,6 +515,7 @@ module mt_sched #(
           .ev_cpl_sent(ev_cpl_sent[s]),
           .ev_rel(ev_rel[s]),
           .rel_train(rel_train),
+          .rel_aborted(rel_aborted),
           .ev_lms_done(ev_lms_done[s]),
           .ev_kill_sent(ev_kill_sent[s]),
           .ev_kill_xfer(ev_kill_xfer[s]),

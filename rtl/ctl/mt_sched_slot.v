@@ -34,6 +34,7 @@ module mt_sched_slot (
     ev_cpl_sent,
     ev_rel,
     rel_train,
+    rel_aborted,
     ev_lms_done,
     ev_kill_sent,
     ev_kill_xfer,
@@ -95,6 +96,7 @@ module mt_sched_slot (
   input wire ev_cpl_sent;
   input wire ev_rel;
   input wire rel_train;
+  input wire rel_aborted;
   input wire ev_lms_done;
   input wire [KILL_UNITS-1:0] ev_kill_sent;
   input wire [KILL_UNITS-1:0] ev_kill_xfer;
@@ -325,9 +327,14 @@ module mt_sched_slot (
         if (ev_cpl_sent) begin
           cpl_pend_n = 1'b0;
         end
+        // The output may cut the packet before the abort command arrives, and
+        // a cut sector is not held.
         if (ev_rel) begin
           released_n = 1'b1;
           train_n = rel_train;
+          if (rel_aborted) begin
+            hold_n = 1'b0;
+          end
         end
         if (ev_release) begin
           hold_n = 1'b0;

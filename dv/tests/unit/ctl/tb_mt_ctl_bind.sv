@@ -173,3 +173,21 @@ bind mt_reg mt_reg_lms_chk u_lms_chk (
     .reg_lan_stop(reg_lan_stop),
     .reg_lan_data(reg_lan_data)
 );
+
+bind mt_sched mt_sched_abort_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_abort_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_tag(slot_tag),
+    .slot_killed(slot_killed),
+    .ev_abort(ev_abort),
+    .cmd_valid(reg_cmd_valid),
+    .cmd_stop(reg_cmd_stop),
+    .cmd_kind(reg_cmd_data[CMD_KIND_LSB+:2]),
+    .cmd_tag(reg_cmd_data[CMD_TAG_LSB+:TAG_W]),
+    .rel_valid(out_rel_valid),
+    .rel_stop(out_rel_stop),
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W]),
+    .rel_aborted(out_rel_data[REL_ABORTED_LSB])
+);
