@@ -15,6 +15,7 @@ module mt_reg #(
     prdata,
     pready,
     pslverr,
+    apb_ready,
     irq,
     cfg_pset_normal,
     cfg_engine_clocks_on,
@@ -45,6 +46,8 @@ module mt_reg #(
     reg_rbc_data,
     reg_rkill_valid,
     reg_rkill_tag,
+    reg_okill_valid,
+    reg_okill_tag,
     oec_ctx_state,
     oec_rbd_busy,
     oec_rbd_ctx,
@@ -181,6 +184,7 @@ module mt_reg #(
   output reg [31:0] prdata;
   output wire pready;
   output wire pslverr;
+  input wire apb_ready;
   output wire irq;
 
   output wire [PSET_W-1:0] cfg_pset_normal;
@@ -220,6 +224,8 @@ module mt_reg #(
   output wire [RBC_W-1:0] reg_rbc_data;
   output wire reg_rkill_valid;
   output wire [TAG_W-1:0] reg_rkill_tag;
+  output reg reg_okill_valid;
+  output reg [TAG_W-1:0] reg_okill_tag;
   input wire [OEC_CONTEXTS*CST_W-1:0] oec_ctx_state;
   input wire oec_rbd_busy;
   input wire [OEC_CTX_W-1:0] oec_rbd_ctx;
@@ -477,10 +483,11 @@ module mt_reg #(
   // data is decided without them and no path runs from pwdata to prdata.
   wire read_error = !hit_readable;
 
-  // An access phase in the first cycle after reset had its setup phase in
-  // reset, so nothing was decided for it. It ends with PSLVERR and has no
-  // effect, not even JOB_REJECT.
-  assign pready  = rst_n;
+  // An access whose setup phase was in reset had nothing decided for it. It
+  // waits while the ready is still low after reset and then ends with PSLVERR
+  // and no effect, not even JOB_REJECT. An access set up in that cycle is
+  // decided as usual.
+  assign pready  = apb_ready;
   assign pslverr = pslverr_q || reset_exit_q;
 
   // active sets as parameter buses
@@ -877,7 +884,9 @@ module mt_reg #(
       push_rejected_q <= 1'b0;
       reset_exit_q <= 1'b1;
     end else begin
-      reset_exit_q <= 1'b0;
+      if (apb_setup || apb_ready) begin
+        reset_exit_q <= 1'b0;
+      end
       write_kind_q <= {WRITE_KINDS{1'b0}};
       if (apb_setup) begin
         prdata <= pwrite || read_error ? 32'd0 : read_data;
@@ -885,6 +894,20 @@ module mt_reg #(
         write_kind_q <= pwrite && !access_error ? write_hit : {WRITE_KINDS{1'b0}};
         write_index_q <= param_index;
         push_rejected_q <= pwrite && hit_any_push && push_reject;
+      end
+    end
+  end
+
+  // The output cuts a packet by the tag of an ABORT in the cycle after the
+  // write takes effect, ahead of the tag bookkeeping's kill.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_okill_valid <= 1'b0;
+      reg_okill_tag   <= {TAG_W{1'b0}};
+    end else begin
+      reg_okill_valid <= write_abort;
+      if (write_abort) begin
+        reg_okill_tag <= wr_tag;
       end
     end
   end
