@@ -3211,11 +3211,20 @@ checker follows tags.
      - unbounded
      - smtbmc bitwuzla, k-induction
    * - mt_reg_tags
-     - every accepted tag leaves the queue exactly once, as a job answer or a
-       slotless abort, a lookup of a queued tag is never answered unknown,
-       and every binding is recorded once
-     - ``a_job_once``, ``a_unknown_not_queued``, ``a_qab_once``,
-       ``a_rec_once``
+     - every accepted tag leaves the queue exactly once, bound at a start
+       beat or as a slotless abort, a binding of a queued tag is never
+       unknown, every bound sector reaches a slot once, and every binding
+       to a slot is recorded once
+     - ``a_bind_once``, ``a_bind_answer``, ``a_unknown_not_queued``,
+       ``a_job_once``, ``a_qab_once``, ``a_rec_once``
+     - unbounded
+     - smtbmc bitwuzla, k-induction
+   * - mt_reg_tags
+     - a slot lookup takes the oldest bound sector and carries its tag, and
+       an ABORT of a sector bound at its start beat or in a slot leads to
+       exactly one abort command of its tag
+     - ``a_lookup_order``, ``a_job_lookup``, ``a_abort_due``,
+       ``a_abort_single``
      - unbounded
      - smtbmc bitwuzla, k-induction
    * - mt_reg_tags
@@ -3227,7 +3236,8 @@ checker follows tags.
      - smtbmc bitwuzla, k-induction
    * - mt_reg_tags
      - an ABORT sets ABORT_UNKNOWN exactly when its tag is not queued, not
-       held, and not bound to a sector that no earlier ABORT has aborted
+       held, and not bound (at its start beat or in a slot) to a sector that
+       no earlier ABORT has aborted
      - ``a_abort_unknown``
      - unbounded
      - smtbmc bitwuzla, k-induction
@@ -3236,8 +3246,9 @@ Each script also has a cover task that reaches a held slot, a recovery, a
 recovery of a code-B job, a
 slotless abort, a cut packet, a start of a killed entry, two in-order
 entries waiting together, a tag pushed again after it was released from
-its slot or after its slotless abort left, and a second ABORT of a bound
-sector already aborted. Each checker was seen to fire in the
+its slot or after its slotless abort left, a second ABORT of a bound
+sector already aborted, a start beat bound while the slot lookup waits, and
+the abort command of a sector aborted before it had a slot. Each checker was seen to fire in the
 control-cluster unit test on a fault planted in a scratch copy:
 ``a_killed_beat`` when the output unit kept the status of a killed entry,
 ``a_unknown_not_queued`` when a queue entry never matched a lookup,

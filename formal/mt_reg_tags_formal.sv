@@ -15,6 +15,8 @@ module mt_reg_tags_formal #(
     input wire wr_hold,
     input wire wr_code,
 
+    input wire sbf_bind_valid,
+    input wire [7:0] sbf_bind_data,
     input wire sch_lkp_valid,
     input wire [10:0] sch_lkp_data,
     input wire reg_cmd_stop,
@@ -46,8 +48,10 @@ module mt_reg_tags_formal #(
   wire release_reject;
   wire recover_reject;
   wire abort_unknown;
+  wire bind_job;
+  wire bind_unknown;
+  wire sbf_bind_stop;
   wire lkp_job;
-  wire lkp_unknown;
   wire [4:0] job_count;
   wire sch_lkp_stop;
   wire reg_cmd_valid;
@@ -97,10 +101,14 @@ module mt_reg_tags_formal #(
       .recover_reject(recover_reject),
       .abort_unknown(abort_unknown),
       .tag_in_use(),
+      .bind_job(bind_job),
+      .bind_unknown(bind_unknown),
       .lkp_job(lkp_job),
-      .lkp_unknown(lkp_unknown),
       .lkp_membership(),
       .job_count(job_count),
+      .sbf_bind_valid(sbf_bind_valid),
+      .sbf_bind_stop(sbf_bind_stop),
+      .sbf_bind_data(sbf_bind_data),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
       .sch_lkp_data(sch_lkp_data),
@@ -145,6 +153,8 @@ module mt_reg_tags_formal #(
   logic [7:0] slot_tag_q[NUM_SLOTS];
   logic lkp_retry_q;
   logic [10:0] lkp_data_q;
+  logic bind_retry_q;
+  logic [7:0] bind_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,6 +164,8 @@ module mt_reg_tags_formal #(
       access_new_tag_q <= '0;
       lkp_retry_q <= 1'b0;
       lkp_data_q <= '0;
+      bind_retry_q <= 1'b0;
+      bind_data_q <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         slot_state_q[s] <= SLOT_FREE;
         slot_tag_q[s]   <= '0;
@@ -165,6 +177,8 @@ module mt_reg_tags_formal #(
       access_new_tag_q <= wr_new_tag;
       lkp_retry_q <= sch_lkp_valid && sch_lkp_stop;
       lkp_data_q <= sch_lkp_data;
+      bind_retry_q <= sbf_bind_valid && sbf_bind_stop;
+      bind_data_q <= sbf_bind_data;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (lkp_xfer && lkp_slot == s) begin
           slot_state_q[s] <= SLOT_ASKED;
@@ -205,8 +219,15 @@ module mt_reg_tags_formal #(
       if (lkp_retry_q) begin
         assume (sch_lkp_valid && sch_lkp_data == lkp_data_q);
       end
+      if (bind_retry_q) begin
+        assume (sbf_bind_valid && sbf_bind_data == bind_data_q);
+      end
+      // mt_sched takes every command, and sends the lookup of a start beat
+      // after its binding
+      assume (!reg_cmd_stop);
       if (sch_lkp_valid) begin
         assume (lkp_slot < NUM_SLOTS && slot_state_q[lkp_slot] == SLOT_FREE);
+        assume (u_chk.order_count_q != '0 && lkp_tag == u_chk.order_tag_q[0]);
       end
       if (rec_take) begin
         assume (!rec_slotted || rec_slot < NUM_SLOTS && slot_state_q[rec_slot] == SLOT_BOUND &&
@@ -239,12 +260,25 @@ module mt_reg_tags_formal #(
     end
   end
 
+  // command and recovery buffers
+  wire cmd_main = u_tags.u_cmd_eb.main_valid_q;
+  wire cmd_skid = u_tags.u_cmd_eb.skid_valid_q;
+  wire [CMD_W-1:0] cmd_main_data = u_tags.u_cmd_eb.main_data_q;
+  wire [CMD_W-1:0] cmd_skid_data = u_tags.u_cmd_eb.skid_data_q;
+  wire rcmd_main = u_tags.u_rcmd_eb.main_valid_q;
+  wire rcmd_skid = u_tags.u_rcmd_eb.skid_valid_q;
+  wire [RC_W-1:0] rcmd_main_data = u_tags.u_rcmd_eb.main_data_q;
+  wire [RC_W-1:0] rcmd_skid_data = u_tags.u_rcmd_eb.skid_data_q;
+
   // Lemmas that tie the checker's counts for the watched tag to the unit's
   // own state, so that the properties become inductive.
   logic [4:0] rtl_aborted;
   logic [2:0] rtl_bound;
   logic [2:0] rtl_held;
   logic rtl_killed;
+  logic [2:0] rtl_waiting;
+  logic rtl_waiting_killed;
+  logic [1:0] rtl_abort_due;
 
   // the watched tag waits in at most one queue entry
   logic [QUEUE_DEPTH-1:0] watch_queued;
@@ -269,6 +303,26 @@ module mt_reg_tags_formal #(
     rtl_bound = '0;
     rtl_held = '0;
     rtl_killed = 1'b0;
+    rtl_waiting = '0;
+    rtl_waiting_killed = 1'b0;
+    rtl_abort_due = '0;
+    for (int i = 0; i < u_tags.BIND_DEPTH; i++) begin
+      if (u_tags.bind_valid_q[i] && u_tags.bind_job_q[i] && u_tags.bind_tag_q[i] == watch_tag) begin
+        rtl_waiting = rtl_waiting + 1'b1;
+        rtl_waiting_killed = rtl_waiting_killed || u_tags.bind_killed_q[i];
+      end
+    end
+    if (u_tags.abort_cmd_valid_q && u_tags.abort_cmd_tag_q == watch_tag) begin
+      rtl_abort_due = rtl_abort_due + 1'b1;
+    end
+    if (cmd_main && cmd_main_data[CMD_KIND_LSB+:2] == CMD_ABORT &&
+        cmd_main_data[CMD_TAG_LSB+:TAG_W] == watch_tag) begin
+      rtl_abort_due = rtl_abort_due + 1'b1;
+    end
+    if (cmd_skid && cmd_skid_data[CMD_KIND_LSB+:2] == CMD_ABORT &&
+        cmd_skid_data[CMD_TAG_LSB+:TAG_W] == watch_tag) begin
+      rtl_abort_due = rtl_abort_due + 1'b1;
+    end
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       if (u_tags.queue_used_q[i] && u_tags.queue_aborted_q[i] &&
           u_tags.queue_tag_q[i] == watch_tag) begin
@@ -302,22 +356,19 @@ module mt_reg_tags_formal #(
       l_held : assert (rtl_held == 3'(u_chk.held_q[0]));
       l_killed : assert (rtl_killed == u_chk.killed_q[0]);
       l_reserved : assert (u_tags.reserved_q[watch_tag] == u_chk.reserved_q[0]);
-      l_single : assert (3'(u_chk.queued_q[0]) + 3'(u_chk.bound_q[0]) + 3'(u_chk.held_q[0]) <=
-                         3'd1);
+      l_waiting : assert (rtl_waiting == 3'(u_chk.waiting_q[0]) &&
+                          rtl_waiting_killed == u_chk.waiting_killed_q[0]);
+      l_abort_due : assert (rtl_abort_due == u_chk.abort_due_q[0]);
+      l_abort_killed : assert (u_chk.abort_due_q[0] == '0 || (u_chk.bound_q[0] != '0 ?
+                               u_chk.killed_q[0] : u_chk.waiting_q[0] == '0 &&
+                               !u_chk.held_q[0]));
+      l_single : assert (3'(u_chk.queued_q[0]) + 3'(u_chk.waiting_q[0]) + 3'(u_chk.bound_q[0]) +
+                         3'(u_chk.held_q[0]) <= 3'd1);
+      l_killed_job : assert ((u_tags.bind_killed_q & ~u_tags.bind_job_q) == '0);
       l_skid : assert (!u_tags.u_qab_eb.skid_valid_q || u_tags.u_qab_eb.main_valid_q);
       l_aborted_used : assert ((u_tags.queue_aborted_q & ~u_tags.queue_used_q) == '0);
     end
   end
-
-  // command and recovery buffers
-  wire cmd_main = u_tags.u_cmd_eb.main_valid_q;
-  wire cmd_skid = u_tags.u_cmd_eb.skid_valid_q;
-  wire [CMD_W-1:0] cmd_main_data = u_tags.u_cmd_eb.main_data_q;
-  wire [CMD_W-1:0] cmd_skid_data = u_tags.u_cmd_eb.skid_data_q;
-  wire rcmd_main = u_tags.u_rcmd_eb.main_valid_q;
-  wire rcmd_skid = u_tags.u_rcmd_eb.skid_valid_q;
-  wire [RC_W-1:0] rcmd_main_data = u_tags.u_rcmd_eb.main_data_q;
-  wire [RC_W-1:0] rcmd_skid_data = u_tags.u_rcmd_eb.skid_data_q;
 
   function automatic logic is_answer(input logic [CMD_W-1:0] data, input int slot);
     return data[CMD_SLOT_LSB+:SLOT_W] == slot &&
@@ -338,6 +389,55 @@ module mt_reg_tags_formal #(
                                 cmd_skid_data[CMD_SLOT_LSB+:SLOT_W] < NUM_SLOTS);
       l_rcmd_slot : assert ((!rcmd_main || rcmd_main_data[RC_SLOT_LSB+:SLOT_W] < NUM_SLOTS) &&
                             (!rcmd_skid || rcmd_skid_data[RC_SLOT_LSB+:SLOT_W] < NUM_SLOTS));
+    end
+  end
+
+  // bound sectors fill the unit's buffer from its head, in the order the
+  // checker keeps
+  localparam int BIND_DEPTH = NUM_SLOTS + 2;
+  for (genvar e = 0; e < BIND_DEPTH; e++) begin : g_order
+    wire [2:0] place = 3'((int'(u_tags.bind_head_q) + e) % BIND_DEPTH);
+    always @(*) begin
+      if (rst_n) begin
+        l_order_valid : assert (u_tags.bind_valid_q[place] == (e < int'(u_chk.order_count_q)));
+        if (e < int'(u_chk.order_count_q)) begin
+          l_order_tag : assert (u_tags.bind_tag_q[place] == u_chk.order_tag_q[e]);
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      l_order_ends : assert (u_tags.bind_head_q < BIND_DEPTH && u_tags.bind_tail_q ==
+                             3'((int'(u_tags.bind_head_q) + int'(u_chk.order_count_q)) %
+                             BIND_DEPTH) && u_chk.order_count_q <= BIND_DEPTH);
+    end
+  end
+
+  // a tag bound at its start beat is neither queued, in a slot, held nor
+  // bound to another start beat
+  for (genvar e = 0; e < BIND_DEPTH; e++) begin : g_waiting_free
+    wire waiting = u_tags.bind_valid_q[e] && u_tags.bind_job_q[e];
+    wire [TAG_W-1:0] waiting_tag = u_tags.bind_tag_q[e];
+    logic waiting_other;
+    always @(*) begin
+      waiting_other = 1'b0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        waiting_other = waiting_other || u_tags.queue_used_q[i] && !u_tags.queue_aborted_q[i] &&
+            u_tags.queue_tag_q[i] == waiting_tag;
+      end
+      for (int t = 0; t < NUM_SLOTS; t++) begin
+        waiting_other = waiting_other || u_tags.bound_q[t] && u_tags.bound_tag_q[t] == waiting_tag ||
+            u_tags.held_q[t] && u_tags.held_tag_q[t] == waiting_tag;
+      end
+      for (int f = 0; f < BIND_DEPTH; f++) begin
+        waiting_other = waiting_other || f != e && u_tags.bind_valid_q[f] &&
+            u_tags.bind_job_q[f] && u_tags.bind_tag_q[f] == waiting_tag;
+      end
+      if (rst_n) begin
+        l_waiting_free : assert (!waiting || !waiting_other);
+      end
     end
   end
 
@@ -452,6 +552,10 @@ module mt_reg_tags_formal #(
       c_reuse_released : cover (write_push && wr_tag == watch_tag && watch_released_q);
       c_reuse_slotless : cover (write_push && wr_tag == watch_tag && watch_slotless_q);
       c_job : cover (lkp_job && lkp_tag == watch_tag);
+      c_bind_waiting : cover (bind_job && sbf_bind_data == watch_tag && sch_lkp_stop);
+      c_abort_waiting : cover (lkp_job && lkp_tag == watch_tag && u_chk.waiting_killed_q[0]);
+      c_abort_sent : cover (cmd_xfer && cmd_kind == CMD_ABORT && cmd_tag == watch_tag &&
+                            u_chk.abort_due_q[0] != '0);
       c_slotless : cover (reg_qab_valid && !reg_qab_stop && reg_qab_data == watch_tag);
       c_recover : cover (rcmd_xfer && rcmd_tag == watch_tag);
       c_held : cover (rec_keep_held && rec_tag == watch_tag);
@@ -461,7 +565,8 @@ module mt_reg_tags_formal #(
 
   // properties of the tag bookkeeping, for one tag chosen freely
   mt_reg_tags_chk #(
-      .WATCH_ONE(1'b1)
+      .WATCH_ONE (1'b1),
+      .BIND_DEPTH(NUM_SLOTS + 2)
   ) u_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -473,11 +578,19 @@ module mt_reg_tags_formal #(
       .write_recover(write_recover),
       .write_unreserve(write_unreserve),
       .abort_unknown(abort_unknown),
+      .bind_valid(sbf_bind_valid),
+      .bind_stop(sbf_bind_stop),
+      .bind_tag(sbf_bind_data),
+      .bind_job(bind_job),
+      .bind_unknown(bind_unknown),
       .lkp_valid(sch_lkp_valid),
       .lkp_stop(sch_lkp_stop),
       .lkp_tag(lkp_tag),
       .lkp_job(lkp_job),
-      .lkp_unknown(lkp_unknown),
+      .cmd_valid(reg_cmd_valid),
+      .cmd_stop(reg_cmd_stop),
+      .cmd_kind(cmd_kind),
+      .cmd_tag(cmd_tag),
       .qab_valid(reg_qab_valid),
       .qab_stop(reg_qab_stop),
       .qab_tag(reg_qab_data),

@@ -20,6 +20,9 @@ module mt_reg #(
     cfg_engine_clocks_on,
     cfg_enc_group,
     cfg_enc_group_write,
+    sbf_bind_valid,
+    sbf_bind_stop,
+    sbf_bind_data,
     sch_lkp_valid,
     sch_lkp_stop,
     sch_lkp_data,
@@ -188,6 +191,9 @@ module mt_reg #(
   output wire [EGR_W-1:0] cfg_enc_group;
   output wire cfg_enc_group_write;
 
+  input wire sbf_bind_valid;
+  output wire sbf_bind_stop;
+  input wire [TAG_W-1:0] sbf_bind_data;
   input wire sch_lkp_valid;
   output wire sch_lkp_stop;
   input wire [LKP_W-1:0] sch_lkp_data;
@@ -528,8 +534,9 @@ module mt_reg #(
   wire rec_keep_held;
   wire tags_abort_unknown;
   wire tag_in_use;
+  wire bind_job;
+  wire bind_unknown;
   wire lkp_job;
-  wire lkp_unknown;
   wire [MB_W-1:0] lkp_membership;
   wire [QUEUE_COUNT_W-1:0] job_count;
 
@@ -562,10 +569,14 @@ module mt_reg #(
       .recover_reject(tags_recover_reject),
       .abort_unknown(tags_abort_unknown),
       .tag_in_use(tag_in_use),
+      .bind_job(bind_job),
+      .bind_unknown(bind_unknown),
       .lkp_job(lkp_job),
-      .lkp_unknown(lkp_unknown),
       .lkp_membership(lkp_membership),
       .job_count(job_count),
+      .sbf_bind_valid(sbf_bind_valid),
+      .sbf_bind_stop(sbf_bind_stop),
+      .sbf_bind_data(sbf_bind_data),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
       .sch_lkp_data(sch_lkp_data),
@@ -677,8 +688,8 @@ module mt_reg #(
       .rec_keep_held(rec_keep_held),
       .write_pop(write_pop),
       .write_clear(write_clear),
-      .sector_bound(lkp_job),
-      .sector_unknown(lkp_unknown),
+      .sector_bound(bind_job),
+      .sector_unknown(bind_unknown),
       .counter_index(counter_index),
       .record_push(record_push),
       .record_drop(record_drop),
@@ -774,7 +785,7 @@ module mt_reg #(
     irq_set = {IRQ_W{1'b0}};
     irq_set[IRQ_RECORD] = record_push || record_drop;
     irq_set[IRQ_JOB_REJECT] = apb_access && push_rejected_q;
-    irq_set[IRQ_UNKNOWN_TAG] = lkp_unknown;
+    irq_set[IRQ_UNKNOWN_TAG] = bind_unknown;
     irq_set[IRQ_ABORT_UNKNOWN] = abort_unknown;
     irq_set[IRQ_RECORD_OVERFLOW] = record_drop;
     irq_set[IRQ_ENC_ERROR] = enc_error;

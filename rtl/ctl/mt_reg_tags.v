@@ -24,10 +24,14 @@ module mt_reg_tags #(
     recover_reject,
     abort_unknown,
     tag_in_use,
+    bind_job,
+    bind_unknown,
     lkp_job,
-    lkp_unknown,
     lkp_membership,
     job_count,
+    sbf_bind_valid,
+    sbf_bind_stop,
+    sbf_bind_data,
     sch_lkp_valid,
     sch_lkp_stop,
     sch_lkp_data,
@@ -53,6 +57,13 @@ module mt_reg_tags #(
   localparam QUEUE_COUNT_W = 5;
   localparam NUM_TAGS = 256;
   localparam SLOT_INDEX_W = NUM_SLOTS > 2 ? $clog2(NUM_SLOTS) : 1;
+
+  // Every start beat accepted but not yet looked up fits: two wait in the
+  // input buffer of mt_sbuf, the others have a slot each. A full buffer would
+  // delay binding past the accepted start beat.
+  localparam BIND_DEPTH = NUM_SLOTS + 2;
+  localparam BIND_PTR_W = $clog2(BIND_DEPTH);
+  localparam [BIND_PTR_W-1:0] BIND_LAST = BIND_DEPTH - 1;
 
   // a record from the slotless abort queue carries this slot number
   localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b1}};
@@ -80,10 +91,15 @@ module mt_reg_tags #(
   output wire recover_reject;
   output wire abort_unknown;
   output wire tag_in_use;
+  output wire bind_job;
+  output wire bind_unknown;
   output wire lkp_job;
-  output wire lkp_unknown;
-  output reg [MB_W-1:0] lkp_membership;
+  output wire [MB_W-1:0] lkp_membership;
   output reg [QUEUE_COUNT_W-1:0] job_count;
+
+  input wire sbf_bind_valid;
+  output wire sbf_bind_stop;
+  input wire [TAG_W-1:0] sbf_bind_data;
 
   input wire sch_lkp_valid;
   output wire sch_lkp_stop;
@@ -127,6 +143,18 @@ module mt_reg_tags #(
   reg [NUM_SLOTS-1:0] release_pend_q;
   reg [NUM_TAGS-1:0] reserved_q;
 
+  // sectors bound at their start beat, waiting for the slot lookup
+  reg [BIND_DEPTH-1:0] bind_valid_q;
+  reg [BIND_DEPTH-1:0] bind_job_q;
+  reg [BIND_DEPTH-1:0] bind_killed_q;
+  reg [BIND_DEPTH-1:0] bind_in_order_q;
+  reg [BIND_DEPTH-1:0] bind_hold_q;
+  reg [TAG_W-1:0] bind_tag_q[0:BIND_DEPTH-1];
+  reg [CODE_SEL_W-1:0] bind_code_q[0:BIND_DEPTH-1];
+  reg [MB_W-1:0] bind_membership_q[0:BIND_DEPTH-1];
+  reg [BIND_PTR_W-1:0] bind_head_q;
+  reg [BIND_PTR_W-1:0] bind_tail_q;
+
   // abort command waiting for the command stream
   reg abort_cmd_valid_q;
   reg [TAG_W-1:0] abort_cmd_tag_q;
@@ -139,6 +167,9 @@ module mt_reg_tags #(
   reg [NUM_SLOTS-1:0] wr_held_hit;
   reg [NUM_SLOTS-1:0] new_bound_hit;
   reg [NUM_SLOTS-1:0] new_held_hit;
+  reg [BIND_DEPTH-1:0] wr_bind_hit;
+  reg [BIND_DEPTH-1:0] new_bind_hit;
+  wire [TAG_W-1:0] bind_tag = sbf_bind_data;
   wire [TAG_W-1:0] lkp_tag = sch_lkp_data[LKP_TAG_LSB+:TAG_W];
   wire [SLOT_W-1:0] lkp_slot = sch_lkp_data[LKP_SLOT_LSB+:SLOT_W];
   wire [SLOT_INDEX_W-1:0] lkp_index = lkp_slot[SLOT_INDEX_W-1:0];
@@ -148,7 +179,7 @@ module mt_reg_tags #(
     for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
       wr_queue_hit[i]  = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == wr_tag;
       new_queue_hit[i] = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == wr_new_tag;
-      lkp_queue_hit[i] = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == lkp_tag;
+      lkp_queue_hit[i] = queue_used_q[i] && !queue_aborted_q[i] && queue_tag_q[i] == bind_tag;
     end
     for (i = 0; i < NUM_SLOTS; i = i + 1) begin
       wr_bound_hit[i]  = bound_q[i] && bound_tag_q[i] == wr_tag;
@@ -156,13 +187,20 @@ module mt_reg_tags #(
       new_bound_hit[i] = bound_q[i] && bound_tag_q[i] == wr_new_tag;
       new_held_hit[i]  = held_q[i] && held_tag_q[i] == wr_new_tag;
     end
+    for (i = 0; i < BIND_DEPTH; i = i + 1) begin
+      wr_bind_hit[i]  = bind_valid_q[i] && bind_job_q[i] && bind_tag_q[i] == wr_tag;
+      new_bind_hit[i] = bind_valid_q[i] && bind_job_q[i] && bind_tag_q[i] == wr_new_tag;
+    end
   end
 
   wire wr_queued = |wr_queue_hit;
   wire wr_bound = |wr_bound_hit;
   wire wr_held = |wr_held_hit;
-  wire wr_in_use = wr_queued || wr_bound || wr_held || reserved_q[wr_tag];
-  wire new_in_use = |new_queue_hit || |new_bound_hit || |new_held_hit || reserved_q[wr_new_tag];
+  wire wr_waiting = |wr_bind_hit;
+  wire wr_waiting_live = |(wr_bind_hit & ~bind_killed_q);
+  wire wr_in_use = wr_queued || wr_bound || wr_held || wr_waiting || reserved_q[wr_tag];
+  wire new_in_use = |new_queue_hit || |new_bound_hit || |new_held_hit || |new_bind_hit ||
+      reserved_q[wr_new_tag];
   wire queue_full = &queue_used_q;
   assign tag_in_use = wr_in_use;
 
@@ -191,12 +229,13 @@ module mt_reg_tags #(
   wire abort_queued = write_abort && wr_queued;
   wire abort_held = write_abort && !wr_queued && wr_held;
   wire abort_bound = write_abort && !wr_queued && !wr_held && wr_bound;
+  wire abort_waiting = write_abort && !wr_queued && !wr_held && !wr_bound && wr_waiting_live;
   wire release_ok = write_release;
   wire recover_ok = write_recover;
 
-  // a reserved tag, or a bound one whose kill is already sent, has no job left to abort
+  // a reserved tag, or a bound one already aborted, has no job left to abort
   assign abort_unknown = write_abort && !wr_queued && !wr_held &&
-      (!wr_bound || |(wr_bound_hit & abort_sent_q));
+      (!wr_bound && !wr_waiting_live || |(wr_bound_hit & abort_sent_q));
 
   // first free queue entry
   reg [QUEUE_INDEX_W-1:0] push_index;
@@ -237,36 +276,47 @@ module mt_reg_tags #(
   end
   wire [SLOT_INDEX_W-1:0] release_index = release_slot[SLOT_INDEX_W-1:0];
 
+  // binding at the start beat
+  // Every ABORT access stalls the binding and the slot lookup, also one that
+  // the tag bookkeeping never sees, because telling them apart takes pwdata.
+  wire bind_head_valid = bind_valid_q[bind_head_q];
+  wire bind_full = bind_valid_q[bind_tail_q];
+  wire bind_take = sbf_bind_valid && !sbf_bind_stop;
+  wire bind_reserved = reserved_q[bind_tag];
+  wire bind_unreserve = bind_take && bind_reserved;
+  assign sbf_bind_stop = bind_full || abort_access;
+  assign bind_job = bind_take && !bind_reserved && |lkp_queue_hit;
+  assign bind_unknown = bind_take && !bind_reserved && !(|lkp_queue_hit);
+
   // command stream: pending abort, then releases, then lookup answers
   wire cmd_in_stop;
   wire cmd_send_abort = abort_cmd_valid_q && !cmd_in_stop;
   wire cmd_send_release = !abort_cmd_valid_q && release_any && !cmd_in_stop;
-  wire lkp_take = sch_lkp_valid && !abort_cmd_valid_q && !release_any && !cmd_in_stop &&
-      !abort_access;
-  wire lkp_reserved = reserved_q[lkp_tag];
-  wire lkp_unreserve = lkp_take && lkp_reserved;
-  assign lkp_job = lkp_take && !lkp_reserved && |lkp_queue_hit;
-  assign lkp_unknown = lkp_take && !lkp_reserved && !(|lkp_queue_hit);
+  wire lkp_take = sch_lkp_valid && !sch_lkp_stop;
+  wire lkp_kill = lkp_job && bind_killed_q[bind_head_q];
+  assign lkp_job = lkp_take && bind_job_q[bind_head_q];
+  assign lkp_membership = bind_membership_q[bind_head_q];
 
-  // Stop from own state only, so no path runs from the lookup's valid to its
-  // stop. Every ABORT access stalls the lookup, also one that the tag
-  // bookkeeping never sees, because telling them apart takes pwdata.
-  assign sch_lkp_stop = abort_cmd_valid_q || release_any || cmd_in_stop || abort_access;
+  // The lookup takes the oldest bound sector, and its stop comes from own
+  // state only, so no path runs from the lookup's valid to its stop.
+  assign sch_lkp_stop = !bind_head_valid || abort_cmd_valid_q || release_any || cmd_in_stop ||
+      abort_access;
 
   reg lkp_in_order;
   reg lkp_hold;
   reg [CODE_SEL_W-1:0] lkp_code;
+  reg [MB_W-1:0] lkp_queue_membership;
   always @* begin
     lkp_in_order = 1'b0;
     lkp_hold = 1'b0;
     lkp_code = CODE_SEL_A;
-    lkp_membership = {MB_W{1'b0}};
+    lkp_queue_membership = {MB_W{1'b0}};
     for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
       if (lkp_queue_hit[i]) begin
         lkp_in_order = queue_in_order_q[i];
         lkp_hold = queue_hold_q[i];
         lkp_code = queue_code_q[i];
-        lkp_membership = queue_membership_q[i];
+        lkp_queue_membership = queue_membership_q[i];
       end
     end
   end
@@ -283,12 +333,12 @@ module mt_reg_tags #(
           {TAG_W{1'b0}};
       cmd_data[CMD_SLOT_LSB+:SLOT_W] = release_slot;
     end else begin
-      cmd_data[CMD_KIND_LSB+:2] = lkp_job ? CMD_JOB : CMD_UNKNOWN;
+      cmd_data[CMD_KIND_LSB+:2] = bind_job_q[bind_head_q] ? CMD_JOB : CMD_UNKNOWN;
       cmd_data[CMD_TAG_LSB+:TAG_W] = lkp_tag;
       cmd_data[CMD_SLOT_LSB+:SLOT_W] = lkp_slot;
-      cmd_data[CMD_IN_ORDER_LSB] = lkp_in_order;
-      cmd_data[CMD_HOLD_LSB] = lkp_hold;
-      cmd_data[CMD_CODE_LSB+:CODE_SEL_W] = lkp_code;
+      cmd_data[CMD_IN_ORDER_LSB] = bind_in_order_q[bind_head_q];
+      cmd_data[CMD_HOLD_LSB] = bind_hold_q[bind_head_q];
+      cmd_data[CMD_CODE_LSB+:CODE_SEL_W] = bind_code_q[bind_head_q];
     end
   end
 
@@ -366,7 +416,7 @@ module mt_reg_tags #(
       end
     end else begin
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
-        if (lkp_job && lkp_queue_hit[i]) begin
+        if (bind_job && lkp_queue_hit[i]) begin
           queue_used_q[i] <= 1'b0;
         end
         if (abort_queued && wr_queue_hit[i]) begin
@@ -386,7 +436,48 @@ module mt_reg_tags #(
         queue_membership_q[push_index] <= wr_membership;
       end
       job_count <= job_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_ok} -
-          {{(QUEUE_COUNT_W - 1) {1'b0}}, lkp_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, abort_queued};
+          {{(QUEUE_COUNT_W - 1) {1'b0}}, bind_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, abort_queued};
+    end
+  end
+
+  // bound sectors in order of their start beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_valid_q <= {BIND_DEPTH{1'b0}};
+      bind_job_q <= {BIND_DEPTH{1'b0}};
+      bind_killed_q <= {BIND_DEPTH{1'b0}};
+      bind_in_order_q <= {BIND_DEPTH{1'b0}};
+      bind_hold_q <= {BIND_DEPTH{1'b0}};
+      bind_head_q <= {BIND_PTR_W{1'b0}};
+      bind_tail_q <= {BIND_PTR_W{1'b0}};
+      for (i = 0; i < BIND_DEPTH; i = i + 1) begin
+        bind_tag_q[i] <= {TAG_W{1'b0}};
+        bind_code_q[i] <= CODE_SEL_A;
+        bind_membership_q[i] <= {MB_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < BIND_DEPTH; i = i + 1) begin
+        if (abort_waiting && wr_bind_hit[i]) begin
+          bind_killed_q[i] <= 1'b1;
+        end
+      end
+
+      if (lkp_take) begin
+        bind_valid_q[bind_head_q] <= 1'b0;
+        bind_head_q <= bind_head_q == BIND_LAST ? {BIND_PTR_W{1'b0}} : bind_head_q + 1'b1;
+      end
+
+      if (bind_take) begin
+        bind_valid_q[bind_tail_q] <= 1'b1;
+        bind_job_q[bind_tail_q] <= bind_job;
+        bind_killed_q[bind_tail_q] <= 1'b0;
+        bind_in_order_q[bind_tail_q] <= lkp_in_order;
+        bind_hold_q[bind_tail_q] <= lkp_hold;
+        bind_tag_q[bind_tail_q] <= bind_tag;
+        bind_code_q[bind_tail_q] <= lkp_code;
+        bind_membership_q[bind_tail_q] <= lkp_queue_membership;
+        bind_tail_q <= bind_tail_q == BIND_LAST ? {BIND_PTR_W{1'b0}} : bind_tail_q + 1'b1;
+      end
     end
   end
 
@@ -408,14 +499,14 @@ module mt_reg_tags #(
       if (lkp_job) begin
         bound_q[lkp_index] <= 1'b1;
         bound_tag_q[lkp_index] <= lkp_tag;
-        abort_sent_q[lkp_index] <= 1'b0;
+        abort_sent_q[lkp_index] <= lkp_kill;
       end
 
       if (abort_queued) begin
         reserved_q[wr_tag] <= 1'b1;
       end
-      if (lkp_unreserve) begin
-        reserved_q[lkp_tag] <= 1'b0;
+      if (bind_unreserve) begin
+        reserved_q[bind_tag] <= 1'b0;
       end
       if (write_unreserve) begin
         reserved_q[wr_tag] <= 1'b0;
@@ -459,6 +550,10 @@ module mt_reg_tags #(
       if (abort_bound && !(|(wr_bound_hit & abort_sent_q))) begin
         abort_cmd_valid_q <= 1'b1;
         abort_cmd_tag_q   <= wr_tag;
+      end
+      if (lkp_kill) begin
+        abort_cmd_valid_q <= 1'b1;
+        abort_cmd_tag_q   <= lkp_tag;
       end
     end
   end

@@ -283,12 +283,13 @@ class CtlEnv:
         self.hrd_latency = (1, 5)
 
         self.sev = Source(self, "sbf_sev")
+        self.bind = Source(self, "sbf_bind")
         self.ddone = Source(self, "det_ddone")
         self.cdone = Source(self, "dec_cdone")
         self.hrd_rsp = Source(self, "sbf_hrd_rsp")
         self.lms_done = Source(self, "lms_done")
         self.lms_pub = Source(self, "lms_pub")
-        self.sources = [self.sev, self.ddone, self.cdone, self.hrd_rsp, self.lms_done, self.lms_pub]
+        self.sources = [self.bind, self.sev, self.ddone, self.cdone, self.hrd_rsp, self.lms_done, self.lms_pub]
         self.grant = Sink(self, "sch_grant", 0.2)
         self.dgo = Sink(self, "rec_dgo", 0.2)
         self.cgo = Sink(self, "sch_cgo", 0.2)
@@ -661,6 +662,7 @@ class CtlEnv:
         sector.version = int(self.dut.cfg_lms_version.value)
         payload = (P["SEV_KIND_START"] | sector.slot << P["SEV_SLOT_LSB"] | sector.tag << P["SEV_TAG_LSB"]
                    | cfg << P["SEV_PSET_LSB"] | sector.version << P["SEV_VERSION_LSB"])
+        self.bind.queue.append(sector.tag)
         self.sev.queue.append(payload)
 
     def _sample_output(self):

@@ -27,6 +27,9 @@ module tb_mt_ctl #(
     sbf_sev_valid,
     sbf_sev_stop,
     sbf_sev_data,
+    sbf_bind_valid,
+    sbf_bind_stop,
+    sbf_bind_data,
     det_ddone_valid,
     det_ddone_stop,
     det_ddone_data,
@@ -108,6 +111,9 @@ module tb_mt_ctl #(
   input wire sbf_sev_valid;
   output wire sbf_sev_stop;
   input wire [SEV_W-1:0] sbf_sev_data;
+  input wire sbf_bind_valid;
+  output wire sbf_bind_stop;
+  input wire [TAG_W-1:0] sbf_bind_data;
   input wire det_ddone_valid;
   output wire det_ddone_stop;
   input wire [DDONE_W-1:0] det_ddone_data;
@@ -245,6 +251,9 @@ module tb_mt_ctl #(
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),
       .cfg_engine_clocks_on(cfg_engine_clocks_on),
+      .sbf_bind_valid(sbf_bind_valid),
+      .sbf_bind_stop(sbf_bind_stop),
+      .sbf_bind_data(sbf_bind_data),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
       .sch_lkp_data(sch_lkp_data),
@@ -461,6 +470,16 @@ module tb_mt_ctl #(
       .valid(reg_lan_valid),
       .stop (reg_lan_stop),
       .data (reg_lan_data)
+  );
+
+  mt_chan_chk #(
+      .WIDTH(TAG_W)
+  ) u_chk_sbf_bind (
+      .clk  (clk),
+      .rst_n(rst_n_sync),
+      .valid(sbf_bind_valid),
+      .stop (sbf_bind_stop),
+      .data (sbf_bind_data)
   );
 
   mt_chan_chk #(

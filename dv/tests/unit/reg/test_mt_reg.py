@@ -55,11 +55,13 @@ def ctx_reg(context, offset):
 
 CTX_STATUS, CTX_FLAGS, CTX_BITMAP_LO, CTX_BITMAP_HI = 0x0, 0x4, 0x8, 0xC
 
+UNKNOWN = 6
 SECTORS, GOOD, ABORTED, ITERATIONS, PASSES, RECOVERED, RECOVERY_MISMATCH = 0, 1, 4, 8, 9, 10, 11
 ST_GOOD, ST_FAILED, ST_ABORTED, ST_RECOVERED, ST_RECOVERY_MISMATCH = 0, 1, 3, 5, 6
 
 IRQ_RECORD = 1 << 0
 IRQ_JOB_REJECT = 1 << 1
+IRQ_UNKNOWN_TAG = 1 << 2
 IRQ_ABORT_UNKNOWN = 1 << 3
 IRQ_MEMBER_DROP = 1 << 6
 IRQ_GROUP_BROKEN = 1 << 7
@@ -136,9 +138,9 @@ class RegEnv:
         dut = self.dut
         dut.clk.value = Immediate(0)
         dut.rst_n.value = Immediate(1)
-        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "sch_lkp_valid",
-                     "sch_lkp_data", "reg_cmd_stop", "reg_qab_stop", "reg_rcmd_stop", "out_rec_valid",
-                     "out_rec_data", "sch_busy_map", "sch_held_map", "enc_error", "oec_ctx_state",
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "sbf_bind_valid",
+                     "sbf_bind_data", "sch_lkp_valid", "sch_lkp_data", "reg_cmd_stop", "reg_qab_stop",
+                     "reg_rcmd_stop", "out_rec_valid", "out_rec_data", "sch_busy_map", "sch_held_map", "enc_error", "oec_ctx_state",
                      "oec_rbd_busy", "oec_rbd_ctx", "oec_member_drop", "oec_group_broken", "out_lms_places",
                      "lms_training", "lms_pub_valid", "lms_pub_data", "reg_lan_stop"):
             getattr(dut, name).value = 0
@@ -239,9 +241,27 @@ class RegEnv:
         self.dut.oec_rbd_busy.value = busy
         self.dut.oec_rbd_ctx.value = context
 
-    async def lookup(self, tag, slot):
-        """A start beat's tag lookup on the scheduler's channel, held until taken."""
+    async def start_beat(self, tag):
+        """A start beat's tag as mt_sbuf sends it on acceptance, held until taken; returns the taking edge."""
         dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.sbf_bind_valid.value = 1
+        dut.sbf_bind_data.value = tag
+        while True:
+            await ReadOnly()
+            stop = int(dut.sbf_bind_stop.value)
+            await RisingEdge(dut.clk)
+            if not stop:
+                break
+        edge = self.edge()
+        dut.sbf_bind_valid.value = 0
+        return edge
+
+    async def lookup(self, tag, slot, bind=True):
+        """A start beat's tag lookup on the scheduler's channel, held until taken, after its binding unless told."""
+        dut = self.dut
+        if bind:
+            await self.start_beat(tag)
         await RisingEdge(dut.clk)
         dut.sch_lkp_valid.value = 1
         dut.sch_lkp_data.value = tag << P["LKP_TAG_LSB"] | slot << P["LKP_SLOT_LSB"]
@@ -996,4 +1016,94 @@ async def test_random_commands(dut):
     # a draw that never reaches a case tests nothing of it
     for name, count in seen.items():
         env.check(count >= 3, f"only {count} cases of '{name}' in 1500 steps")
+    env.finish()
+
+
+def command(cmd):
+    """Kind, tag, slot, hold and code of a command on the tag bookkeeping's stream."""
+    return (cmd >> P["CMD_KIND_LSB"] & 3, cmd >> P["CMD_TAG_LSB"] & 0xFF, cmd >> P["CMD_SLOT_LSB"] & 7,
+            cmd >> P["CMD_HOLD_LSB"] & 1, cmd >> P["CMD_CODE_LSB"] & 1)
+
+
+CMD_JOB, CMD_UNKNOWN, CMD_ABORT = 0, 1, 2
+JOB_PUSH_B = 0x130
+
+
+@cocotb.test()
+async def test_bind_at_start_beat(dut):
+    """Start beats bind when mt_sbuf takes them, before any slot: SECTORS, UNKNOWN and UNKNOWN_TAG follow at once,
+    a late push waits for a later sector, and the slot lookups are answered in the order of the start beats."""
+    env = await start(dut)
+    await env.expect_write(JOB_PUSH, job(0x31, in_order=1, hold=1), True, "push of tag 0x31")
+    await env.start_beat(0x31)
+    await env.start_beat(0x32)
+    await env.cycles(2)
+    await env.expect(COUNTERS + 4 * SECTORS, 1, "SECTORS after two start beats without a slot")
+    await env.expect(COUNTERS + 4 * UNKNOWN, 1, "UNKNOWN after two start beats without a slot")
+    await env.expect(IRQ_STATUS, IRQ_UNKNOWN_TAG, "IRQ_STATUS after an unknown start beat")
+    await env.write(IRQ_STATUS, 0xFF)
+
+    await env.expect_write(JOB_PUSH, job(0x31), False, "push of a tag bound to a waiting start beat")
+    await env.write(IRQ_STATUS, 0xFF)
+    await env.expect_write(JOB_PUSH_B, job(0x32, hold=1), True, "push after the unknown start beat of its tag")
+    env.check(not env.cmds, f"commands {env.cmds} before any slot lookup")
+
+    await env.lookup(0x31, 2, bind=False)
+    await env.lookup(0x32, 4, bind=False)
+    answers = [command(c) for _, c in env.cmds]
+    env.check(answers == [(CMD_JOB, 0x31, 2, 1, 0), (CMD_UNKNOWN, 0x32, 4, 0, 0)],
+              f"slot lookups answered {answers}, expected the job of 0x31 and an unknown 0x32")
+
+    # the late job stays queued for the next sector of its tag
+    env.cmds.clear()
+    await env.lookup(0x32, 5)
+    answers = [command(c) for _, c in env.cmds]
+    env.check(answers == [(CMD_JOB, 0x32, 5, 1, 1)], f"next sector of 0x32 answered {answers}")
+    await env.expect(COUNTERS + 4 * SECTORS, 2, "SECTORS after the next sector of 0x32")
+    await env.expect(COUNTERS + 4 * UNKNOWN, 1, "UNKNOWN after the next sector of 0x32")
+    await env.expect(IRQ_STATUS, 0, "IRQ_STATUS after the next sector of 0x32")
+    env.finish()
+
+
+@cocotb.test()
+async def test_abort_waiting_sector(dut):
+    """ABORT of a tag bound to a start beat that has no slot yet: the lookup answers the job and the abort of its
+    slot follows, a second ABORT sets ABORT_UNKNOWN only, and the tag is free once the record has left."""
+    env = await start(dut)
+    await env.expect_write(JOB_PUSH_B, job(0x44), True, "push of tag 0x44")
+    await env.start_beat(0x44)
+    await env.cycles(2)
+    await env.expect(COUNTERS + 4 * SECTORS, 1, "SECTORS after the start beat")
+
+    await env.expect_write(ABORT, 0x44, True, "ABORT of the waiting sector")
+    await env.cycles(4)
+    await env.expect(IRQ_STATUS, 0, "IRQ_STATUS after the ABORT of the waiting sector")
+    env.check(not env.cmds and not env.qabs, f"ABORT before the slot sent {env.cmds} {env.qabs}")
+    await env.expect_write(ABORT, 0x44, True, "second ABORT")
+    await env.cycles(2)
+    await env.expect(IRQ_STATUS, IRQ_ABORT_UNKNOWN, "IRQ_STATUS after the second ABORT")
+    await env.write(IRQ_STATUS, 0xFF)
+    await env.expect_write(JOB_PUSH, job(0x44), False, "push of the aborted, still bound tag")
+    await env.write(IRQ_STATUS, 0xFF)
+
+    await env.lookup(0x44, 3, bind=False)
+    await env.cycles(2)
+    answers = [(edge, command(c)) for edge, c in env.cmds]
+    env.check([a for _, a in answers] == [(CMD_JOB, 0x44, 3, 0, 1), (CMD_ABORT, 0x44, 0, 0, 0)],
+              f"slot lookup of the aborted sector answered {answers}, expected its job then its abort")
+    env.check(len(answers) != 2 or answers[1][0] > answers[0][0], f"abort ahead of the job in {answers}")
+    env.check(not env.qabs, f"slotless abort {env.qabs} of a bound sector")
+
+    await env.expect_write(ABORT, 0x44, True, "ABORT after the kill")
+    await env.cycles(2)
+    await env.expect(IRQ_STATUS, IRQ_ABORT_UNKNOWN, "IRQ_STATUS after an ABORT of the killed sector")
+    await env.write(IRQ_STATUS, 0xFF)
+    await env.expect_write(JOB_PUSH, job(0x44), False, "push before the aborted packet has left")
+    await env.write(IRQ_STATUS, 0xFF)
+
+    await env.record(0x44, ST_ABORTED, slot=3)
+    await env.cycles(2)
+    await env.expect(COUNTERS + 4 * SECTORS, 1, "SECTORS after the aborted sector")
+    await env.expect(COUNTERS + 4 * ABORTED, 1, "ABORTED after the aborted sector")
+    await env.expect_write(JOB_PUSH, job(0x44), True, "push after the aborted packet has left")
     env.finish()
