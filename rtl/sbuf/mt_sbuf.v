@@ -17,6 +17,9 @@ module mt_sbuf (
     sbf_sev_valid,
     sbf_sev_stop,
     sbf_sev_data,
+    sbf_bind_valid,
+    sbf_bind_stop,
+    sbf_bind_data,
     sch_kill_sbf_valid,
     sch_kill_sbf_stop,
     sch_kill_sbf_data,
@@ -95,6 +98,9 @@ module mt_sbuf (
   output wire sbf_sev_valid;
   input wire sbf_sev_stop;
   output wire [SEV_W-1:0] sbf_sev_data;
+  output wire sbf_bind_valid;
+  input wire sbf_bind_stop;
+  output wire [TAG_W-1:0] sbf_bind_data;
   input wire sch_kill_sbf_valid;
   output wire sch_kill_sbf_stop;
   input wire [KILL_W-1:0] sch_kill_sbf_data;
@@ -174,6 +180,9 @@ module mt_sbuf (
       .sbf_sev_valid     (sbf_sev_valid),
       .sbf_sev_stop      (sbf_sev_stop),
       .sbf_sev_data      (sbf_sev_data),
+      .sbf_bind_valid    (sbf_bind_valid),
+      .sbf_bind_stop     (sbf_bind_stop),
+      .sbf_bind_data     (sbf_bind_data),
       .sch_kill_sbf_valid(sch_kill_sbf_valid),
       .sch_kill_sbf_stop (sch_kill_sbf_stop),
       .sch_kill_sbf_data (sch_kill_sbf_data),

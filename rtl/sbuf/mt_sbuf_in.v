@@ -17,6 +17,9 @@ module mt_sbuf_in (
     sbf_sev_valid,
     sbf_sev_stop,
     sbf_sev_data,
+    sbf_bind_valid,
+    sbf_bind_stop,
+    sbf_bind_data,
     sch_kill_sbf_valid,
     sch_kill_sbf_stop,
     sch_kill_sbf_data,
@@ -71,6 +74,9 @@ module mt_sbuf_in (
   output wire sbf_sev_valid;
   input wire sbf_sev_stop;
   output wire [SEV_W-1:0] sbf_sev_data;
+  output wire sbf_bind_valid;
+  input wire sbf_bind_stop;
+  output wire [TAG_W-1:0] sbf_bind_data;
   input wire sch_kill_sbf_valid;
   output wire sch_kill_sbf_stop;
   input wire [KILL_W-1:0] sch_kill_sbf_data;
@@ -88,6 +94,7 @@ module mt_sbuf_in (
 
   wire                  accepting;
   wire                  beat_in_stop;
+  wire                  bind_in_stop;
   wire                  beat_valid;
   wire                  beat_stop;
   wire [    BEAT_W-1:0] beat;
@@ -144,7 +151,7 @@ module mt_sbuf_in (
   // under a waiting beat, so the buffer sees the beat only while it can take
   // it.
   assign accepting     = next_valid_q || open_q;
-  assign s_axis_tready = accepting && !beat_in_stop;
+  assign s_axis_tready = accepting && !beat_in_stop && !bind_in_stop;
 
   mt_eb #(
       .WIDTH(BEAT_W)
@@ -159,6 +166,21 @@ module mt_sbuf_in (
       .out_valid(beat_valid),
       .out_stop (beat_stop),
       .out_data (beat)
+  );
+
+  // Every accepted start beat binds its tag at once, also one that waits
+  // here for a slot.
+  mt_eb #(
+      .WIDTH(TAG_W)
+  ) u_bind_eb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_axis_tvalid && s_axis_tready && s_axis_tuser[START_BIT]),
+      .in_stop  (bind_in_stop),
+      .in_data  (s_axis_tid),
+      .out_valid(sbf_bind_valid),
+      .out_stop (sbf_bind_stop),
+      .out_data (sbf_bind_data)
   );
 
   assign beat_start = beat[BEAT_START_BIT];

@@ -214,6 +214,7 @@ class Stream:
                 self.first_accept = self.tb.cycle
             if beat["user"] >> START_BIT & 1:
                 self.start_psets.append((beat["tid"], self.tb.pset, self.tb.version))
+                self.tb.sched.unbound.append((beat["tid"], self.tb.cycle))
             beat["cycle"] = self.tb.cycle
             if self.on_accept:
                 self.on_accept(beat)
@@ -232,10 +233,15 @@ class Sched:
         self.late_kill_tags = set()
         self.kill_delay = 40
         self.events = []
+        self.slots = NUM_SLOTS
+        self.bind_stop_chance = 0.0
+        self.binds = []
+        self.unbound = deque()
         self.reset()
 
     def reset(self):
-        self.free = list(range(NUM_SLOTS))
+        self.free = list(range(self.slots))
+        self.unbound.clear()
         self.granted = None
         self.grant_pending = None
         self.open = {}
@@ -260,6 +266,7 @@ class Sched:
         put(dut.sch_kill_sbf_data, self.kill_pending if self.kill_pending is not None else 0)
 
         put(dut.sbf_sev_stop, int(rng.random() < self.stop_chance))
+        put(dut.sbf_bind_stop, int(rng.random() < self.bind_stop_chance))
 
     def sample(self):
         dut = self.dut
@@ -271,6 +278,14 @@ class Sched:
 
         if self.kill_pending is not None and not int(dut.sch_kill_sbf_stop.value):
             self.kill_pending = None
+
+        # every accepted start beat binds once, in order of acceptance
+        if int(dut.sbf_bind_valid.value) and not int(dut.sbf_bind_stop.value):
+            tag = int(dut.sbf_bind_data.value)
+            assert self.unbound, f"binding of tag {tag:#x} without an accepted start beat"
+            expected, accepted = self.unbound.popleft()
+            assert tag == expected, f"binding of tag {tag:#x}, next accepted start beat has {expected:#x}"
+            self.binds.append((tag, accepted, self.tb.cycle))
 
         if int(dut.sbf_sev_valid.value) and not int(dut.sbf_sev_stop.value):
             value = int(str(dut.sbf_sev_data.value), 2)
@@ -284,7 +299,7 @@ class Sched:
                 assert slot not in self.open, f"second START in slot {slot}"
                 self.granted = None
                 self.open[slot] = tag
-                self.events.append(("start", tag, pset, version))
+                self.events.append(("start", tag, pset, version, self.tb.cycle))
                 if tag in self.kill_tags:
                     self.kills.append((self.tb.cycle + self.kill_delay, slot))
             else:
@@ -828,8 +843,8 @@ class Tb:
         dut = self.dut
         for name in ("s_axis_tvalid", "sch_grant_valid", "sch_kill_sbf_valid", "det_srd_req_valid",
                      "det_lrd_req_valid", "det_lwr_valid", "dec_lrd_req_valid", "dec_lwr_valid",
-                     "dec_hwr_valid", "out_hrd_req_valid", "sbf_sev_stop", "sbf_srd_rsp_stop",
-                     "sbf_dlrd_rsp_stop", "sbf_clrd_rsp_stop", "sbf_hrd_rsp_stop",
+                     "dec_hwr_valid", "out_hrd_req_valid", "sbf_sev_stop", "sbf_bind_stop",
+                     "sbf_srd_rsp_stop", "sbf_dlrd_rsp_stop", "sbf_clrd_rsp_stop", "sbf_hrd_rsp_stop",
                      "lms_smp_req_valid", "lms_hd_req_valid", "sbf_lsmp_rsp_stop",
                      "sbf_lhd_rsp_stop"):
             put(getattr(dut, name), 0)
@@ -931,6 +946,10 @@ class Tb:
             assert event[2] == pset, f"START of tag {tag:#x} carries another parameter set"
             assert event[3] == version, (
                 f"START of tag {tag:#x} carries version {event[3]}, {version} stood at its start beat")
+        assert not self.sched.unbound, f"start beats {list(self.sched.unbound)} accepted and never bound"
+        if self.sched.bind_stop_chance == 0.0:
+            late = [(tag, bound - accepted) for tag, accepted, bound in self.sched.binds if bound - accepted > 2]
+            assert not late, f"bindings later than two cycles after their start beats: {late}"
 
 
 def good(expected, tb, tag):
@@ -999,6 +1018,43 @@ async def test_missing_start(dut):
         return beats
 
     await run_framing(dut, 3, build)
+
+
+@cocotb.test()
+async def test_bind_without_slot(dut):
+    """With one slot, the next sector's start beat is accepted while the slot is busy and binds at once, long
+    before its START event."""
+    tb = Tb(dut, 12, 60000)
+    tb.sched.slots = 1
+    tb.sched.reset()
+    await tb.start()
+    expected = []
+    beats = good(expected, tb, 0x61) + good(expected, tb, 0x62)
+    tb.stream.beats.extend(beats)
+    await tb.run_until(tb.quiet)
+    tb.check_events(expected)
+    tb.check_psets()
+    starts = {event[1]: event[4] for event in tb.sched.events if event[0] == "start"}
+    binds = {tag: (accepted, bound) for tag, accepted, bound in tb.sched.binds}
+    accepted, bound = binds[0x62]
+    assert starts[0x62] - bound > 20, (
+        f"tag 0x62 accepted in cycle {accepted}, bound in {bound}, START in {starts[0x62]}: no wait for the slot")
+
+
+@cocotb.test()
+async def test_bind_stopped(dut):
+    """A stopped binding channel holds the input back, and no start beat is lost."""
+    def build(tb, expected):
+        tb.sched.bind_stop_chance = 0.7
+        beats = []
+        for tag in range(0x71, 0x75):
+            single = Sector(tb.rng, tag)
+            beats += single.beats(count=1, last_at=0)
+            expected += [("start", tag), ("filled", tag, 0, 0)]
+        beats += good(expected, tb, 0x75)
+        return beats
+
+    await run_framing(dut, 13, build)
 
 
 @cocotb.test()
