@@ -81,9 +81,16 @@ Control channels
      - kind START with slot, tag and the active normal parameter set sampled
        at the start beat, then kind FILLED with the length status and a
        killed flag. Every START is followed by exactly one FILLED.
+   * - binding
+     - sbuf, reg
+     - tag of every start beat accepted on ``s_axis``, sent from the edge
+       that accepts it, also while the beat waits for a slot. reg looks the
+       tag up in the job queue on arrival and keeps the answer in a buffer of
+       ``NUM_SLOTS`` + 2 bound sectors, in order of acceptance. A full
+       channel takes ``s_axis_tready`` low.
    * - lookup
      - sched, reg
-     - tag and slot of a START
+     - tag and slot of a START, answered from the oldest bound sector
    * - command
      - reg, sched
      - one ordered stream of lookup answers (JOB with flags, or UNKNOWN),

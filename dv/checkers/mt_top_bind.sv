@@ -19,6 +19,16 @@ bind mt_top mt_chan_chk #(
 );
 
 bind mt_top mt_chan_chk #(
+    .WIDTH(TAG_W)
+) u_chk_sbf_bind (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(sbf_bind_valid),
+    .stop (sbf_bind_stop),
+    .data (sbf_bind_data)
+);
+
+bind mt_top mt_chan_chk #(
     .WIDTH(LKP_W)
 ) u_chk_sch_lkp (
     .clk  (clk),
@@ -376,7 +386,9 @@ bind mt_out mt_out_chk #(
     .m_hold(m_hold)
 );
 
-bind mt_reg_tags mt_reg_tags_chk u_tags_chk (
+bind mt_reg_tags mt_reg_tags_chk #(
+    .BIND_DEPTH(BIND_DEPTH)
+) u_tags_chk (
     .clk(clk),
     .rst_n(rst_n),
     .wr_tag(wr_tag),
@@ -387,11 +399,19 @@ bind mt_reg_tags mt_reg_tags_chk u_tags_chk (
     .write_recover(write_recover),
     .write_unreserve(write_unreserve),
     .abort_unknown(abort_unknown),
+    .bind_valid(sbf_bind_valid),
+    .bind_stop(sbf_bind_stop),
+    .bind_tag(sbf_bind_data),
+    .bind_job(bind_job),
+    .bind_unknown(bind_unknown),
     .lkp_valid(sch_lkp_valid),
     .lkp_stop(sch_lkp_stop),
     .lkp_tag(sch_lkp_data[LKP_TAG_LSB+:TAG_W]),
     .lkp_job(lkp_job),
-    .lkp_unknown(lkp_unknown),
+    .cmd_valid(reg_cmd_valid),
+    .cmd_stop(reg_cmd_stop),
+    .cmd_kind(reg_cmd_data[CMD_KIND_LSB+:2]),
+    .cmd_tag(reg_cmd_data[CMD_TAG_LSB+:TAG_W]),
     .qab_valid(reg_qab_valid),
     .qab_stop(reg_qab_stop),
     .qab_tag(reg_qab_data),

@@ -101,6 +101,9 @@ module mt_top #(
   wire sbf_sev_valid;
   wire sbf_sev_stop;
   wire [SEV_W-1:0] sbf_sev_data;
+  wire sbf_bind_valid;
+  wire sbf_bind_stop;
+  wire [TAG_W-1:0] sbf_bind_data;
   wire sch_lkp_valid;
   wire sch_lkp_stop;
   wire [LKP_W-1:0] sch_lkp_data;
@@ -291,6 +294,9 @@ module mt_top #(
       .cfg_engine_clocks_on(cfg_engine_clocks_on),
       .cfg_enc_group(cfg_enc_group),
       .cfg_enc_group_write(cfg_enc_group_write),
+      .sbf_bind_valid(sbf_bind_valid),
+      .sbf_bind_stop(sbf_bind_stop),
+      .sbf_bind_data(sbf_bind_data),
       .sch_lkp_valid(sch_lkp_valid),
       .sch_lkp_stop(sch_lkp_stop),
       .sch_lkp_data(sch_lkp_data),
@@ -414,6 +420,9 @@ module mt_top #(
       .sbf_sev_valid(sbf_sev_valid),
       .sbf_sev_stop(sbf_sev_stop),
       .sbf_sev_data(sbf_sev_data),
+      .sbf_bind_valid(sbf_bind_valid),
+      .sbf_bind_stop(sbf_bind_stop),
+      .sbf_bind_data(sbf_bind_data),
       .sch_kill_sbf_valid(sch_kill_sbf_valid),
       .sch_kill_sbf_stop(sch_kill_sbf_stop),
       .sch_kill_sbf_data(sch_kill_sbf_data),
