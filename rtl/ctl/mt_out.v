@@ -344,9 +344,9 @@ module mt_out #(
   wire kill_cur = eng_q == ENG_SEND && (sch_kill_out_valid && !cur_slotless_q &&
       kill_slot == cur_slot_q || kill_rebuilt);
 
-  // An ABORT stops every load in the cycle after it takes effect and cuts the
-  // packet of its tag on the next edge, so the beat on offer is the last one
-  // before the cut. The pause keeps the tag compare out of the load enables.
+  // An ABORT stops every load on the edge on which it takes effect and cuts
+  // the packet of its tag there, so the beat on offer is the last one before
+  // the cut. The pause keeps the tag compare out of the load enables.
   wire okill_pause = reg_okill_valid;
   wire okill_cur = eng_q == ENG_SEND && reg_okill_valid && reg_okill_tag == cur_tag_q;
 

@@ -909,15 +909,16 @@ module mt_reg #(
     end
   end
 
-  // The output cuts a packet by the tag of an ABORT in the cycle after the
-  // write takes effect, ahead of the tag bookkeeping's kill.
+  // An ABORT reaches the output from the edge that decides it, so that the
+  // beat loaded on the edge on which the write takes effect is already the
+  // cut, ahead of the tag bookkeeping's kill.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_okill_valid <= 1'b0;
       reg_okill_tag   <= {TAG_W{1'b0}};
     end else begin
-      reg_okill_valid <= write_abort;
-      if (write_abort) begin
+      reg_okill_valid <= apb_setup && pwrite && !access_error && hit_abort;
+      if (apb_setup) begin
         reg_okill_tag <= wr_tag;
       end
     end
