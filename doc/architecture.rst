@@ -112,7 +112,8 @@ Control channels
      - slot, tag, sequence number, status, counts, in-order, held, has data
    * - released
      - out, sched
-     - slot whose packet has left, or whose status-only packet has left
+     - slot whose packet has left, or whose status-only packet has left,
+       with an aborted flag when the packet ended ABORTED
    * - record
      - out, reg
      - one per packet that leaves, also used by reg to free the tag
@@ -120,6 +121,10 @@ Control channels
      - reg, out
      - tag of a job aborted in the queue, sent as a slotless status-only
        packet
+   * - output abort
+     - reg, out
+     - tag of an ABORT, a register pulse in the cycle after the edge that
+       decides the write (see Abort at the output)
    * - recovery command, recovery job
      - reg, rec, sched
      - held tag, new tag, erasure windows and recovery set; job to sched
@@ -206,6 +211,30 @@ FREE. A slot in TRAIN never completes and shows as busy in STATUS.
 Every completion carries the shadow's version and reader mode and the
 normal flag, which is set for a job bound at a start beat. A recovery job
 has version 0 and the normal flag clear.
+
+Abort at the output
+-------------------
+
+An ABORT reaches ``mt_out`` on two paths. The output abort comes straight
+from ``mt_reg`` in the cycle before the write takes effect, and in that
+cycle ``mt_out`` loads no beat of any packet. On the access edge it cuts the
+packet of the tag unless its last beat has been loaded, marks every
+completion of the tag in its table as killed, and kills a completion of the
+tag that arrives on that edge. The beat on offer is therefore the last one
+before the cut, and a completion whose first beat has not been offered
+becomes one status-only ABORTED beat. The kill from ``mt_sched``, which
+follows the command stream a few cycles later, still ends the detector and
+decoder work and catches a completion that was on its way to ``mt_out``.
+Both end the packet of the tag as ABORTED, and ``mt_out`` sends one record
+per packet.
+
+A packet cut by the output abort can leave, and its release reach
+``mt_sched``, before the abort command does. The release then carries the
+aborted flag, so the slot is freed and never held, and the record has the
+held flag clear. The slot table matches an abort command by the bound tag,
+and a later job of the same tag comes behind the abort in the command
+stream, so the late abort never reaches a sector that took the freed slot.
+A bound checker asserts it.
 
 Slot arrays
 -----------
