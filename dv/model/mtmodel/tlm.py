@@ -1845,17 +1845,29 @@ class TopModel:
                  f"{result.unsat} unsatisfied)")
         out_beats = sector.out_beats
         cut = beats < out_beats or last["status"] == ABORTED
+        # A packet already offered when the abort takes effect keeps the beat on offer, and the beat after it
+        # ends the packet, so at most one data beat transfers after that edge, cut or whole.
+        in_progress = abort is not None and sector.first_cycle <= abort
         if cut:
             if abort is None:
                 fail(f"{beats} beats, expected {out_beats}, and no abort was written")
             elif last["status"] != ABORTED:
                 fail(f"packet cut at {beats} beats with status {last['status']}, expected ABORTED")
-            # the beat on the bus when the abort lands may still transfer before the ABORTED beat
-            after = sum(1 for c in packet.cycles if c > abort + MEET_WINDOW)
-            if after > 2:
-                fail(f"{after} beats left after the abort at cycle {abort}")
+            if in_progress:
+                after = sum(1 for c in packet.cycles[:-1] if c > abort)
+                if after > 1:
+                    fail(f"{after} data beats after the abort at cycle {abort}, {beats - 1 - after} before it, "
+                         f"expected at most the beat on offer")
+            elif abort is not None:
+                # the abort met the completion, and the packet started after it
+                after = sum(1 for c in packet.cycles if c > abort + MEET_WINDOW)
+                if after > 2:
+                    fail(f"{after} beats left after the abort at cycle {abort}")
         elif beats != out_beats:
             fail(f"{beats} beats, expected {out_beats}")
+        elif in_progress and sum(1 for c in packet.cycles if c > abort) > 1:
+            fail(f"whole packet delivered, {sum(1 for c in packet.cycles if c > abort)} beats after the abort at "
+                 f"cycle {abort}, expected the packet to end at the beat after the one on offer")
         elif abort is not None and packet.last_cycle > abort + MEET_WINDOW:
             fail(f"whole packet delivered, ending at cycle {packet.last_cycle}, after the abort at cycle {abort}")
         checked = beats - 1 if cut else beats

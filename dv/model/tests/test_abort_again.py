@@ -235,8 +235,9 @@ def test_abort_meeting_last_beat_of_held_sector(bench):
     first = bench.step()
     bench.model.packet_started(first, 29)
 
-    # the whole FAILED packet leaves, so the ABORT took the held row
-    bench.cycle = first + tlm.OUT_BEATS - 8
+    # the ABORT takes effect with the last beat on offer, the whole FAILED packet leaves, and the
+    # ABORT took the held row
+    bench.cycle = first + tlm.OUT_BEATS - 6
     bench.first_abort(29)
     assert not bench.send(beats, [user] * tlm.OUT_BEATS, range(first, first + tlm.OUT_BEATS))
     assert 29 not in bench.model.held
@@ -249,3 +250,43 @@ def test_abort_meeting_last_beat_of_held_sector(bench):
     bench.left_once(29)
     bench.step(tlm.TAG_FREE_DELAY + 10)
     bench.write(tlm.JOB_PUSH, 29)
+
+
+def cut_packet(bench, tag, before, after):
+    """A packet of tag with before data beats by the abort edge, after data beats past it and the cut beat."""
+    bench.sector(tag)
+    beats, user = bench.data_beats(tag)
+    first = bench.step()
+    bench.model.packet_started(first, tag)
+    bench.cycle = first + before - 5
+    bench.first_abort(tag)
+    abort = bench.cycle
+    assert abort == first + before - 1
+    cut = (user & ~0x700) | ABORTED << 8
+    cycles = list(range(first, first + before + after + 1))
+    return bench.send(beats[:before + after] + [0], [user] * (before + after) + [cut], cycles)
+
+
+def test_cut_keeps_the_beat_on_offer(bench):
+    assert not cut_packet(bench, 30, 105, 1)
+    assert bench.counters()["ABORTED"] == [1, 1]
+    bench.left_once(30)
+
+
+@pytest.mark.parametrize("after", [2, 6])
+def test_cut_past_the_beat_on_offer(bench, after):
+    found = cut_packet(bench, 31, 105, after)
+    assert len(found) == 1 and f"{after} data beats after the abort" in found[0]
+
+
+def test_whole_packet_past_the_beat_on_offer(bench):
+    bench.sector(32)
+    beats, user = bench.data_beats(32)
+    first = bench.step()
+    bench.model.packet_started(first, 32)
+
+    # with four beats still to come the packet must be cut, not left whole
+    bench.cycle = first + tlm.OUT_BEATS - 9
+    bench.first_abort(32)
+    found = bench.send(beats, [user] * tlm.OUT_BEATS, range(first, first + tlm.OUT_BEATS))
+    assert len(found) == 1 and "whole packet delivered, 4 beats after the abort" in found[0]
