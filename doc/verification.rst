@@ -1269,6 +1269,64 @@ named.
      - every publish against the model over 129 blocks, and no read past
        block 128
 
+Abort cut point
+~~~~~~~~~~~~~~~
+
+The tests of where an ABORT ends a packet are in ``test_abort.py``. Each
+test logs every transfer and every offered beat of ``m_axis`` and counts, for
+the edge that ends the ABORT's access phase, the data beats that have
+transferred by that edge (N). The beat on offer after that edge may still
+leave, so a cut packet has at most N + 1 data beats (N when no beat is on
+offer after the edge), followed by one beat with TLAST, status ABORTED,
+TDATA zero and the TUSER of the packet otherwise. A packet whose first beat
+is not yet offered on that edge must be one status-only ABORTED beat. Every
+cut is placed at least four beats before the packet's last beat, clear of
+the meeting of an ABORT and the last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - AbortCutPoint
+     - one clean code-A sector per round with ``m_axis_tready`` high,
+       ABORT started once 0 (first beat held through the setup phase),
+       103, 130 and 255 data beats have transferred, then the same tag again
+     - the cut, one ABORTED record with held and TRAINED clear, ABORTED
+       counted and GOOD not, a push of the tag accepted 8 cycles after the
+       last beat
+   * - AbortCutReady
+     - as AbortCutPoint with ``m_axis_tready`` random (cut after 100
+       beats), and held low through the access (after 150 beats and with the
+       first beat on offer)
+     - as AbortCutPoint, and N as planned where the output is held
+   * - AbortCutRebuild
+     - a rebuild of index 0 of a group with G = 1 and E = 2, cut after 103
+       and 200 beats with ``m_axis_tready`` high and after 60 and 150 beats
+       with it random, then a whole rebuild
+     - the cut, one record, ABORTED counted, RECOVERED and
+       RECOVERY_MISMATCH not
+   * - AbortCutHeld
+     - a noise sector of a hold-on-fail job under caps of one pass and one
+       iteration, its FAILED packet cut after 257 beats
+     - the cut, RELEASE of the tag rejected, no held slot in STATUS, the
+       record and counters
+   * - AbortCutTraining
+     - EN0 set and a clean sector whose GOOD packet is cut after 257 beats
+     - the cut, TRAINED clear, LMS_STATUS unchanged 16 and 2,300 cycles after
+       the packet
+   * - AbortWaitingOutput
+     - two clean sectors with ``m_axis_tready`` low, the first packet's
+       first beat on offer and the second sector decoded behind it. ABORT of
+       the second with the output held, with ``m_axis_tready`` raised 0 or 2
+       edges into the access phase after the first packet's last beat has
+       been offered, and with it raised 1, 3 or 5 edges before the ABORT
+       starts
+     - the first packet whole, the second one status-only ABORTED beat when
+       its first beat was not offered by the access edge, else the cut, one
+       record, ABORTED and GOOD counted once each
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 

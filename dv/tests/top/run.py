@@ -18,7 +18,8 @@ sys.path[:0] = [str(HERE), str(ROOT / "dv" / "model")]
 TOP = "mt_top"
 # test modules, each a group of pyuvm tests
 TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating", "test_outer_write", "test_outer", "test_lms",
-                "test_codeb")
+                "test_codeb",
+                "test_abort")
 
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate", "WriteGroupsLarge", "OecStream", "LmsStream", "LmsJointStream",
