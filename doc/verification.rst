@@ -102,9 +102,11 @@ tag whose packet has just left, a full queue that has just drained, an
 abort that meets the binding of its tag (either row, with SECTORS counted
 or not), and an abort that meets a completion or a packet (a status-only
 ABORTED beat, a packet cut at its next beat, or the whole packet, after
-which a sector with hold-on-fail is released rather than held). A packet
-whose first beat was offered by the edge on which the abort took effect
-may have only one data beat after that edge, cut or whole. A push
+which a sector with hold-on-fail is released rather than held). That
+tolerance covers only a packet whose first beat is offered after the edge
+on which the abort takes effect. A packet already in progress at that edge
+is held to the cut point given under Abort cut point, whether it is cut
+or leaves whole. A push
 within 16 cycles of the start beat of its own sector is a fault of the
 stimulus, and the model stops the test. SECTORS is checked to count bound
 sectors only, never a recovery job. Every read is checked to have no bit set

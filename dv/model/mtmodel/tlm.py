@@ -357,6 +357,8 @@ class Packet:
     user: list
     keep: list
     cycles: list
+    # cycle each beat was first offered, where the monitor gives it
+    offers: Optional[list] = None
 
     @property
     def first_cycle(self):
@@ -1845,19 +1847,27 @@ class TopModel:
                  f"{result.unsat} unsatisfied)")
         out_beats = sector.out_beats
         cut = beats < out_beats or last["status"] == ABORTED
-        # A packet already offered when the abort takes effect keeps the beat on offer, and the beat after it
-        # ends the packet, so at most one data beat transfers after that edge, cut or whole.
+        # The beat on offer in the cycle that ends at the abort's edge leaves unchanged and the next beat is the
+        # ABORTED one, cut or whole. A beat that transfers on that edge is the one on offer.
         in_progress = abort is not None and sector.first_cycle <= abort
+        if in_progress:
+            data_cycles = packet.cycles[:-1] if cut else packet.cycles
+            before = sum(1 for c in data_cycles if c < abort)
+            if packet.offers is None:
+                on_offer = any(c >= abort for c in data_cycles)
+            else:
+                on_offer = any(offer <= abort <= c for offer, c in zip(packet.offers, data_cycles))
+            allowed = before + int(on_offer)
         if cut:
             if abort is None:
                 fail(f"{beats} beats, expected {out_beats}, and no abort was written")
             elif last["status"] != ABORTED:
                 fail(f"packet cut at {beats} beats with status {last['status']}, expected ABORTED")
             if in_progress:
-                after = sum(1 for c in packet.cycles[:-1] if c > abort)
-                if after > 1:
-                    fail(f"{after} data beats after the abort at cycle {abort}, {beats - 1 - after} before it, "
-                         f"expected at most the beat on offer")
+                if beats - 1 > allowed:
+                    fail(f"{beats - 1} data beats, {before} before the abort at cycle {abort} and "
+                         f"{'a' if on_offer else 'no'} beat on offer in the cycle ending there, expected at most "
+                         f"{allowed}")
             elif abort is not None:
                 # the abort met the completion, and the packet started after it
                 after = sum(1 for c in packet.cycles if c > abort + MEET_WINDOW)
@@ -1865,9 +1875,10 @@ class TopModel:
                     fail(f"{after} beats left after the abort at cycle {abort}")
         elif beats != out_beats:
             fail(f"{beats} beats, expected {out_beats}")
-        elif in_progress and sum(1 for c in packet.cycles if c > abort) > 1:
-            fail(f"whole packet delivered, {sum(1 for c in packet.cycles if c > abort)} beats after the abort at "
-                 f"cycle {abort}, expected the packet to end at the beat after the one on offer")
+        elif in_progress and beats > allowed:
+            fail(f"whole packet delivered, {before} beats before the abort at cycle {abort} and "
+                 f"{'a' if on_offer else 'no'} beat on offer in the cycle ending there, expected the packet to end "
+                 f"after {allowed} data beats")
         elif abort is not None and packet.last_cycle > abort + MEET_WINDOW:
             fail(f"whole packet delivered, ending at cycle {packet.last_cycle}, after the abort at cycle {abort}")
         checked = beats - 1 if cut else beats

@@ -237,7 +237,7 @@ def test_abort_meeting_last_beat_of_held_sector(bench):
 
     # the ABORT takes effect with the last beat on offer, the whole FAILED packet leaves, and the
     # ABORT took the held row
-    bench.cycle = first + tlm.OUT_BEATS - 6
+    bench.cycle = first + tlm.OUT_BEATS - 5
     bench.first_abort(29)
     assert not bench.send(beats, [user] * tlm.OUT_BEATS, range(first, first + tlm.OUT_BEATS))
     assert 29 not in bench.model.held
@@ -253,30 +253,54 @@ def test_abort_meeting_last_beat_of_held_sector(bench):
 
 
 def cut_packet(bench, tag, before, after):
-    """A packet of tag with before data beats by the abort edge, after data beats past it and the cut beat."""
+    """A packet of tag with before data beats ahead of the abort edge, after data beats from it on and the cut beat.
+
+    Every beat transfers in the cycle it is offered.
+    """
     bench.sector(tag)
     beats, user = bench.data_beats(tag)
     first = bench.step()
     bench.model.packet_started(first, tag)
-    bench.cycle = first + before - 5
+    bench.cycle = first + before - 4
     bench.first_abort(tag)
-    abort = bench.cycle
-    assert abort == first + before - 1
+    assert bench.cycle == first + before
     cut = (user & ~0x700) | ABORTED << 8
     cycles = list(range(first, first + before + after + 1))
-    return bench.send(beats[:before + after] + [0], [user] * (before + after) + [cut], cycles)
+    packet = tlm.Packet(beats[:before + after] + [0], [user] * (before + after) + [cut],
+                        [tlm.KEEP_ALL] * (before + after + 1), cycles, cycles)
+    bench.cycle = max(bench.cycle, cycles[-1])
+    return bench.model.packet(packet)
 
 
 def test_cut_keeps_the_beat_on_offer(bench):
-    assert not cut_packet(bench, 30, 105, 1)
+    # 104 beats before the abort edge and the 105th on offer in the cycle that ends at it
+    assert not cut_packet(bench, 30, 104, 1)
     assert bench.counters()["ABORTED"] == [1, 1]
     bench.left_once(30)
 
 
-@pytest.mark.parametrize("after", [2, 6])
+@pytest.mark.parametrize("after", [2, 7])
 def test_cut_past_the_beat_on_offer(bench, after):
-    found = cut_packet(bench, 31, 105, after)
-    assert len(found) == 1 and f"{after} data beats after the abort" in found[0]
+    found = cut_packet(bench, 31, 104, after)
+    assert len(found) == 1 and f"{104 + after} data beats, 104 before the abort" in found[0]
+
+
+def test_cut_with_nothing_on_offer(bench):
+    # the beat after the abort edge was offered only after it, so it must already be the ABORTED one
+    bench.sector(33)
+    beats, user = bench.data_beats(33)
+    first = bench.step()
+    bench.model.packet_started(first, 33)
+    bench.cycle = first + 100 - 4
+    bench.first_abort(33)
+    abort = bench.cycle
+    cut = (user & ~0x700) | ABORTED << 8
+    cycles = list(range(first, first + 100)) + [abort + 3, abort + 4]
+    offers = list(range(first, first + 100)) + [abort + 1, abort + 4]
+    packet = tlm.Packet(beats[:101] + [0], [user] * 101 + [cut], [tlm.KEEP_ALL] * 102, cycles, offers)
+    bench.cycle = cycles[-1]
+    found = bench.model.packet(packet)
+    assert len(found) == 1 and "101 data beats, 100 before the abort" in found[0] and "no beat on offer" in found[0]
 
 
 def test_whole_packet_past_the_beat_on_offer(bench):
@@ -285,8 +309,8 @@ def test_whole_packet_past_the_beat_on_offer(bench):
     first = bench.step()
     bench.model.packet_started(first, 32)
 
-    # with four beats still to come the packet must be cut, not left whole
+    # with four beats offered after the abort edge the packet must be cut, not left whole
     bench.cycle = first + tlm.OUT_BEATS - 9
     bench.first_abort(32)
     found = bench.send(beats, [user] * tlm.OUT_BEATS, range(first, first + tlm.OUT_BEATS))
-    assert len(found) == 1 and "whole packet delivered, 4 beats after the abort" in found[0]
+    assert len(found) == 1 and f"whole packet delivered, {tlm.OUT_BEATS - 5} beats before the abort" in found[0]

@@ -186,9 +186,10 @@ class OutputMonitor(uvm_monitor):
 
     async def run_phase(self):
         dut = self.dut
-        data, user, keep, cycles = [], [], [], []
+        data, user, keep, cycles, offers = [], [], [], [], []
         held = None
         offered = False
+        offer = None
         while True:
             if not data and held is None and dut.m_axis_tvalid.value != 1:
                 await RisingEdge(dut.m_axis_tvalid)
@@ -197,9 +198,10 @@ class OutputMonitor(uvm_monitor):
                 # a packet cut by reset is dropped without TLAST
                 if data:
                     self.dropped += 1
-                data, user, keep, cycles = [], [], [], []
+                data, user, keep, cycles, offers = [], [], [], [], []
                 held = None
                 offered = False
+                offer = None
                 continue
             valid = dut.m_axis_tvalid.value == 1
             if held is not None:
@@ -217,6 +219,8 @@ class OutputMonitor(uvm_monitor):
             if not offered:
                 offered = True
                 self.started.write((cycle_now(), dut.m_axis_tuser.value.to_unsigned() & 0xFF))
+            if offer is None:
+                offer = cycle_now()
             if dut.m_axis_tready.value != 1:
                 held = (dut.m_axis_tdata.value.to_unsigned(), dut.m_axis_tuser.value.to_unsigned(),
                         int(dut.m_axis_tlast.value))
@@ -229,9 +233,11 @@ class OutputMonitor(uvm_monitor):
             user.append(dut.m_axis_tuser.value.to_unsigned())
             keep.append(dut.m_axis_tkeep.value.to_unsigned())
             cycles.append(cycle_now())
+            offers.append(offer)
+            offer = None
             if dut.m_axis_tlast.value == 1:
-                self.ap.write(Packet(data, user, keep, cycles))
-                data, user, keep, cycles = [], [], [], []
+                self.ap.write(Packet(data, user, keep, cycles, offers))
+                data, user, keep, cycles, offers = [], [], [], [], []
                 offered = False
 
 
