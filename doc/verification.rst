@@ -1274,16 +1274,29 @@ named.
 Abort cut point
 ~~~~~~~~~~~~~~~
 
-The tests of where an ABORT ends a packet are in ``test_abort.py``. Each
-test logs every transfer and every offered beat of ``m_axis`` and counts, for
-the edge that ends the ABORT's access phase, the data beats that have
-transferred by that edge (N). The beat on offer after that edge may still
-leave, so a cut packet has at most N + 1 data beats (N when no beat is on
-offer after the edge), followed by one beat with TLAST, status ABORTED,
-TDATA zero and the TUSER of the packet otherwise. A packet whose first beat
-is not yet offered on that edge must be one status-only ABORTED beat. Every
-cut is placed at least four beats before the packet's last beat, clear of
-the meeting of an ABORT and the last beat.
+An ABORT takes effect on the edge that ends its access phase (A). The beat
+offered in the cycle that ends at A leaves unchanged, and the beat loaded on
+A is already the ABORTED beat. Let B be the number of data beats of the
+packet that transferred on edges before A, and let H be 1 when a data beat
+of the packet is offered in the cycle that ends at A, whether or not it
+transfers on A, and 0 otherwise. The packet then has exactly B + H data
+beats, followed by one beat with TLAST, status ABORTED, TDATA zero and the
+TUSER of the packet otherwise. A packet whose first beat is not offered by
+A becomes one status-only ABORTED beat. An ABORT whose A comes after the
+last beat of the packet was offered leaves the packet whole.
+
+For example, an ABORT whose setup phase ends on edge E has A = E + 1. With
+104 data beats transferred before E, the 105th on E and the 106th on offer
+in the cycle that ends at A, B is 105, H is 1 and the packet has 106 data
+beats.
+
+The model accepts at most B + H data beats for a packet whose first beat
+was offered by A, cut or whole. It takes the offer cycle of each beat from
+the output monitor. The tests in ``test_abort.py`` log every transfer and
+every offered beat of ``m_axis`` and check that each cut packet has
+exactly B + H data beats. Every cut is placed with B + H at least four
+beats short of the packet's last beat, clear of the meeting of an ABORT and
+the last beat.
 
 .. list-table::
    :header-rows: 1
@@ -1302,7 +1315,7 @@ the meeting of an ABORT and the last beat.
      - as AbortCutPoint with ``m_axis_tready`` random (cut after 100
        beats), and held low through the access (after 150 beats and with the
        first beat on offer)
-     - as AbortCutPoint, and N as planned where the output is held
+     - as AbortCutPoint, and B and H as planned where the output is held
    * - AbortCutRebuild
      - a rebuild of index 0 of a group with G = 1 and E = 2, cut after 103
        and 200 beats with ``m_axis_tready`` high and after 60 and 150 beats

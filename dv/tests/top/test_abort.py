@@ -62,7 +62,7 @@ class CutChecks:
     def start_transfer_log(self):
         self.transfers = []
         self.offers = []
-        self.offered = set()
+        self.offered = {}
         cocotb.start_soon(self.log_transfers())
 
     async def log_transfers(self):
@@ -73,7 +73,7 @@ class CutChecks:
             if dut.rst_n.value != 1 or dut.m_axis_tvalid.value != 1:
                 continue
             user = dut.m_axis_tuser.value.to_unsigned()
-            self.offered.add(cycle_now())
+            self.offered[cycle_now()] = user & 0xFF
             if not open_packet:
                 self.offers.append((cycle_now(), user & 0xFF))
                 open_packet = True
@@ -118,30 +118,36 @@ class CutChecks:
                 break
         return await self.abort(tag, gap=0)
 
+    def cut_point(self, tag, after, access):
+        """Data beats of tag transferred before the ABORT's access edge, and whether one was on offer at that edge."""
+        beats = self.beats_of(tag, after)
+        before = sum(1 for beat in beats if beat.cycle < access.cycle)
+        on_offer = self.offered.get(access.cycle) == tag and before < len(beats) \
+            and tlm.tuser_fields(beats[before].user)["status"] != ABORTED
+        return before, on_offer
+
     def check_cut(self, tag, after, access, when):
         """The packet of tag after the ABORT whose access phase ended on the edge access.cycle.
 
-        The beat on offer after that edge leaves unchanged and the next beat ends the packet, so a packet with N
-        beats transferred by that edge has at most N + 1 data beats, or N when nothing is on offer after it, and
-        then one ABORTED beat with TLAST.
+        The beat on offer in the cycle that ends at that edge leaves unchanged and the next beat is the ABORTED
+        one, so the packet has the data beats transferred before the edge and the one on offer, no more.
         """
         beats = self.packet_of(tag, after)
         if beats is None:
             self.expect(False, f"{when}: no packet of tag {tag} left")
             return None
         data, end = beats[:-1], beats[-1]
-        sent = sum(1 for beat in beats if beat.cycle <= access.cycle)
-        on_offer = access.cycle + 1 in self.offered
+        sent, on_offer = self.cut_point(tag, after, access)
         allowed = sent + int(on_offer)
         fields = tlm.tuser_fields(end.user)
-        self.logger.info(f"{when}: tag {tag}, {sent} beats by the access edge at cycle {access.cycle}, "
-                         f"{'a' if on_offer else 'no'} beat on offer after it, {len(data)} data beats and an ending "
-                         f"beat with status {fields['status']}, last beats at cycles "
+        self.logger.info(f"{when}: tag {tag}, {sent} beats before the access edge at cycle {access.cycle}, "
+                         f"{'a' if on_offer else 'no'} beat on offer in the cycle ending there, {len(data)} data "
+                         f"beats and an ending beat with status {fields['status']}, last beats at cycles "
                          f"{[beat.cycle for beat in beats[-4:]]}")
-        self.expect(len(data) <= allowed,
-                    f"{when}: tag {tag} left {len(data)} data beats, {sent} had transferred by the ABORT access "
-                    f"edge at cycle {access.cycle} and {'a' if on_offer else 'no'} beat was on offer after it, "
-                    f"expected at most {allowed} and then the ABORTED beat")
+        self.expect(len(data) == allowed,
+                    f"{when}: tag {tag} left {len(data)} data beats, {sent} had transferred before the ABORT access "
+                    f"edge at cycle {access.cycle} and {'a' if on_offer else 'no'} beat was on offer in the cycle "
+                    f"ending there, expected exactly {allowed} and then the ABORTED beat")
         self.expect(fields["status"] == ABORTED and end.data == 0,
                     f"{when}: tag {tag} ends with TUSER 0x{end.user:09X} TDATA 0x{end.data:032X} at cycle "
                     f"{end.cycle}, expected status ABORTED and TDATA zero")
@@ -200,9 +206,10 @@ class CutChecks:
                         f"ABORTED with held and TRAINED clear")
         return records
 
-    def require_clear(self, sent, when):
-        self.require(sent + 1 <= tlm.OUT_BEATS - END_MARGIN, f"{when}: {sent} beats by the access edge, too near "
-                                                              f"the end of the packet for a clear cut")
+    def require_clear(self, tag, after, access, when):
+        sent, on_offer = self.cut_point(tag, after, access)
+        self.require(sent + int(on_offer) <= tlm.OUT_BEATS - END_MARGIN,
+                     f"{when}: {sent} beats before the access edge, too near the end of the packet for a clear cut")
 
     async def expect_free(self, tag, end, when, code=tlm.CODE_A):
         """A push of tag whose setup edge is more than 8 cycles after the last beat is accepted."""
@@ -279,8 +286,7 @@ class AbortCutPoint(CutTest):
             beats = await self.wait_logged(tag, mark)
             if beats is None:
                 return
-            sent = sum(1 for beat in beats if beat.cycle <= access.cycle)
-            self.require_clear(sent, when)
+            self.require_clear(tag, mark, access, when)
             self.check_cut(tag, mark, access, when)
             await self.expect_free(tag, beats[-1].cycle, when)
             await self.expect_aborted_record(tag, when)
@@ -319,8 +325,9 @@ class AbortCutReady(CutTest):
                 return
             self.check_cut(tag, mark, access, when)
             if case == "held":
-                sent = sum(1 for beat in beats if beat.cycle <= access.cycle)
-                self.require(sent == count, f"{when}: {sent} beats by the access edge")
+                sent, on_offer = self.cut_point(tag, mark, access)
+                self.require(sent == count and on_offer, f"{when}: {sent} beats before the access edge and "
+                                                         f"{'a' if on_offer else 'no'} beat on offer")
             await self.expect_free(tag, beats[-1].cycle, when)
             await self.expect_aborted_record(tag, when)
             await self.expect_counts(before, {"ABORTED": 1}, when)
@@ -358,7 +365,7 @@ class AbortCutHeld(CutTest):
             return
         when = f"FAILED packet cut after {NEAR_END} beats"
         self.check_cut(tag, mark, access, when)
-        self.require_clear(sum(1 for beat in beats if beat.cycle <= access.cycle), when)
+        self.require_clear(tag, mark, access, when)
         await self.cycles(tlm.TAG_FREE_DELAY + 8)
         item = await self.write(tlm.RELEASE, tag)
         self.expect(item.slverr == 1, f"{when}: RELEASE of tag {tag} accepted, expected PSLVERR as it is not held")
@@ -395,7 +402,7 @@ class AbortCutTraining(CutTest):
             return
         when = f"GOOD packet cut after {NEAR_END} beats with EN0 set"
         self.check_cut(tag, mark, access, when)
-        self.require_clear(sum(1 for beat in beats if beat.cycle <= access.cycle), when)
+        self.require_clear(tag, mark, access, when)
         for wait in (16, tlm.LMS_ANSWER_CYCLES):
             await self.cycles(wait)
             item = await self.read(tlm.LMS_STATUS)
