@@ -102,7 +102,11 @@ tag whose packet has just left, a full queue that has just drained, an
 abort that meets the binding of its tag (either row, with SECTORS counted
 or not), and an abort that meets a completion or a packet (a status-only
 ABORTED beat, a packet cut at its next beat, or the whole packet, after
-which a sector with hold-on-fail is released rather than held). A push
+which a sector with hold-on-fail is released rather than held). That
+tolerance covers only a packet whose first beat is offered after the edge
+on which the abort takes effect. A packet already in progress at that edge
+is held to the cut point given under Abort cut point, whether it is cut
+or leaves whole. A push
 within 16 cycles of the start beat of its own sector is a fault of the
 stimulus, and the model stops the test. SECTORS is checked to count bound
 sectors only, never a recovery job. Every read is checked to have no bit set
@@ -1330,6 +1334,77 @@ named.
        sectors
      - every publish against the model over 129 blocks, and no read past
        block 128
+
+Abort cut point
+~~~~~~~~~~~~~~~
+
+An ABORT takes effect on the edge that ends its access phase (A). The beat
+offered in the cycle that ends at A leaves unchanged, and the beat loaded on
+A is already the ABORTED beat. Let B be the number of data beats of the
+packet that transferred on edges before A, and let H be 1 when a data beat
+of the packet is offered in the cycle that ends at A, whether or not it
+transfers on A, and 0 otherwise. The packet then has exactly B + H data
+beats, followed by one beat with TLAST, status ABORTED, TDATA zero and the
+TUSER of the packet otherwise. A packet whose first beat is not offered by
+A becomes one status-only ABORTED beat. An ABORT whose A comes after the
+last beat of the packet was offered leaves the packet whole.
+
+For example, an ABORT whose setup phase ends on edge E has A = E + 1. With
+104 data beats transferred before E, the 105th on E and the 106th on offer
+in the cycle that ends at A, B is 105, H is 1 and the packet has 106 data
+beats.
+
+The model accepts at most B + H data beats for a packet whose first beat
+was offered by A, cut or whole. It takes the offer cycle of each beat from
+the output monitor. The tests in ``test_abort.py`` log every transfer and
+every offered beat of ``m_axis`` and check that each cut packet has
+exactly B + H data beats. Every cut is placed with B + H at least four
+beats short of the packet's last beat, clear of the meeting of an ABORT and
+the last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - AbortCutPoint
+     - one clean code-A sector per round with ``m_axis_tready`` high,
+       ABORT started once 0 (first beat held through the setup phase),
+       103, 130 and 255 data beats have transferred, then the same tag again
+     - the cut, one ABORTED record with held and TRAINED clear, ABORTED
+       counted and GOOD not, a push of the tag accepted 8 cycles after the
+       last beat
+   * - AbortCutReady
+     - as AbortCutPoint with ``m_axis_tready`` random (cut after 100
+       beats), and held low through the access (after 150 beats and with the
+       first beat on offer)
+     - as AbortCutPoint, and B and H as planned where the output is held
+   * - AbortCutRebuild
+     - a rebuild of index 0 of a group with G = 1 and E = 2, cut after 103
+       and 200 beats with ``m_axis_tready`` high and after 60 and 150 beats
+       with it random, then a whole rebuild
+     - the cut, one record, ABORTED counted, RECOVERED and
+       RECOVERY_MISMATCH not
+   * - AbortCutHeld
+     - a noise sector of a hold-on-fail job under caps of one pass and one
+       iteration, its FAILED packet cut after 257 beats
+     - the cut, RELEASE of the tag rejected, no held slot in STATUS, the
+       record and counters
+   * - AbortCutTraining
+     - EN0 set and a clean sector whose GOOD packet is cut after 257 beats
+     - the cut, TRAINED clear, LMS_STATUS unchanged 16 and 2,300 cycles after
+       the packet
+   * - AbortWaitingOutput
+     - two clean sectors with ``m_axis_tready`` low, the first packet's
+       first beat on offer and the second sector decoded behind it. ABORT of
+       the second with the output held, with ``m_axis_tready`` raised 0 or 2
+       edges into the access phase after the first packet's last beat has
+       been offered, and with it raised 1, 3 or 5 edges before the ABORT
+       starts
+     - the first packet whole, the second one status-only ABORTED beat when
+       its first beat was not offered by the access edge, else the cut, one
+       record, ABORTED and GOOD counted once each
 
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
