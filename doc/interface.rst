@@ -428,7 +428,8 @@ firmware writes the tag to TAG_UNRESERVE. An abort that meets the binding of
 the same tag may end in either of the first two rows, and the tag leaves
 exactly once as ABORTED in both. An abort that meets the completion or the
 last beat of its sector may end in any row that matches a state the tag
-passes through, and the tag leaves exactly once.
+passes through, and the tag leaves exactly once. An ABORT meets an event that
+happens within 4 cycles of the edge that ends its access phase.
 
 A beat on offer is held until it transfers, so a packet is in progress from
 the cycle that its first beat is offered. The beat on offer leaves unchanged
@@ -1149,6 +1150,9 @@ and PASSES and is not a sector.
 
 Meeting requests
 ----------------
+
+An ABORT row below applies to the events that the ABORT meets, within the
+window that Abort gives.
 
 .. list-table::
    :header-rows: 1
