@@ -1011,6 +1011,7 @@ async def test_random_traffic(dut):
     rng = env.rng
     aborted = set()
     either = set()
+    released = set()
     tags = rng.sample(range(1, 256), 60)
     for count, tag in enumerate(tags):
         if count % 15 == 7:
@@ -1018,6 +1019,14 @@ async def test_random_traffic(dut):
             regs[7] = dec_ctrl(rng.randint(0, 7), rng.randint(0, 7), rng.randint(0, 63), rng.randint(0, 63))
             await apply_set(env, regs)
         while len(env.pending) > 3:
+            # held slots stay until released, so release them before they take every slot
+            status, _ = await env.read(STATUS)
+            if bin(status >> 16 & 0xFF).count("1") >= 4:
+                for record in env.records:
+                    if record["held"] and record["tag"] not in released:
+                        released.add(record["tag"])
+                        if await env.write(RELEASE, record["tag"]):
+                            env.error(f"RELEASE of held tag {record['tag']} with PSLVERR")
             await env.cycles(20)
         await env.push(tag, in_order=rng.random() < 0.5, hold=rng.random() < 0.1)
         script = [("fail", rng.randrange(4096)) for _ in range(rng.randint(0, 6))]
@@ -1027,7 +1036,7 @@ async def test_random_traffic(dut):
             cocotb.start_soon(late_abort(env, tag, rng.randint(0, 600)))
             either.add(tag)
     await env.settle(limit=200000)
-    for tag in list(env.hold_tags):
+    for tag in list(env.hold_tags - released):
         await env.write(RELEASE, tag)
     env.record_poll = False
     await env.drain_records()
