@@ -15,7 +15,6 @@ module mt_reg #(
     prdata,
     pready,
     pslverr,
-    apb_ready,
     irq,
     cfg_pset_normal,
     cfg_engine_clocks_on,
@@ -187,7 +186,6 @@ module mt_reg #(
   output reg [31:0] prdata;
   output wire pready;
   output wire pslverr;
-  input wire apb_ready;
   output wire irq;
 
   output wire [PSET_W-1:0] cfg_pset_normal;
@@ -489,11 +487,20 @@ module mt_reg #(
   // data is decided without them and no path runs from pwdata to prdata.
   wire read_error = !hit_readable;
 
+  // PREADY rises on the edge after the block leaves reset, as the top's does.
   // An access whose setup phase was in reset had nothing decided for it. It
-  // waits while the ready is still low after reset and then ends with PSLVERR
-  // and no effect, not even JOB_REJECT. An access set up in that cycle is
-  // decided as usual.
-  assign pready  = apb_ready;
+  // waits while PREADY is still low and then ends with PSLVERR and no effect,
+  // not even JOB_REJECT. An access set up in that cycle is decided as usual.
+  reg ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready  = ready_q;
   assign pslverr = pslverr_q || reset_exit_q;
 
   // active sets as parameter buses
@@ -895,7 +902,7 @@ module mt_reg #(
       push_rejected_q <= 1'b0;
       reset_exit_q <= 1'b1;
     end else begin
-      if (apb_setup || apb_ready) begin
+      if (apb_setup || ready_q) begin
         reset_exit_q <= 1'b0;
       end
       write_kind_q <= {WRITE_KINDS{1'b0}};

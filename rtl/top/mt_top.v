@@ -291,7 +291,6 @@ module mt_top #(
       .prdata(prdata),
       .pready(reg_pready),
       .pslverr(pslverr),
-      .apb_ready(pready),
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),
       .cfg_engine_clocks_on(cfg_engine_clocks_on),

@@ -224,7 +224,6 @@ module tb_mt_ctl #(
   wire [TAG_W-1:0] reg_rkill_tag;
   wire reg_okill_valid;
   wire [TAG_W-1:0] reg_okill_tag;
-  wire apb_ready;
 
   // records reach mt_reg unstopped, so the valid marks the edge they are taken
   assign rec_seen = out_rec_valid;
@@ -233,7 +232,7 @@ module tb_mt_ctl #(
       .clk(clk),
       .rst_n_in(rst_n),
       .rst_n_out(rst_n_sync),
-      .ready_out(apb_ready)
+      .ready_out()
   );
 
   mt_reg #(
@@ -251,7 +250,6 @@ module tb_mt_ctl #(
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .apb_ready(apb_ready),
       .irq(irq),
       .cfg_pset_normal(cfg_pset_normal),
       .cfg_engine_clocks_on(cfg_engine_clocks_on),

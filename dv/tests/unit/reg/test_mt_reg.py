@@ -9,7 +9,7 @@ import re
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 REPO = os.environ.get("MT_REPO", os.path.abspath(os.path.join(os.path.dirname(__file__), "../../../..")))
@@ -138,7 +138,6 @@ class RegEnv:
         dut = self.dut
         dut.clk.value = Immediate(0)
         dut.rst_n.value = Immediate(1)
-        dut.apb_ready.value = Immediate(0)
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "sbf_bind_valid",
                      "sbf_bind_data", "sch_lkp_valid", "sch_lkp_data", "reg_cmd_stop", "reg_qab_stop",
                      "reg_rcmd_stop", "out_rec_valid", "out_rec_data", "sch_busy_map", "sch_held_map", "enc_error",
@@ -150,7 +149,6 @@ class RegEnv:
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self.monitor())
-        cocotb.start_soon(self.ready())
         for _ in range(4):
             await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
@@ -167,20 +165,6 @@ class RegEnv:
         await Timer(1, unit="ns")
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
-
-    async def ready(self):
-        """The reset synchronizer's ready register: high an edge after the reset, cleared with it."""
-        dut = self.dut
-        cocotb.start_soon(self.ready_clear())
-        while True:
-            await RisingEdge(dut.clk)
-            dut.apb_ready.value = int(dut.rst_n.value)
-
-    async def ready_clear(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.rst_n)
-            dut.apb_ready.value = 0
 
     async def end_access(self):
         """Ends the access phase on offer once PREADY is high; returns PSLVERR and the cycles it waited."""
