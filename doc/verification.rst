@@ -1406,6 +1406,24 @@ the last beat.
        its first beat was not offered by the access edge, else the cut, one
        record, ABORTED and GOOD counted once each
 
+The unit testbenches check the same repairs at their own ports. The output
+bench drives the output abort directly (test_abort_cut): cuts with the output
+ready on every cycle and at random, a held FAILED packet cut, waiting and
+in-order completions, a completion that arrives or starts in the abort's
+cycle, a rebuilt packet, and a packet whose last beat is loaded, which stays
+whole with its held flag. The register bench checks one wait state after
+reset and an access set up in the first cycle after it
+(test_setup_while_not_ready), binding at the start beat with no slot
+(test_bind_at_start_beat) and an ABORT of a sector bound at its start beat
+(test_abort_waiting_sector). The sample-buffer bench checks that every
+accepted start beat binds once, in order, within 2 cycles, also with no slot
+granted (test_bind_without_slot) and with the binding channel stopped
+(test_bind_stopped). In the control cluster and at the top level, the
+checker ``a_late_abort`` asserts that an abort command that reaches
+mt_sched after the release of its cut packet never hits the sector that
+took the freed slot. The random traffic of the control cluster releases
+held slots while sectors wait, so that held slots never take every slot.
+
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
 
