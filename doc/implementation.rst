@@ -1096,7 +1096,8 @@ The full design at 301110e, with mt_lms, synthesized to 3,496,181 cells and
 517 macros with +1.8 ps by the estimate at the period, and its tight run
 missed by 24.2 ps on one path, from the reset synchronizer's last stage to
 ``pready`` through one inverter on the synchronized reset's net. ``pready``
-now comes from a copy of that stage that drives nothing else (4ed20a0).
+now comes from a register of its own that samples that stage and drives
+nothing else.
 At 3150421 the full design synthesized to
 3,494,070 cells, 700,830 registers and 517 macros in 13.7 minutes, with
 +1.8 ps by the estimate at the period and +3.6 ps in the tight run
