@@ -971,7 +971,7 @@ Adaptation units
 
 mt_lms and the units that the noise-predictor adaptation changed (mt_sbuf,
 mt_sched, mt_out and mt_reg) were synthesized and laid out with the settings
-above at 301110e, whose RTL of these units is that of this tree. mt_lms has
+above at 301110e, and mt_lms's RTL is that of this tree. mt_lms has
 no macros, and its arrays (a queue of 252 bits, twelve decision words in one
 array of 3,072 bits, sixteen sample words in one array of 3,584 bits a reader)
 stay under the memory limit of 4,096 bits as flip-flops. mt_lms gives no
@@ -1119,8 +1119,10 @@ Code B units
 
 The units that code B changed were synthesized and laid out with the
 settings above, the decoder's units at 386850e and the control and output
-units at cacc975, and mt_enc at a3752cd, whose RTL of these units is that of
-this tree. mt_shf's magnitude store is 4,352 x 15
+units at cacc975, and mt_enc at a3752cd. The RTL of the decoder's units,
+mt_enc, mt_oec and mt_lms is that of this tree, and mt_reg, mt_sched and
+mt_out were laid out again after the abort and binding repairs (see Abort
+and binding repairs). mt_shf's magnitude store is 4,352 x 15
 (15 layers), still on the same macro tiling, and its sign store is sized for
 421 circulants as before. mt_cnu's Q buffer and mt_lms's arrays keep their
 sizes. Every unit has at least 208 ps to spare except mt_lms, whose tight
@@ -1325,7 +1327,7 @@ minutes are long. mt_cnu's worst setup path at WC ends at its Q register, as
 in its earlier layouts. mt_sbuf, mt_rec and the detector's units did not
 change.
 
-The full design at cacc975, whose RTL is this tree's, synthesized to
+The full design at cacc975, with code B, synthesized to
 3,523,989 cells, 701,818 registers and 517 macros in 19.2 minutes (both
 runs), with +1.8 ps by the estimate at the period, from the first stage of
 mt_lms's path to a sum register, and +32.7 ps in the tight run (3,539,189
@@ -1335,6 +1337,126 @@ from ``pwdata`` to mt_reg's decode of the write. By the estimate the worst
 path of the register bus at the period is ``pwdata`` to the rebuild command
 register of mt_reg_oec, with +236.8 ps, and in the tight run ``paddr`` to
 ``prdata`` has +128.0 ps.
+
+Abort and binding repairs
+-------------------------
+
+The output abort changed mt_reg, mt_out and mt_sched, the binding of a
+sector at its accepted start beat changed mt_sbuf and mt_reg, and the reset
+synchronizer's ready register changed mt_reg and mt_top. These units were
+synthesized and laid out again with the settings above. mt_reg was
+synthesized and laid out at a220e3c, and mt_out synthesized there. mt_sbuf
+and mt_sched were synthesized at 30ebe69, and mt_sbuf, mt_sched and mt_out
+laid out at b8b7aba. The RTL of each unit at its commit is that of this
+tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - registers
+     - macros
+     - worst slack (ps)
+     - ideal-clock worst / total slack (ps)
+     - headroom (ps)
+     - headroom by
+   * - mt_sbuf
+     - 125,186
+     - 31,201
+     - 236
+     - +46.8
+     - -212.3 / -85,423.4
+     - 933
+     - spare
+   * - mt_reg
+     - 20,992
+     - 4,962
+     - 0
+     - +48.7
+     - -92.3 / -1,824.1
+     - 906
+     - spare
+   * - mt_sched
+     - 14,331
+     - 3,642
+     - 0
+     - +54.3
+     - +22.9 / 0
+     - 884
+     - spare
+   * - mt_out
+     - 9,515
+     - 2,566
+     - 0
+     - +402.2
+     - +274.4 / 0
+     - 1,013
+     - spare
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - unrouted nets, DRC
+     - equivalence
+     - minutes
+   * - mt_sbuf
+     - 125,186
+     - 236
+     - +1.1 / +670.8
+     - +58.7 / +11.1
+     - 0, 0
+     - proved, macros at their pins
+     - 13.4
+   * - mt_reg
+     - 20,992
+     - 0
+     - +159.8 / +818.5
+     - +67.6 / +25.5
+     - 0, 0
+     - proved
+     - 1.1
+   * - mt_sched
+     - 14,331
+     - 0
+     - +267.7 / +881.4
+     - +53.5 / +20.3
+     - 0, 0
+     - proved
+     - 1.1
+   * - mt_out
+     - 9,515
+     - 0
+     - +874.4 / +1,164.1
+     - +42.9 / +13.4
+     - 0, 0
+     - proved
+     - 0.7
+
+Every block passed at its first layout on the default settings. mt_sbuf's
+worst setup path at WC runs from the detector's LLR read request
+(``det_lrd_req_data``) to a register of the clash table of its LLR array,
+and 30 hold buffers make up most of its delay. The routed block missed that
+path by 54.4 ps before the repair on extracted wires, which brought it to
++1.1 ps. mt_reg's worst path at WC runs from the record input to a counter,
+mt_sched's from the command stream to a slot's state and mt_out's from the
+completion input to a killed flag of its table. A first synthesis of mt_reg
+at b8b7aba failed ``make synth`` on a path from its ready input to
+``pready``, and mt_reg now keeps a ready register of its own.
+
+The full design at a220e3c synthesized to 3,530,030 cells, 702,145
+registers and 517 macros in 11.8 minutes (both runs), with +1.8 ps by the
+estimate at the period, on the same path of mt_lms as before, and +39.3 ps in
+the tight run, from the read unit's column register to the LLR write queue
+of the layer sequencer, and no path from an input to an output. Its peak was
+15.0 GB. Synthesis's summary figure meets the period with 78 ps and misses
+the tight run by 112 ps on the path from ``pwdata`` to mt_reg's decode of
+the write.
 
 Gate-level simulation
 ---------------------
@@ -1381,8 +1503,8 @@ TUSER bit 15 and REC0 bit 25 are checked, one of code A trained with the
 adaptation on, whose record must show TRAINED with VERSION 0 and after which
 LMS_STATUS must read VERSION 1 once the update has landed, and the joint-mode
 sector, whose record shows VERSION 1. The testbench takes each packet's
-length from the vectors. On the netlist of the full design at cacc975,
-whose RTL is this tree's, ``gls-reset`` passed in 15 s and ``gls-test``
-passed with seed 1 in 5.8 minutes and with seed 2 in 6.5 minutes, each in
+length from the vectors. On the netlist of the full design at a220e3c,
+whose RTL is this tree's, ``gls-reset`` passed in 8 s and ``gls-test``
+passed with seed 1 in 2.9 minutes and with seed 2 in 3.0 minutes, each in
 38,038 cycles with 54 register reads and 1,314 beats checked, at a peak of
-8.7 GB.
+5.7 GB.
