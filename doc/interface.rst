@@ -432,8 +432,9 @@ passes through, and the tag leaves exactly once. An ABORT meets an event that
 happens within 4 cycles of the edge that ends its access phase.
 
 A beat on offer is held until it transfers, so a packet is in progress from
-the cycle that its first beat is offered. The beat on offer leaves unchanged
-and the beat after it ends the packet.
+the cycle that its first beat is offered. The beat on offer in the cycle that
+ends with the ABORT's access phase leaves unchanged, and the beat after it
+ends the packet.
 
 An ABORT never ends a sector twice. Once the packet of an aborted sector has
 left, or a held tag has been released, the tag is not in use, and a further
