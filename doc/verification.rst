@@ -3981,17 +3981,8 @@ no part in this testbench.
 Known failures
 ~~~~~~~~~~~~~~
 
-OecRebuildAbort, listed here before, failed on the RTL of the integration
-tree at 47339b2: after a rebuild that an ABORT ended, the next OEC_REBUILD
-was rejected until 9 to 14 cycles after the aborted packet's last beat,
-while the test allowed the 8 cycles in which a tag is released. The read
-path drains the rebuild's stream after its packet has left, so the
-interface now keeps a rebuild in progress for at most 24 cycles after its
-last beat, the model and the test follow it, and the test passes.
-
-SlotsFullInput, listed here before, passes since the interface
-specification allows the input elastic buffer to take up to two sample beats
-while all six slots are busy.
+``dv/tests/top/known_failures.txt`` lists the top-level tests that fail
+because of the design, one a line with its reason. The list is empty.
 
 Coverage
 --------
