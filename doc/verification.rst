@@ -3922,7 +3922,7 @@ Use cases
      - StreamLineRate, 24 sectors at 9.25 dB with jitter of 0.05 bit
        periods, where the model averages 1.000 passes and 5.79 iterations
      - no stall after the first sector, at most 7,373 cycles a sector
-     - 0 stall cycles, 7,372.8 input and 7,354.4 output cycles a sector,
+     - 0 stall cycles, 7,372.8 input and 7,354.3 output cycles a sector,
        6,184 cycles from the last beat of the first sector to its packet,
        every packet equal to the model
    * - 2, hard sector
