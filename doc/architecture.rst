@@ -977,8 +977,8 @@ array (448 x 864 a bank), which takes 8 macros of 256 x 256 instead of 49 of
 64 x 128 for 1% more area.
 
 The design relies on the following behaviour of a macro and of the wrappers,
-and on nothing else. An integrator who maps the wrappers to the memories of
-another process must check each row.
+and on nothing else. Wrappers mapped to the memories of another process
+must keep each row.
 
 .. list-table::
    :header-rows: 1

@@ -300,10 +300,10 @@ These cases concern the clock gates of the idle detector engines.
 Outer erasure code
 ------------------
 
-These cases concern the track-level outer erasure code. The reviewer worked
-the code's algebra numerically for G = 1, 2, 8 and 62 with E = 1 and 2, and
-traced collection, rebuild, abort, reopening and the encoder's input across
-the units.
+These cases concern the track-level outer erasure code. The code's algebra
+was worked numerically for G = 1, 2, 8 and 62 with E = 1 and 2, and
+collection, rebuild, abort, reopening and the encoder's input were traced
+across the units.
 
 .. list-table::
    :header-rows: 1
