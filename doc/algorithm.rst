@@ -247,7 +247,7 @@ column c at position i and each lane:
    the first visit of the invocation), rebuilt from the stored compressed
    state exactly as in step 4.
 2. Q_i = sat(P - R_old, 127), where P is the posterior as read.
-3. m_i = min(|Q_i|, 31), sign_i = 1 when Q_i < 0. min1 and min2 start at 31
+3. m_i = min(abs(Q_i), 31), sign_i = 1 when Q_i < 0. min1 and min2 start at 31
    and the index at 0 for every layer visit. In column order, if m_i < min1
    then min2 = min1, min1 = m_i and index = i, else if m_i < min2 then
    min2 = m_i. parity is the XOR of all sign_i.
@@ -534,8 +534,8 @@ negative gradient of the sector's sum of squared prediction errors of set j
 with respect to the coefficient, and the step divides it by the power of two
 2^s, which lies within a factor of two of T_j * 2^MU, so no divider is
 needed and the loop gain hardly depends on the noise power. t_i is exact,
-and |t_i| < 2^(36 + F) because |r| < 2^30 and S11 + |S12| and
-|S12| + S22 are below 2^31, so t_i is a signed value of 37 + F bits.
+and abs(t_i) < 2^(36 + F) because abs(r) < 2^30 and S11 + abs(S12) and
+abs(S12) + S22 are below 2^31, so t_i is a signed value of 37 + F bits.
 
 The new state q' is kept only when the update lands. When it is dropped,
 the state stays as it was.
