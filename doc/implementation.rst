@@ -43,9 +43,9 @@ worst paths by the estimate at 2,083 ps and in the tight runs, and
 ``build/syn/ideal_paths.txt`` groups the ideal-clock misses of every run.
 
 Each unit was last synthesized at the commit that the table gives. The RTL
-of a unit at that commit is that of this tree, except for mt_dec and
-mt_det, whose RTL at 8560456 comes before code B and before the last change
-of the engines' clock enables. The netlists hold the platform's integrated
+of a unit at that commit is that of this tree, except for two units at
+8560456. mt_dec comes before code B, and mt_det before the last change of
+the engines' clock enables. The netlists hold the platform's integrated
 clock gate ``ICGx1_ASAP7_75t_R`` where the clock-gate wrapper places it
 (``placed_cells.rpt``): once in mt_det_engine and 16 times in mt_det and in
 mt_top. No unit holds any other barred cell.
