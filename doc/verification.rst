@@ -3520,8 +3520,11 @@ CI set and of the long set was not run on that tree by these runs.
    * - run
      - result
    * - CI set: the ten outer code tests, Registers and IrqCauses
-     - 11 passed, OecRebuildAbort failed (see Known failures), every cover
-       bin of the outer code's read path hit
+     - 11 passed, every cover bin of the outer code's read path hit.
+       OecRebuildAbort failed, because the next OEC_REBUILD after an
+       aborted rebuild was rejected until 9 to 14 cycles after the aborted
+       packet's last beat, where the test then allowed 8. The interface now
+       keeps a rebuild in progress for up to 24 cycles after its last beat
    * - long set (``--set long --tests``): OecRebuild, OecMissingSets,
        OecStream, OecMeetings, OecRebuildAbort
      - 4 passed, OecRebuildAbort failed as in the CI set
