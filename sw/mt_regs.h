@@ -57,6 +57,8 @@
 #define MT_PARAM_REGS 8u
 
 #define MT_TARGET0_RESET 0x00020C0Au
+#define MT_TARGET1_RESET 0x00000000u
+#define MT_NP_RESET 0x00000000u
 #define MT_DET_SCALE_RESET 0x01040302u
 #define MT_DEC_CTRL_RESET 0x0A280621u
 
@@ -69,6 +71,8 @@
 #define MT_R1_REGS 8u
 
 #define MT_R1_TARGET0_RESET 0x00020C0Au
+#define MT_R1_TARGET1_RESET 0x00000000u
+#define MT_R1_NP_RESET 0x00000000u
 #define MT_R1_DET_SCALE_RESET 0x00000002u
 #define MT_READER_MODE_RESET 0x00000000u
 
@@ -80,6 +84,7 @@
 #define MT_CAPS_READERS_SHIFT 0
 #define MT_CAPS_READERS_MASK 0xFu
 #define MT_CAPS_CODE_B (1u << 4)
+#define MT_CAPS_VALUE 0x00000012u
 
 /* CLOCK_CTRL */
 #define MT_CLOCK_CTRL_ENGINE_CLOCKS_ON_SHIFT 0
@@ -119,6 +124,7 @@
 #define MT_IRQ_ENC_ERROR (1u << 5)
 #define MT_IRQ_MEMBER_DROP (1u << 6)
 #define MT_IRQ_GROUP_BROKEN (1u << 7)
+#define MT_IRQ_ENABLE_RESET 0x00000000u
 
 /* APPLY, each set with its reader 1 block */
 #define MT_APPLY_NORMAL (1u << 0)
@@ -190,6 +196,8 @@
 #define MT_EW_LAST_MASK 0xFFFFu
 #define MT_EW_CTRL_EW0 (1u << 0)
 #define MT_EW_CTRL_EW1 (1u << 1)
+#define MT_EW_RESET 0x00000000u
+#define MT_EW_CTRL_RESET 0x00000000u
 
 /* EW_READERS, one field a window */
 #define MT_EW_READERS_SHIFT(window) (2 * (window))
@@ -197,6 +205,7 @@
 #define MT_EW_BOTH 0u
 #define MT_EW_READER0 1u
 #define MT_EW_READER1 2u
+#define MT_EW_READERS_RESET 0x00000000u
 
 /* REC0 and REC1 */
 #define MT_REC0_VALID (1u << 31)
