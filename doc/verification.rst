@@ -536,6 +536,29 @@ cycles after that start beat, and the output opens 200 cycles later.
        edge, a second push of its tag is rejected and its sector is GOOD
      -
 
+Room in the job queue after aborts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job aborted in the queue is removed from it at once, also while its
+ABORTED packet cannot leave. The test is in ``test_bind_paths.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - review cases
+   * - QueueRoomAfterAborts
+     - with the output closed, 16 jobs pushed and 12 of them aborted, 12
+       new pushes (the last one more than 16 cycles after the others), then
+       the sector of the last tag 24 cycles after its push, and the output
+       opened
+     - every push accepted, STATUS showing 15 queued jobs before the last
+       push, UNKNOWN 0, a GOOD packet for the last tag and one status-only
+       ABORTED packet for each aborted job
+     -
+
 Two readers
 ~~~~~~~~~~~
 
