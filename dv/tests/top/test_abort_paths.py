@@ -1,13 +1,24 @@
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from mtmodel import tlm
-from test_top import SectorTest
+from mtmodel.sector import ABORTED, FORMAT_ERROR
+from stream import FULL
+from test_abort import CutChecks
+from test_top import PUSH_LEAD, SectorTest
+from timing import cycle_now
 
 # an ABORT meets an event within this many cycles of its access edge
 ABORT_WINDOW = 4
 
 # queued jobs shown in STATUS
 STATUS_QUEUED_MASK = 0x1F
+
+# a sector that ends with FORMAT_ERROR at this many beats
+SHORT_BEATS = 40
+
+# falling edges between the TLAST and the start of the ABORT, whose access edge is two cycles later
+FORMAT_DELAYS = range(0, 9)
 
 
 @pyuvm.test()
@@ -51,3 +62,47 @@ class AbortQueuedStalled(SectorTest):
         await self.wait_packets(len(aborted), limit=20_000)
         await self.abort_queued(first[len(aborted):] + accepted)
 
+
+@pyuvm.test()
+class AbortFormatCompleted(CutChecks, SectorTest):
+    """ABORTs of a sector completed with FORMAT_ERROR, from its TLAST to after its packet is offered."""
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        self.start_transfer_log()
+        await self.setup_channel()
+        self.source.pacing = FULL
+        tag = 60
+        for delay in FORMAT_DELAYS:
+            tag += 1
+            await self.push(tag, expect=True)
+            await self.cycles(PUSH_LEAD)
+            mark = cycle_now()
+            item = self.stim.sector(tag, beats=SHORT_BEATS, last_at=SHORT_BEATS - 1, label="short")
+            self.start_send([item])
+            while item.last_cycle is None:
+                await FallingEdge(self.dut.clk)
+            for _ in range(delay):
+                await FallingEdge(self.dut.clk)
+            access = await self.abort(tag, gap=0)
+            beats = await self.wait_logged(tag, mark)
+            if beats is None:
+                return
+            self.check_format(tag, mark, item.last_cycle, access, beats)
+            await self.cycles(64)
+
+    def check_format(self, tag, mark, tlast, access, beats):
+        """The packet of tag is one status-only beat, FORMAT_ERROR only where the ABORT met the TLAST or the offer."""
+        offered = self.first_offer(tag, mark)
+        fields = tlm.tuser_fields(beats[-1].user)
+        met = abs(access.cycle - tlast) <= ABORT_WINDOW or offered <= access.cycle + ABORT_WINDOW
+        allowed = (ABORTED, FORMAT_ERROR) if met else (ABORTED,)
+        names = " or ".join("ABORTED" if status == ABORTED else "FORMAT_ERROR" for status in allowed)
+        self.logger.info(f"tag {tag}: TLAST at cycle {tlast}, ABORT access edge at cycle {access.cycle}, packet "
+                         f"offered at cycle {offered} with status {fields['status']}")
+        self.expect(len(beats) == 1 and fields["status_only"] and beats[0].data == 0
+                    and fields["status"] in allowed,
+                    f"tag {tag} left {len(beats)} beats ending with TUSER 0x{beats[-1].user:09X}, first offered at "
+                    f"cycle {offered}, with its TLAST at cycle {tlast} and the ABORT access edge at cycle "
+                    f"{access.cycle}, expected one status-only beat with TDATA zero and status {names}")
+        self.expect(self.packets_of(tag, mark) == 1, f"{self.packets_of(tag, mark)} packets of tag {tag}")
