@@ -1,0 +1,108 @@
+import pyuvm
+from cocotb.triggers import FallingEdge
+
+from mtmodel import tlm
+from mtmodel.sector import ABORTED, FORMAT_ERROR
+from stream import FULL
+from test_abort import CutChecks
+from test_top import PUSH_LEAD, SectorTest
+from timing import cycle_now
+
+# an ABORT meets an event within this many cycles of its access edge
+ABORT_WINDOW = 4
+
+# queued jobs shown in STATUS
+STATUS_QUEUED_MASK = 0x1F
+
+# a sector that ends with FORMAT_ERROR at this many beats
+SHORT_BEATS = 40
+
+# falling edges between the TLAST and the start of the ABORT, whose access edge is two cycles later
+FORMAT_DELAYS = range(0, 9)
+
+
+@pyuvm.test()
+class AbortQueuedStalled(SectorTest):
+    """ABORTs of queued jobs with m_axis stalled leave their places free for new pushes."""
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        await self.cycles(32)
+        self.dut.m_axis_tready.value = 0
+
+        # a full queue, then half of it aborted
+        first = list(range(100, 100 + tlm.QUEUE_DEPTH))
+        for tag in first:
+            await self.push(tag, expect=True)
+        aborted = first[:tlm.QUEUE_DEPTH // 2]
+        for tag in aborted:
+            await self.abort(tag)
+        last_abort = self.model.last_queue_change
+        await self.cycles(ABORT_WINDOW + 32)
+
+        item = await self.read(tlm.STATUS)
+        queued = item.rdata & STATUS_QUEUED_MASK
+        expected = tlm.QUEUE_DEPTH - len(aborted)
+        self.expect(queued == expected, f"STATUS 0x{item.rdata:08X} shows {queued} queued jobs after "
+                                        f"{len(aborted)} queued aborts, expected {expected}")
+
+        # every place that an abort freed takes a push
+        later = list(range(200, 200 + len(aborted)))
+        accepted = []
+        for tag in later:
+            item = await self.push(tag)
+            self.expect(not item.slverr, f"push of tag {tag} at cycle {item.cycle} rejected with "
+                                         f"{len(accepted)} of {len(later)} pushes accepted after the last queued "
+                                         f"abort at cycle {last_abort}, m_axis_tready low")
+            if not item.slverr:
+                accepted.append(tag)
+
+        # the ABORTED packets leave, then the rest of the queue is aborted
+        self.dut.m_axis_tready.value = 1
+        await self.wait_packets(len(aborted), limit=20_000)
+        await self.abort_queued(first[len(aborted):] + accepted)
+
+
+@pyuvm.test()
+class AbortFormatCompleted(CutChecks, SectorTest):
+    """ABORTs of a sector completed with FORMAT_ERROR, from its TLAST to after its packet is offered."""
+
+    async def body(self):
+        self.env.output.sink.ready_probability = 1.0
+        self.start_transfer_log()
+        await self.setup_channel()
+        self.source.pacing = FULL
+        tag = 60
+        for delay in FORMAT_DELAYS:
+            tag += 1
+            await self.push(tag, expect=True)
+            await self.cycles(PUSH_LEAD)
+            mark = cycle_now()
+            item = self.stim.sector(tag, beats=SHORT_BEATS, last_at=SHORT_BEATS - 1, label="short")
+            self.start_send([item])
+            while item.last_cycle is None:
+                await FallingEdge(self.dut.clk)
+            for _ in range(delay):
+                await FallingEdge(self.dut.clk)
+            access = await self.abort(tag, gap=0)
+            beats = await self.wait_logged(tag, mark)
+            if beats is None:
+                return
+            self.check_format(tag, mark, item.last_cycle, access, beats)
+            await self.cycles(64)
+
+    def check_format(self, tag, mark, tlast, access, beats):
+        """The packet of tag is one status-only beat, FORMAT_ERROR only where the ABORT met the TLAST or the offer."""
+        offered = self.first_offer(tag, mark)
+        fields = tlm.tuser_fields(beats[-1].user)
+        met = abs(access.cycle - tlast) <= ABORT_WINDOW or offered <= access.cycle + ABORT_WINDOW
+        allowed = (ABORTED, FORMAT_ERROR) if met else (ABORTED,)
+        names = " or ".join("ABORTED" if status == ABORTED else "FORMAT_ERROR" for status in allowed)
+        self.logger.info(f"tag {tag}: TLAST at cycle {tlast}, ABORT access edge at cycle {access.cycle}, packet "
+                         f"offered at cycle {offered} with status {fields['status']}")
+        self.expect(len(beats) == 1 and fields["status_only"] and beats[0].data == 0
+                    and fields["status"] in allowed,
+                    f"tag {tag} left {len(beats)} beats ending with TUSER 0x{beats[-1].user:09X}, first offered at "
+                    f"cycle {offered}, with its TLAST at cycle {tlast} and the ABORT access edge at cycle "
+                    f"{access.cycle}, expected one status-only beat with TDATA zero and status {names}")
+        self.expect(self.packets_of(tag, mark) == 1, f"{self.packets_of(tag, mark)} packets of tag {tag}")
