@@ -256,6 +256,49 @@ module mt_out_table #(
   assign head_status_only = qab_status_only_q[qab_head_q];
   assign head_code = qab_code_q[qab_head_q];
 
+  // A completion that the scheduler sent just before it saw an ABORT reaches
+  // the table up to 3 cycles after the ABORT's pulse, and the scheduler's kill
+  // for it one cycle later. The tag is therefore kept for OKILL_HOLD cycles and
+  // kills every completion of it that arrives in that time. Arrivals are
+  // marked on their own edge, a cycle ahead of any pick of them, so the pick
+  // path needs no compare. A new job of the tag cannot complete this early.
+  localparam OKILL_HOLD = 5;
+
+  reg [OKILL_HOLD-1:0] okill_hold_q;
+  reg [TAG_W-1:0] okill_hold_tag_q[0:OKILL_HOLD-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      okill_hold_q <= {OKILL_HOLD{1'b0}};
+      for (i = 0; i < OKILL_HOLD; i = i + 1) begin
+        okill_hold_tag_q[i] <= {TAG_W{1'b0}};
+      end
+    end else begin
+      okill_hold_q <= {okill_hold_q[OKILL_HOLD-2:0], reg_okill_valid};
+      okill_hold_tag_q[0] <= reg_okill_tag;
+      for (i = 1; i < OKILL_HOLD; i = i + 1) begin
+        okill_hold_tag_q[i] <= okill_hold_tag_q[i-1];
+      end
+    end
+  end
+
+  // arrivals of a live or kept ABORT tag
+  wire [TAG_W-1:0] slq_tag = qab_push ? reg_qab_data : rcp_tag;
+  reg cpl_okill;
+  reg slq_okill;
+  always @* begin
+    cpl_okill = reg_okill_valid && reg_okill_tag == cpl_tag;
+    slq_okill = reg_okill_valid && reg_okill_tag == slq_tag;
+    for (i = 0; i < OKILL_HOLD; i = i + 1) begin
+      if (okill_hold_q[i] && okill_hold_tag_q[i] == cpl_tag) begin
+        cpl_okill = 1'b1;
+      end
+      if (okill_hold_q[i] && okill_hold_tag_q[i] == slq_tag) begin
+        slq_okill = 1'b1;
+      end
+    end
+  end
+
   // an ABORT kills every waiting completion of its tag
   wire head_okill = reg_okill_valid && reg_okill_tag == head_tag;
   wire pick_okill = reg_okill_valid && reg_okill_tag == pick_tag;
@@ -314,8 +357,7 @@ module mt_out_table #(
       if (sch_cpl_valid) begin
         ent_valid_q[cpl_index] <= 1'b1;
         ent_active_q[cpl_index] <= 1'b0;
-        ent_killed_q[cpl_index] <= sch_kill_out_valid && kill_slot == cpl_slot ||
-            reg_okill_valid && reg_okill_tag == cpl_tag;
+        ent_killed_q[cpl_index] <= sch_kill_out_valid && kill_slot == cpl_slot || cpl_okill;
         ent_tag_q[cpl_index] <= cpl_tag;
         ent_seq_q[cpl_index] <= sch_cpl_data[CPL_SEQ_LSB+:SEQ_W];
         ent_status_q[cpl_index] <= sch_cpl_data[CPL_STATUS_LSB+:STATUS_W];
@@ -355,14 +397,14 @@ module mt_out_table #(
         end
       end
       if (qab_push) begin
-        qab_killed_q[qab_tail_q] <= reg_okill_valid && reg_okill_tag == reg_qab_data;
+        qab_killed_q[qab_tail_q] <= slq_okill;
         qab_tag_q[qab_tail_q] <= reg_qab_data;
         qab_rebuilt_q[qab_tail_q] <= 1'b0;
         qab_status_only_q[qab_tail_q] <= 1'b1;
         qab_status_q[qab_tail_q] <= ST_ABORTED;
         qab_code_q[qab_tail_q] <= CODE_SEL_A;
       end else if (rcp_take) begin
-        qab_killed_q[qab_tail_q] <= reg_okill_valid && reg_okill_tag == rcp_tag;
+        qab_killed_q[qab_tail_q] <= slq_okill;
         qab_tag_q[qab_tail_q] <= rcp_tag;
         qab_rebuilt_q[qab_tail_q] <= 1'b1;
         qab_status_only_q[qab_tail_q] <= rcp_data[RCP_STATUS_ONLY_LSB];
