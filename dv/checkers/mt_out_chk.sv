@@ -42,6 +42,8 @@ module mt_out_chk #(
     input wire rkill_valid,
     input wire [7:0] rkill_tag,
     input wire rdone,
+    input wire okill_valid,
+    input wire [7:0] okill_tag,
 
     // engine decisions
     input wire start_slot,
@@ -60,6 +62,9 @@ module mt_out_chk #(
   localparam int START_BOUND = 2;
   localparam int TAG_DEPTH = 8;
   localparam int SENT_DEPTH = 4;
+  // cycles after an ABORT's pulse in which an arriving completion of its tag
+  // must still leave as aborted
+  localparam int OKILL_HOLD = 5;
   localparam logic [SLOT_W-1:0] SLOT_NONE = '1;
 
   // field views
@@ -496,6 +501,74 @@ module mt_out_chk #(
   a_kill_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(last_xfer && packet_rebuilt_q && packet_cut_due_q) || beat_status == ST_ABORTED);
+
+  // ABORT pulses and the tags they keep
+  logic [OKILL_HOLD-1:0] okill_seen_q;
+  logic [TAG_W-1:0] okill_seen_tag_q[OKILL_HOLD];
+  logic [NUM_SLOTS-1:0] okilled_q;
+  logic [TAG_DEPTH-1:0] qab_okilled_q;
+  logic packet_okilled_q;
+
+  function automatic logic okill_hit(input logic [TAG_W-1:0] tag);
+    okill_hit = okill_valid && okill_tag == tag;
+    for (int k = 0; k < OKILL_HOLD; k++) begin
+      if (okill_seen_q[k] && okill_seen_tag_q[k] == tag) begin
+        okill_hit = 1'b1;
+      end
+    end
+  endfunction
+
+  wire start_okilled = okill_valid && okill_tag == start_tag ||
+      (start_qab ? qab_okilled_q[qab_head_q] : start_valid && okilled_q[start_index]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      okill_seen_q <= '0;
+      for (int k = 0; k < OKILL_HOLD; k++) begin
+        okill_seen_tag_q[k] <= '0;
+      end
+      okilled_q <= '0;
+      qab_okilled_q <= '0;
+      packet_okilled_q <= 1'b0;
+    end else begin
+      okill_seen_q <= {okill_seen_q[OKILL_HOLD-2:0], okill_valid};
+      okill_seen_tag_q[0] <= okill_tag;
+      for (int k = 1; k < OKILL_HOLD; k++) begin
+        okill_seen_tag_q[k] <= okill_seen_tag_q[k-1];
+      end
+
+      // a pulse reaches the waiting entries of its tag
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (CHECK_TAGS && okill_valid && waiting_q[s] && tag_q[s] == okill_tag) begin
+          okilled_q[s] <= 1'b1;
+        end
+        if (start_slot && start_index == s) begin
+          okilled_q[s] <= 1'b0;
+        end
+        if (cpl_valid && cpl_slot == s) begin
+          okilled_q[s] <= okill_hit(cpl_tag);
+        end
+      end
+      for (int e = 0; e < TAG_DEPTH; e++) begin
+        if (CHECK_TAGS && okill_valid && qab_tag_q[e] == okill_tag) begin
+          qab_okilled_q[e] <= 1'b1;
+        end
+      end
+      if (slq_push) begin
+        qab_okilled_q[qab_tail_q] <= okill_hit(qab_xfer ? qab_tag : rcp_tag);
+      end
+
+      if (start) begin
+        packet_okilled_q <= start_okilled;
+      end
+    end
+  end
+
+  // A completion that arrives while its tag's ABORT is live or kept leaves as
+  // one status-only ABORTED beat.
+  a_okill_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(m_valid && packet_okilled_q) || beat_status == ST_ABORTED && beat_status_only && m_last);
 
   function automatic logic [NUM_SLOTS-1:0] older_than(input logic [SEQ_W-1:0] seq);
     for (int s = 0; s < NUM_SLOTS; s++) begin

@@ -35,6 +35,8 @@ bind mt_out mt_out_chk #(
     .rkill_valid(reg_rkill_valid),
     .rkill_tag(reg_rkill_tag),
     .rdone(out_rdone),
+    .okill_valid(reg_okill_valid),
+    .okill_tag(reg_okill_tag),
     .start_slot(start_slot),
     .start_qab(start_qab),
     .start_rebuilt(start_qab && head_rebuilt),
