@@ -932,6 +932,88 @@ async def test_abort_cut(dut):
     env.finish()
 
 
+# cycles from an ABORT's pulse to the scheduler's kill of a completion it sent just before, and to the
+# earliest completion of a job pushed with the tag after the ABORT
+SCHED_KILL_DELAY = 4
+REUSE_DELAY = 7
+
+
+async def next_slot(env, slot):
+    if slot in env.slot_tag:
+        await env.until(lambda: env.release(slot), what=f"release of slot {slot}")
+        env.releases.remove(slot)
+
+
+@cocotb.test()
+async def test_abort_hold(dut):
+    """A completion that the scheduler sent just before it saw an ABORT reaches the output after the pulse and
+    ahead of the scheduler's kill. Its first beat comes more than 4 cycles after the ABORT, so it leaves as one
+    status-only ABORTED beat, also with a second ABORT between. A completion of another tag in those cycles,
+    and one of the tag as early as a new job of it can come, keep their status."""
+    env = await start_env(dut)
+    env.tready_chance = 1.0
+    seq = 0
+
+    # one ABORT, completions 1 to 3 cycles after its pulse
+    for arrival in (1, 2, 3):
+        for status in (FORMAT_ERROR, GOOD):
+            slot = seq % SLOTS
+            await next_slot(env, slot)
+            count = len(env.packets)
+            tag = 0xA0 + seq
+            env.abort(tag)
+            await env.cycles(arrival)
+            env.complete(slot, tag, seq, status)
+            await env.cycles(SCHED_KILL_DELAY - arrival)
+            env.kill_out.queue.append(slot)
+            await env.until(lambda: len(env.packets) > count, what=f"packet {tag:#x}")
+            env.check_sector(env.packets[-1], tag, ABORTED, cut=0)
+            await settle(env)
+            seq += 1
+
+    # a second ABORT two cycles after the first, each met by a late completion
+    first, second = 0xB0, 0xB1
+    first_slot, second_slot = seq % SLOTS, (seq + 1) % SLOTS
+    await next_slot(env, first_slot)
+    await next_slot(env, second_slot)
+    count = len(env.packets)
+    env.abort(first)
+    await env.cycles(2)
+    env.abort(second)
+    await env.cycles(1)
+    env.complete(first_slot, first, seq, GOOD)
+    env.complete(second_slot, second, seq + 1, FORMAT_ERROR)
+    await env.cycles(SCHED_KILL_DELAY - 3)
+    env.kill_out.queue.append(first_slot)
+    await env.cycles(2)
+    env.kill_out.queue.append(second_slot)
+    await env.until(lambda: len(env.packets) >= count + 2, what="packets of both aborted tags")
+    await settle(env)
+    for packet in env.packets[count:]:
+        env.check_sector(packet, packet.tag, ABORTED, cut=0)
+    if sorted(packet.tag for packet in env.packets[count:]) != [first, second]:
+        env.error(f"packets {[hex(packet.tag) for packet in env.packets[count:]]}")
+    seq += 2
+
+    # another tag during the hold, and the aborted tag once a new job of it can complete
+    for tag, aborted, arrival, status in ((0xC0, 0xC1, 1, GOOD), (0xC2, 0xC2, REUSE_DELAY, GOOD),
+                                          (0xC3, 0xC3, REUSE_DELAY, FORMAT_ERROR)):
+        slot = seq % SLOTS
+        await next_slot(env, slot)
+        count = len(env.packets)
+        env.abort(aborted)
+        await env.cycles(arrival)
+        env.complete(slot, tag, seq, status)
+        await env.until(lambda: len(env.packets) > count, what=f"packet {tag:#x}")
+        env.check_sector(env.packets[-1], tag, status)
+        await settle(env)
+        seq += 1
+
+    await settle(env)
+    env.check_drained()
+    env.finish()
+
+
 async def run_rebuild_only(env, tag):
     done = len(env.rdones)
     env.rebuild(tag, ABORTED, status_only=1)
