@@ -453,6 +453,15 @@ module mt_out_formal #(
     end
   end
 
+  // the ABORT pulse is tied off, so no tag is kept
+  always @(*) begin
+    if (rst_n) begin
+      l_okill_none : assert (u_out.u_table.okill_hold_q == '0 && u_out.u_chk.okill_seen_q == '0 &&
+                             u_out.u_chk.okilled_q == '0 && u_out.u_chk.qab_okilled_q == '0 &&
+                             !u_out.u_chk.packet_okilled_q);
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lemma
     wire waiting = u_out.u_chk.waiting_q[s];
     wire releasing = rel_main && rel_main_slot == s || rel_skid && rel_skid_slot == s;
