@@ -224,9 +224,13 @@ tag that arrives on that edge. The beat on offer is therefore the last one
 before the cut, and a completion whose first beat has not been offered
 becomes one status-only ABORTED beat. The kill from ``mt_sched``, which
 follows the command stream a few cycles later, still ends the detector and
-decoder work and catches a completion that was on its way to ``mt_out``.
-Both end the packet of the tag as ABORTED, and ``mt_out`` sends one record
-per packet.
+decoder work. ``mt_sched`` can send a completion with its own status up to
+two cycles after the access edge, and its kill of that completion reaches
+``mt_out`` two cycles later. ``mt_out`` therefore keeps the tag for five
+cycles after the output abort and kills every completion of the tag that
+reaches its table in that time, before the completion can start. Both paths
+end the packet of the tag as ABORTED, and ``mt_out`` sends one record per
+packet.
 
 A packet cut by the output abort can leave, and its release reach
 ``mt_sched``, before the abort command does. The release then carries the
