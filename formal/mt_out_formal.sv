@@ -26,7 +26,11 @@ module mt_out_formal #(
     // scheduler model: a sector is bound to a slot, or a recovery job
     input wire bind_valid,
     input wire [2:0] bind_slot,
-    input wire bind_recovery
+    input wire bind_recovery,
+
+    // ABORT of the register block, any tag in any cycle
+    input wire okill_valid,
+    input wire [7:0] okill_tag
 );
 
   `include "mt_params.vh"
@@ -100,8 +104,8 @@ module mt_out_formal #(
       .out_rdone(out_rdone),
       .reg_rkill_valid(1'b0),
       .reg_rkill_tag({TAG_W{1'b0}}),
-      .reg_okill_valid(1'b0),
-      .reg_okill_tag({TAG_W{1'b0}}),
+      .reg_okill_valid(okill_valid),
+      .reg_okill_tag(okill_tag),
       .cfg_lms(cfg_lms),
       .lms_place_free(lms_place_free),
       .out_lms_places(out_lms_places)
@@ -476,7 +480,7 @@ module mt_out_formal #(
           l_entry : assert (u_out.u_table.ent_seq_q[s] == u_out.u_chk.seq_q[s] &&
                             u_out.u_table.ent_tag_q[s] == u_out.u_chk.tag_q[s] &&
                             u_out.u_table.ent_in_order_q[s] == u_out.u_chk.in_order_q[s] &&
-                            u_out.u_table.ent_killed_q[s] == u_out.u_chk.killed_q[s]);
+                            (u_out.u_table.ent_killed_q[s] || !u_out.u_chk.killed_q[s]));
           l_model : assert (u_out.u_chk.seq_q[s] == seq_q[s] && done_q[s] &&
                             u_out.u_chk.in_order_q[s] == in_order_q[s]);
           l_in_order_live : assert (!in_order_q[s] || live_q[s]);
@@ -578,6 +582,123 @@ module mt_out_formal #(
                                 u_out.u_chk.col_count_q == '0 && !u_out.u_chk.col_open_q &&
                                 !u_out.u_chk.packet_cut_due_q && !u_out.u_chk.rbd_left_q &&
                                 !u_out.u_chk.hold_ok_q);
+    end
+  end
+
+  // abort cut point, followed for one tag
+  // The tag is any value, fixed from the first cycle.
+  logic [TAG_W-1:0] watch_tag;
+  always @(posedge clk) watch_tag <= watch_tag;
+
+  mt_out_abort_chk u_abort_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .watch_tag(watch_tag),
+      .cpl_valid(sch_cpl_valid),
+      .cpl_tag(sch_cpl_data[CPL_TAG_LSB+:TAG_W]),
+      .qab_valid(reg_qab_valid),
+      .qab_stop(reg_qab_stop),
+      .qab_tag(reg_qab_data),
+      .rcp_valid(1'b0),
+      .rcp_stop(oec_rcp_stop),
+      .rcp_tag({TAG_W{1'b0}}),
+      .rec_valid(out_rec_valid),
+      .rec_stop(out_rec_stop),
+      .rec_tag(out_rec_data[REC_TAG_LSB+:TAG_W]),
+      .okill_valid(okill_valid),
+      .okill_tag(okill_tag),
+      .rkill_valid(1'b0),
+      .rkill_tag({TAG_W{1'b0}}),
+      .m_valid(m_axis_tvalid),
+      .m_ready(m_axis_tready),
+      .m_last(m_axis_tlast),
+      .m_user(m_axis_tuser),
+      .m_data(m_axis_tdata)
+  );
+
+  // The watched tag is in use once at a time, from its completion to its
+  // record, as the register block keeps it.
+  wire cpl_watch = sch_cpl_valid && sch_cpl_data[CPL_TAG_LSB+:TAG_W] == watch_tag;
+  wire qab_watch = reg_qab_valid && reg_qab_data == watch_tag;
+
+  always @(*) begin
+    if (rst_n) begin
+      if (cpl_watch || qab_watch) begin
+        assume (!u_abort_chk.in_use_q && !(cpl_watch && qab_watch));
+      end
+    end
+  end
+
+  // where the watched tag is: table entries, slotless queue, engine, records
+  wire watch_engine = engine_busy && u_out.cur_tag_q == watch_tag;
+  wire watch_rec_main = rec_main && rec_main_tag == watch_tag;
+  wire watch_rec_skid = rec_skid && rec_skid_tag == watch_tag;
+  logic [NUM_SLOTS-1:0] watch_entry;
+  logic [3:0] watch_qab;
+  always @(*) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      watch_entry[s] = u_out.u_table.ent_valid_q[s] && u_out.u_table.ent_tag_q[s] == watch_tag;
+    end
+    for (int i = 0; i < 4; i++) begin
+      watch_qab[i] = i < qab_count &&
+          u_out.u_table.qab_tag_q[2'(u_out.u_table.qab_head_q + i)] == watch_tag;
+    end
+  end
+  wire [3:0] watch_copies = 4'($countones(watch_entry)) + 4'($countones(watch_qab)) +
+      4'(watch_engine && u_out.cur_slotless_q) + 4'(watch_rec_main) + 4'(watch_rec_skid);
+
+  wire first_offer = u_out.m_valid_q && !u_abort_chk.held_q && u_out.u_chk.packet_beats_q == '0;
+  wire not_offered = engine_send && !u_out.m_valid_q && u_out.u_chk.packet_beats_q == '0;
+  wire left_all = engine_last && !u_out.m_valid_q;
+
+  always @(*) begin
+    if (rst_n) begin
+      l_beat_tag : assert (!u_out.m_valid_q || u_out.m_user_q[OU_TAG_LSB+:TAG_W] == u_out.cur_tag_q);
+      l_status_packet : assert (!(engine_send && !u_out.cur_data_q) || u_out.beat_q == '0 &&
+                                u_out.u_chk.packet_beats_q == '0 && !u_out.m_valid_q);
+      l_beat_count : assert (!engine_busy || 10'(u_out.u_chk.packet_beats_q) + 10'(u_out.m_valid_q) <=
+                             10'(last_beat) + 10'd1 && (u_out.cur_data_q ||
+                             10'(u_out.u_chk.packet_beats_q) + 10'(u_out.m_valid_q) <= 10'd1));
+      l_cut_data : assert (!(u_out.m_valid_q && u_out.m_cut_q) || u_out.cur_data_q);
+      l_cut_beat : assert (!(u_out.m_valid_q && u_out.m_cut_q) || u_out.m_last_q && u_out.m_data_q == '0);
+      if (engine_busy && !u_out.cur_slotless_q) begin
+        l_active_tag : assert (u_out.u_table.ent_tag_q[u_out.cur_slot_q] == u_out.cur_tag_q);
+      end
+      l_watch_copies : assert (watch_copies == 4'(u_abort_chk.in_use_q));
+      l_watch_state : assert (!(u_abort_chk.pending_q && u_abort_chk.open_q) &&
+                              (!u_abort_chk.pending_q || u_abort_chk.in_use_q) &&
+                              (!u_abort_chk.open_q || watch_engine) &&
+                              (!u_abort_chk.due_q || u_abort_chk.open_q) &&
+                              (!u_abort_chk.only_q || u_abort_chk.pending_q || u_abort_chk.open_q));
+      l_watch_waiting : assert (watch_qab == '0 && (watch_entry & ~u_out.u_table.ent_active_q) == '0 ||
+                                u_abort_chk.pending_q && !watch_engine);
+      l_watch_rec : assert (!(watch_rec_main || watch_rec_skid) ||
+                            !u_abort_chk.pending_q && !u_abort_chk.open_q);
+      if (watch_engine) begin
+        l_watch_pending : assert (u_abort_chk.pending_q == (first_offer || not_offered));
+        l_watch_open : assert (u_abort_chk.open_q == !(first_offer || not_offered || left_all));
+      end
+      if (u_abort_chk.due_q) begin
+        l_watch_due : assert (engine_send && u_out.cur_cut_q && u_out.cur_data_q && u_out.beat_q != '0 &&
+                              (!u_out.m_valid_q || u_abort_chk.held_q) ||
+                              engine_last && u_out.m_valid_q && u_out.m_cut_q);
+      end
+      if (u_abort_chk.only_q) begin
+        l_watch_only_entry : assert ((watch_entry & ~u_out.u_table.ent_active_q &
+                                      ~u_out.u_table.ent_killed_q) == '0);
+        l_watch_only_where : assert (watch_engine && (not_offered || first_offer ||
+                                                      u_out.m_valid_q && u_abort_chk.open_q) ||
+                                     !watch_engine && u_abort_chk.pending_q);
+        if (watch_engine && not_offered) begin
+          l_watch_only_engine : assert (u_out.cur_cut_q || !u_out.cur_data_q &&
+                                        u_out.cur_status_q == ST_ABORTED);
+        end
+        if (watch_engine && u_out.m_valid_q) begin
+          l_watch_only_beat : assert (u_out.m_last_q && u_out.m_user_q[OU_STATUS_ONLY_LSB] &&
+                                      u_out.m_user_q[OU_STATUS_LSB+:STATUS_W] == ST_ABORTED &&
+                                      u_out.u_chk.packet_beats_q == '0);
+        end
+      end
     end
   end
 

@@ -723,4 +723,170 @@ module mt_out_lms_chk #(
 
 endmodule
 
+module mt_out_abort_chk (
+    input wire clk,
+    input wire rst_n,
+
+    // the one tag whose packet is followed
+    input wire [7:0] watch_tag,
+
+    input wire cpl_valid,
+    input wire [7:0] cpl_tag,
+    input wire qab_valid,
+    input wire qab_stop,
+    input wire [7:0] qab_tag,
+    input wire rcp_valid,
+    input wire rcp_stop,
+    input wire [7:0] rcp_tag,
+    input wire rec_valid,
+    input wire rec_stop,
+    input wire [7:0] rec_tag,
+
+    input wire okill_valid,
+    input wire [7:0] okill_tag,
+    input wire rkill_valid,
+    input wire [7:0] rkill_tag,
+
+    input wire m_valid,
+    input wire m_ready,
+    input wire m_last,
+    input wire [35:0] m_user,
+    input wire [127:0] m_data
+);
+
+  `include "mt_params.vh"
+
+  wire [TAG_W-1:0] beat_tag = m_user[OU_TAG_LSB+:TAG_W];
+  wire [STATUS_W-1:0] beat_status = m_user[OU_STATUS_LSB+:STATUS_W];
+  wire beat_status_only = m_user[OU_STATUS_ONLY_LSB];
+  wire beat_xfer = m_valid && m_ready;
+
+  // completions and beats of the watched tag
+  wire cpl_watch = cpl_valid && cpl_tag == watch_tag;
+  wire qab_watch = qab_valid && !qab_stop && qab_tag == watch_tag;
+  wire rcp_watch = rcp_valid && !rcp_stop && rcp_tag == watch_tag;
+  wire arrive = cpl_watch || qab_watch || rcp_watch;
+  wire offer = m_valid && beat_tag == watch_tag;
+  wire leave = offer && m_ready && m_last;
+  wire recorded = rec_valid && !rec_stop && rec_tag == watch_tag;
+
+  // in use from the completion to the record, waiting for the first beat,
+  // and in progress from the first beat offered to the last beat taken
+  logic in_use_q;
+  logic pending_q;
+  logic rebuilt_q;
+  logic open_q;
+  wire in_progress = open_q || offer;
+
+  // a beat on offer that was not taken in the cycle before
+  logic held_q;
+  logic held_last_q;
+  logic [35:0] held_user_q;
+  logic [127:0] held_data_q;
+
+  // An ABORT whose tag finds the packet in progress owes a cut beat, unless
+  // the last beat is already on offer. One that finds it completed and not
+  // offered owes a single status-only beat. The rebuild kill acts the same
+  // on a rebuilt packet only.
+  wire okill_watch = okill_valid && okill_tag == watch_tag;
+  wire rkill_watch = rkill_valid && rkill_tag == watch_tag;
+  wire waiting = pending_q && !offer;
+  wire cut_hit = in_progress && !(m_valid && m_last) &&
+      (okill_watch || rkill_watch && rebuilt_q);
+  wire only_hit = okill_watch && (waiting && !rebuilt_q || cpl_watch || qab_watch) ||
+      rkill_watch && (waiting && rebuilt_q || rcp_watch);
+  logic due_q;
+  logic only_q;
+
+  // shape of the cut, for the covers
+  logic offer_at_kill_q;
+  logic held_at_kill_q;
+  logic ready_since_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use_q <= 1'b0;
+      pending_q <= 1'b0;
+      rebuilt_q <= 1'b0;
+      open_q <= 1'b0;
+      held_q <= 1'b0;
+      held_last_q <= 1'b0;
+      held_user_q <= '0;
+      held_data_q <= '0;
+      due_q <= 1'b0;
+      only_q <= 1'b0;
+      offer_at_kill_q <= 1'b0;
+      held_at_kill_q <= 1'b0;
+      ready_since_q <= 1'b0;
+    end else begin
+      held_q <= m_valid && !m_ready;
+      held_last_q <= m_last;
+      held_user_q <= m_user;
+      held_data_q <= m_data;
+
+      if (arrive) begin
+        in_use_q <= 1'b1;
+        pending_q <= 1'b1;
+        rebuilt_q <= rcp_watch;
+      end
+      if (recorded) begin
+        in_use_q <= 1'b0;
+      end
+      if (offer) begin
+        pending_q <= 1'b0;
+        open_q <= !leave;
+      end
+
+      if (cut_hit) begin
+        due_q <= 1'b1;
+        offer_at_kill_q <= m_valid;
+        held_at_kill_q <= m_valid && !m_ready;
+        ready_since_q <= m_ready;
+      end else if (due_q) begin
+        ready_since_q <= ready_since_q && m_ready;
+      end
+      if (only_hit) begin
+        only_q <= 1'b1;
+      end
+      if (leave) begin
+        due_q  <= 1'b0;
+        only_q <= 1'b0;
+      end
+    end
+  end
+
+  // a beat on offer stays unchanged until it is taken
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !held_q || m_valid && m_last == held_last_q && m_user == held_user_q && m_data == held_data_q);
+
+  // beats of the tag only between its completion and its last beat
+  a_watch_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !offer || pending_q || open_q);
+
+  // after the kill, the beat that was on offer may still leave and the next
+  // beat ends the packet with TLAST, TDATA zero and status ABORTED
+  a_abort_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(due_q && m_valid && !held_q) || beat_tag == watch_tag && m_last && !beat_status_only &&
+      beat_status == ST_ABORTED && m_data == '0);
+
+  // a packet killed before its first beat leaves as one status-only ABORTED beat
+  a_abort_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(only_q && offer) || m_last && beat_status_only && beat_status == ST_ABORTED && m_data == '0);
+
+  c_cut_ready :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    due_q && leave && offer_at_kill_q && ready_since_q && m_ready);
+  c_cut_held :
+  cover property (@(posedge clk) disable iff (!rst_n) due_q && leave && held_at_kill_q);
+  c_kill_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    okill_watch && leave && !beat_status_only);
+  c_kill_status_only :
+  cover property (@(posedge clk) disable iff (!rst_n) only_q && leave);
+
+endmodule
+
 `default_nettype wire
