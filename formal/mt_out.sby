@@ -5,18 +5,22 @@
 [tasks]
 prove
 cover
+cover_full
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 30
+cover_full: mode cover
+cover_full: depth 290
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -G NUM_SLOTS=3 mt_eb.v mt_out_table.v mt_out_oec.v mt_out.v mt_out_chk.sv mt_out_formal.sv --top mt_out_formal
+~cover_full: read_slang -G NUM_SLOTS=3 mt_eb.v mt_out_table.v mt_out_oec.v mt_out.v mt_out_chk.sv mt_out_formal.sv --top mt_out_formal
+cover_full: read_slang -D FULL_PACKET -G NUM_SLOTS=3 mt_eb.v mt_out_table.v mt_out_oec.v mt_out.v mt_out_chk.sv mt_out_formal.sv --top mt_out_formal
 prep -top mt_out_formal
 
 [files]

@@ -30,10 +30,28 @@ module mt_out_formal #(
 
     // ABORT of the register block, any tag in any cycle
     input wire okill_valid,
-    input wire [7:0] okill_tag
+    input wire [7:0] okill_tag,
+
+    // rebuild model: a command, its completion, its beats and its kill
+    input wire rebuild_go,
+    input wire [7:0] rebuild_tag,
+    input wire oec_rcp_valid,
+    input wire [2:0] rcp_status,
+    input wire rcp_status_only,
+    input wire rcp_code,
+    input wire oec_rbt_valid,
+    input wire [128:0] oec_rbt_data,
+    input wire rkill_valid
 );
 
   `include "mt_params.vh"
+
+  wire [RCP_W-1:0] oec_rcp_data;
+  logic [TAG_W-1:0] rb_tag_q;
+
+  // the tag of the abort checker, any value, fixed from the first cycle
+  logic [TAG_W-1:0] watch_tag;
+  always @(posedge clk) watch_tag <= watch_tag;
 
   wire sch_cpl_stop;
   wire reg_qab_stop;
@@ -95,15 +113,15 @@ module mt_out_formal #(
       .out_col_valid(out_col_valid),
       .out_col_stop(1'b0),
       .out_col_data(out_col_data),
-      .oec_rcp_valid(1'b0),
+      .oec_rcp_valid(oec_rcp_valid),
       .oec_rcp_stop(oec_rcp_stop),
-      .oec_rcp_data({RCP_W{1'b0}}),
-      .oec_rbt_valid(1'b0),
+      .oec_rcp_data(oec_rcp_data),
+      .oec_rbt_valid(oec_rbt_valid),
       .oec_rbt_stop(oec_rbt_stop),
-      .oec_rbt_data({RBT_W{1'b0}}),
+      .oec_rbt_data(oec_rbt_data),
       .out_rdone(out_rdone),
-      .reg_rkill_valid(1'b0),
-      .reg_rkill_tag({TAG_W{1'b0}}),
+      .reg_rkill_valid(rkill_valid),
+      .reg_rkill_tag(rb_tag_q),
       .reg_okill_valid(okill_valid),
       .reg_okill_tag(okill_tag),
       .cfg_lms(cfg_lms),
@@ -270,6 +288,143 @@ module mt_out_formal #(
     end
   end
 
+  // Rebuild model, one at a time as the register block accepts them. A
+  // rebuild holds its tag from its command to its record. Its kill comes at
+  // most once, from an ABORT written after the command, and a new command
+  // waits for the record and the done pulse of the one before.
+  logic rb_active_q;
+  logic rb_killed_q;
+  logic rb_offered_q;
+  logic rb_sent_q;
+  logic rb_stream_q;
+  logic rb_data_q;
+  logic rb_code_q;
+  logic rb_rdone_q;
+  logic [1:0] rb_age_q;
+  logic [1:0] rb_free_q;
+  logic [1:0] rb_idle_q;
+  logic [8:0] rb_beats_q;
+  logic rcp_retry_q;
+  logic [RCP_W-1:0] rcp_retry_data_q;
+  logic rbt_retry_q;
+  logic [RBT_W-1:0] rbt_retry_data_q;
+
+  assign oec_rcp_data = {rcp_code, rcp_status_only, rcp_status, rb_tag_q};
+  wire rcp_xfer = oec_rcp_valid && !oec_rcp_stop;
+  wire rbt_xfer = oec_rbt_valid && !oec_rbt_stop;
+  wire rbt_last = oec_rbt_data[RBT_LAST_LSB];
+  wire rb_record = out_rec_valid && !out_rec_stop && out_rec_data[REC_TAG_LSB+:TAG_W] == rb_tag_q;
+  wire [8:0] rb_last_beat = rb_code_q == CODE_SEL_B ? 9'(OUT_BEATS_B - 1) : 9'(OUT_BEATS - 1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_active_q <= 1'b0;
+      rb_tag_q <= '0;
+      rb_killed_q <= 1'b0;
+      rb_offered_q <= 1'b0;
+      rb_sent_q <= 1'b0;
+      rb_stream_q <= 1'b0;
+      rb_data_q <= 1'b0;
+      rb_code_q <= 1'b0;
+      rb_rdone_q <= 1'b1;
+      rb_age_q <= '0;
+      rb_free_q <= 2'd3;
+      rb_idle_q <= 2'd3;
+      rb_beats_q <= '0;
+      rcp_retry_q <= 1'b0;
+      rcp_retry_data_q <= '0;
+      rbt_retry_q <= 1'b0;
+      rbt_retry_data_q <= '0;
+    end else begin
+      rcp_retry_q <= oec_rcp_valid && oec_rcp_stop;
+      rcp_retry_data_q <= oec_rcp_data;
+      rbt_retry_q <= oec_rbt_valid && oec_rbt_stop;
+      rbt_retry_data_q <= oec_rbt_data;
+      if (rb_age_q != 2'd3) begin
+        rb_age_q <= rb_age_q + 1'b1;
+      end
+      if (!rb_active_q && rb_free_q != 2'd3) begin
+        rb_free_q <= rb_free_q + 1'b1;
+      end
+      if (rb_idle_q != 2'd3) begin
+        rb_idle_q <= rb_idle_q + 1'b1;
+      end
+      if (rkill_valid) begin
+        rb_killed_q <= 1'b1;
+      end
+      if (oec_rcp_valid && !rb_offered_q) begin
+        rb_offered_q <= 1'b1;
+        rb_stream_q <= !rcp_status_only;
+        rb_data_q <= !rcp_status_only;
+        rb_code_q <= rcp_code;
+      end
+      if (rcp_xfer) begin
+        rb_sent_q <= 1'b1;
+      end
+      if (rbt_xfer) begin
+        rb_beats_q <= rb_beats_q + 1'b1;
+        if (rbt_last) begin
+          rb_stream_q <= 1'b0;
+        end
+      end
+      if (rb_record && rb_active_q) begin
+        rb_active_q <= 1'b0;
+        rb_free_q <= '0;
+      end
+      if (out_rdone) begin
+        rb_rdone_q <= 1'b1;
+        rb_idle_q <= '0;
+      end
+      if (rebuild_go) begin
+        rb_active_q <= 1'b1;
+        rb_tag_q <= rebuild_tag;
+        rb_killed_q <= 1'b0;
+        rb_offered_q <= 1'b0;
+        rb_sent_q <= 1'b0;
+        rb_stream_q <= 1'b0;
+        rb_data_q <= 1'b0;
+        rb_rdone_q <= 1'b0;
+        rb_age_q <= '0;
+        rb_beats_q <= '0;
+      end
+    end
+  end
+
+  // Tags of rebuilds have bit 7 set and those of sectors and queued aborts
+  // clear, which stands for the register block keeping every tag in use once.
+  always @(*) begin
+    if (rst_n) begin
+      if (rebuild_go) begin
+        assume (!rb_active_q && rb_rdone_q && rb_free_q != '0 && rb_idle_q != '0 && !rb_stream_q &&
+                rebuild_tag[TAG_W-1] && (rebuild_tag != watch_tag || !u_abort_chk.in_use_q));
+      end
+      if (sch_cpl_valid) begin
+        assume (!sch_cpl_data[CPL_TAG_LSB+TAG_W-1]);
+      end
+      if (reg_qab_valid) begin
+        assume (!reg_qab_data[TAG_W-1]);
+      end
+      if (oec_rcp_valid) begin
+        assume (rb_active_q && !rb_sent_q && !rebuild_go);
+        assume (rcp_status_only ? rcp_status == ST_ABORTED && rb_killed_q :
+                rcp_status == ST_RECOVERED || rcp_status == ST_RECOVERY_MISMATCH);
+      end
+      if (rcp_retry_q) begin
+        assume (oec_rcp_valid && oec_rcp_data == rcp_retry_data_q);
+      end
+      if (oec_rbt_valid) begin
+        assume (rb_stream_q && !rebuild_go);
+        assume (rbt_last == (rb_beats_q == rb_last_beat) || rbt_last && rb_killed_q);
+      end
+      if (rbt_retry_q) begin
+        assume (oec_rbt_valid && oec_rbt_data == rbt_retry_data_q);
+      end
+      if (rkill_valid) begin
+        assume (rb_active_q && !rb_killed_q && rb_age_q >= 2'd2 && !rebuild_go);
+      end
+    end
+  end
+
   // An in-order packet starts only when every older live sector has left.
   // This needs the scheduler model, so it is proved here only.
   wire [SLOT_W-1:0] start_index = u_out.u_table.pick_slot_q;
@@ -330,7 +485,13 @@ module mt_out_formal #(
         l_cur_slot : assert (u_out.u_chk.sent_slot_q[cur_at] == cur_slot);
         l_cur_killed : assert (u_out.u_chk.sent_killed_q[cur_at] == u_out.u_chk.packet_killed_q);
         if (u_out.u_chk.packet_killed_q) begin
-          l_cur_aborted : assert (u_out.cur_status_q == ST_ABORTED && !u_out.cur_data_q);
+          if (u_out.cur_rebuilt_q) begin
+            l_cur_rebuilt_killed : assert (u_out.cur_cut_q || !u_out.cur_data_q ||
+                                           u_out.u_oec.kept_q && u_out.u_oec.kept_tag_q == u_out.cur_tag_q &&
+                                           u_out.eng_q == 2'd1 && !u_out.m_valid_q && u_out.beat_q == '0);
+          end else begin
+            l_cur_aborted : assert (u_out.cur_status_q == ST_ABORTED && !u_out.cur_data_q);
+          end
           if (u_out.eng_q == 2'd2) begin
             l_last_aborted : assert (u_out.last_status_q == ST_ABORTED);
           end
@@ -397,14 +558,24 @@ module mt_out_formal #(
   end
 
   for (genvar i = 0; i < 4; i++) begin : g_qab_lemma
+    wire [1:0] at = 2'(u_out.u_table.qab_head_q + i);
+    wire [2:0] chk_at = 3'(u_out.u_chk.qab_head_q + i);
+    wire rebuilt = u_out.u_table.qab_rebuilt_q[at];
+    wire only = u_out.u_table.qab_status_only_q[at];
+    wire [STATUS_W-1:0] status = u_out.u_table.qab_status_q[at];
     always @(*) begin
       if (rst_n && i < qab_count) begin
         l_qab_tag : assert (u_out.u_chk.qab_tag_q[3'(u_out.u_chk.qab_head_q + i)] ==
                             u_out.u_table.qab_tag_q[2'(u_out.u_table.qab_head_q + i)]);
         l_qab_code : assert (u_out.u_chk.qab_code_q[3'(u_out.u_chk.qab_head_q + i)] ==
                              u_out.u_table.qab_code_q[2'(u_out.u_table.qab_head_q + i)]);
-        l_qab_aborted : assert (u_out.u_table.qab_status_q[2'(u_out.u_table.qab_head_q + i)] == ST_ABORTED &&
-                                u_out.u_table.qab_status_only_q[2'(u_out.u_table.qab_head_q + i)]);
+        l_qab_rebuilt : assert (u_out.u_chk.qab_rebuilt_q[chk_at] == rebuilt &&
+                                u_out.u_chk.qab_only_q[chk_at] == only && u_out.u_chk.qab_status_q[chk_at] == status);
+        l_qab_rebuilt_tag : assert (u_out.u_table.qab_tag_q[at][TAG_W-1] == rebuilt &&
+                                    (!rebuilt || u_out.u_table.qab_tag_q[at] == rb_tag_q && only == !rb_data_q &&
+                                     u_out.u_table.qab_code_q[at] == rb_code_q));
+        l_qab_status : assert (only ? status == ST_ABORTED :
+                               rebuilt && (status == ST_RECOVERED || status == ST_RECOVERY_MISMATCH));
       end
     end
   end
@@ -441,7 +612,10 @@ module mt_out_formal #(
                                u_out.beat_q <= last_beat);
       end
       if (engine_busy && u_out.cur_slotless_q) begin
-        l_slotless_status : assert (!u_out.cur_data_q && u_out.cur_status_q == ST_ABORTED);
+        l_slotless_status : assert (u_out.cur_rebuilt_q ? (u_out.cur_data_q ? u_out.cur_status_q == ST_RECOVERED ||
+                                                          u_out.cur_status_q == ST_RECOVERY_MISMATCH :
+                                                          u_out.cur_status_q == ST_ABORTED) :
+                                    !u_out.cur_data_q && u_out.cur_status_q == ST_ABORTED);
       end
       if (u_out.m_valid_q && u_out.m_cut_q) begin
         l_cut_status : assert (u_out.m_user_q[OU_STATUS_LSB+:STATUS_W] == ST_ABORTED &&
@@ -564,31 +738,149 @@ module mt_out_formal #(
     end
   end
 
-  // The outer code has no traffic here: no member, no rebuilt completion, no
-  // kill, so its state stays at reset.
+  // No slot is a member of a group, so nothing is collected.
   always @(*) begin
     if (rst_n) begin
-      l_oec_quiet : assert (!u_out.cur_rebuilt_q && !u_out.cur_collect_q && !u_out.m_collect_q &&
-                            u_out.u_table.qab_rebuilt_q == '0 && u_out.u_chk.qab_rebuilt_q == '0 &&
-                            !u_out.u_oec.wait_q && !u_out.u_oec.owed_q && !u_out.u_oec.kept_q &&
-                            !u_out.u_oec.rdone_q && !u_out.u_oec.late_q && !u_out.u_oec.left_q &&
-                            !u_out.u_oec.record_q && !u_out.u_oec.u_rcp_eb.main_valid_q &&
-                            !u_out.u_oec.u_rcp_eb.skid_valid_q && !u_out.u_oec.u_col_eb.main_valid_q &&
-                            !u_out.u_oec.u_col_eb.skid_valid_q && !u_out.u_oec.u_rbt_eb.main_valid_q &&
-                            !u_out.u_oec.u_rbt_eb.skid_valid_q);
-      l_chk_oec_quiet : assert (!u_out.u_chk.packet_rebuilt_q && !u_out.u_chk.packet_collect_q &&
-                                !u_out.u_chk.rbd_pending_q && !u_out.u_chk.kill_q &&
-                                !u_out.u_chk.left_q && !u_out.u_chk.left_record_q &&
-                                u_out.u_chk.col_count_q == '0 && !u_out.u_chk.col_open_q &&
-                                !u_out.u_chk.packet_cut_due_q && !u_out.u_chk.rbd_left_q &&
-                                !u_out.u_chk.hold_ok_q);
+      l_col_quiet : assert (!u_out.cur_collect_q && !u_out.m_collect_q &&
+                            !u_out.u_oec.u_col_eb.main_valid_q && !u_out.u_oec.u_col_eb.skid_valid_q &&
+                            !u_out.u_chk.packet_collect_q && u_out.u_chk.col_count_q == '0 &&
+                            !u_out.u_chk.col_open_q && !u_out.u_chk.hold_ok_q);
+    end
+  end
+
+  // the rebuild model's completion is at one place in the unit, under its tag
+  wire rbd_wait = u_out.u_oec.wait_q;
+  wire rbd_owed = u_out.u_oec.owed_q;
+  wire rbd_leaving = engine_last && !u_out.m_valid_q && u_out.cur_rebuilt_q;
+  wire rcp_main = u_out.u_oec.u_rcp_eb.main_valid_q;
+  wire rcp_skid = u_out.u_oec.u_rcp_eb.skid_valid_q;
+  wire [TAG_W-1:0] rcp_main_tag = u_out.u_oec.u_rcp_eb.main_data_q[RCP_TAG_LSB+:TAG_W];
+  wire [TAG_W-1:0] rcp_skid_tag = u_out.u_oec.u_rcp_eb.skid_data_q[RCP_TAG_LSB+:TAG_W];
+  wire rb_engine = engine_busy && u_out.cur_rebuilt_q;
+  wire rb_rec_main = rec_main && rec_main_tag[TAG_W-1];
+  wire rb_rec_skid = rec_skid && rec_skid_tag[TAG_W-1];
+  logic [3:0] rb_qab;
+  always @(*) begin
+    for (int i = 0; i < 4; i++) begin
+      rb_qab[i] = i < qab_count && u_out.u_table.qab_rebuilt_q[2'(u_out.u_table.qab_head_q + i)];
+    end
+  end
+  wire [3:0] rb_copies = 4'(rcp_main) + 4'(rcp_skid) + 4'($countones(rb_qab)) + 4'(rb_engine) +
+      4'(rb_rec_main) + 4'(rb_rec_skid);
+  wire rb_started = rb_engine || rb_rec_main || rb_rec_skid;
+
+  function automatic logic rcp_fields_ok(input logic [RCP_W-1:0] data);
+    logic [STATUS_W-1:0] status;
+    status = data[RCP_STATUS_LSB+:STATUS_W];
+    rcp_fields_ok = data[RCP_STATUS_ONLY_LSB] == !rb_data_q && data[RCP_CODE_LSB] == rb_code_q &&
+        (data[RCP_STATUS_ONLY_LSB] ? status == ST_ABORTED :
+         status == ST_RECOVERED || status == ST_RECOVERY_MISMATCH);
+  endfunction
+  wire rbt_main = u_out.u_oec.u_rbt_eb.main_valid_q;
+  wire rbt_skid = u_out.u_oec.u_rbt_eb.skid_valid_q;
+  wire rbt_main_last = u_out.u_oec.u_rbt_eb.main_data_q[RBT_LAST_LSB];
+  wire rbt_skid_last = u_out.u_oec.u_rbt_eb.skid_data_q[RBT_LAST_LSB];
+  logic [NUM_SLOTS-1:0] entry_tag_high;
+  always @(*) begin
+    for (int e = 0; e < NUM_SLOTS; e++) begin
+      entry_tag_high[e] = u_out.u_table.ent_tag_q[e][TAG_W-1];
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      l_rb_copies : assert (rb_copies == 4'(rb_active_q && rb_sent_q));
+      l_rb_tags : assert ((!rcp_main || rcp_main_tag == rb_tag_q) && (!rcp_skid || rcp_skid_tag == rb_tag_q) &&
+                          (!rb_engine || u_out.cur_tag_q == rb_tag_q) &&
+                          (!rb_rec_main || rec_main_tag == rb_tag_q) && (!rb_rec_skid || rec_skid_tag == rb_tag_q));
+      l_late_count : assert (u_out.u_oec.late_count_q <= 3'd4 &&
+                             u_out.u_oec.record_q == (rb_rec_main || rb_rec_skid) &&
+                             (!(rb_started || rbd_wait || u_out.u_oec.rdone_q) ||
+                              u_out.u_oec.tag_q == rb_tag_q));
+      if (!rb_rdone_q && !rbd_wait && !u_out.u_oec.rdone_q && u_out.u_oec.late_count_q != '0) begin
+        l_late_before : assert (4'(rb_age_q) + 4'(u_out.u_oec.late_count_q) <= 4'd2);
+      end
+      if (rcp_main) begin
+        l_rcp_main : assert (rcp_fields_ok(u_out.u_oec.u_rcp_eb.main_data_q));
+      end
+      if (rcp_skid) begin
+        l_rcp_skid : assert (rcp_fields_ok(u_out.u_oec.u_rcp_eb.skid_data_q));
+      end
+      l_rb_offered : assert (!rb_sent_q || rb_offered_q);
+      l_rb_stream : assert ((!rb_stream_q || rb_offered_q && rb_data_q && rb_beats_q <= rb_last_beat) &&
+                            rb_beats_q <= rb_last_beat + 9'd1 &&
+                            (rb_rdone_q ? !u_out.u_chk.rbt_last_seen_q :
+                             u_out.u_chk.rbt_last_seen_q == (rb_offered_q && rb_data_q && !rb_stream_q)));
+      l_rbt_entries : assert ((!rbt_main || rb_offered_q && rb_data_q && !rb_rdone_q) &&
+                              (!rb_data_q || rb_offered_q) && (!rb_rdone_q || !rb_stream_q) &&
+                              (!(rbt_main && rbt_main_last) || !rbt_skid && !rb_stream_q) &&
+                              (!(rbt_skid && rbt_skid_last) || !rb_stream_q) && (!rbt_skid || rbt_main));
+      if (rbd_wait) begin
+        l_rbt_owed : assert (u_out.u_chk.rbd_owed_q == rb_data_q &&
+                             (rbd_owed || !rbt_main) &&
+                             (!rbd_owed || rb_stream_q || rbt_main && rbt_main_last || rbt_skid && rbt_skid_last));
+      end
+      if (!rbd_wait && !u_out.u_oec.rdone_q && !rb_rdone_q) begin
+        l_rbt_before : assert (9'(rbt_main) + 9'(rbt_skid) == rb_beats_q &&
+                               (!rb_data_q || rb_stream_q || (rbt_skid ? rbt_skid_last : rbt_main && rbt_main_last)));
+      end
+      if (u_out.u_oec.rbd_sending) begin
+        l_rbt_sending : assert (u_out.beat_q + 9'(rbt_main) + 9'(rbt_skid) == rb_beats_q &&
+                                rb_code_q == u_out.cur_code_q && rb_beats_q <= rb_last_beat + 9'd1);
+      end
+      l_rb_tag : assert (!rb_active_q || rb_tag_q[TAG_W-1]);
+      l_rb_engine : assert (!engine_busy || u_out.cur_tag_q[TAG_W-1] == u_out.cur_rebuilt_q &&
+                            (!u_out.cur_rebuilt_q || u_out.cur_data_q == rb_data_q &&
+                             u_out.cur_code_q == rb_code_q));
+      l_entry_tag : assert ((entry_tag_high & u_out.u_table.ent_valid_q) == '0);
+      if (rb_offered_q && !rb_sent_q) begin
+        l_rb_retry : assert (rcp_retry_q && rcp_retry_data_q[RCP_TAG_LSB+:TAG_W] == rb_tag_q);
+      end
+      if (rbd_wait || u_out.u_oec.rdone_q) begin
+        l_rb_waiting : assert (!rb_rdone_q && u_out.u_oec.tag_q == rb_tag_q && rb_sent_q && !rcp_main &&
+                               !rcp_skid && rb_qab == '0);
+      end
+      if (!rb_rdone_q && !rbd_wait && !u_out.u_oec.rdone_q) begin
+        l_rb_before : assert (rb_active_q && !rb_started);
+      end
+      if (rb_rdone_q) begin
+        l_rb_after : assert (!rbd_wait && !u_out.u_oec.rdone_q && !rcp_main && !rcp_skid && rb_qab == '0 &&
+                             !rb_engine && (!rb_active_q || rb_rec_main || rb_rec_skid));
+      end
+    end
+  end
+
+  // rebuild at the output against the checker's view of it
+
+  always @(*) begin
+    if (rst_n) begin
+      if (rb_rec_main || rb_rec_skid || rbd_leaving) begin
+        l_rb_left : assert (u_out.u_chk.left_q && u_out.u_chk.left_record_q && u_out.u_chk.left_tag_q == rb_tag_q);
+      end
+      l_kill_rb : assert (!u_out.u_chk.kill_q || !rb_rdone_q && u_out.u_chk.kill_tag_q == rb_tag_q);
+      if (u_out.u_chk.kill_q && !u_out.u_oec.rdone_q) begin
+        l_kept : assert (u_out.u_oec.kept_q && u_out.u_oec.kept_tag_q == u_out.u_chk.kill_tag_q);
+      end
+      l_rbd_owed_wait : assert ((!rbd_owed || rbd_wait) &&
+                                (!u_out.u_chk.rbd_left_q || u_out.u_chk.rbd_pending_q));
+      l_rbd_pending : assert (u_out.u_chk.rbd_pending_q == (rbd_wait || u_out.u_oec.rdone_q));
+      if (rbd_wait || u_out.u_oec.rdone_q) begin
+        l_rbd_rdone_tag : assert (u_out.u_chk.rbd_tag_q == u_out.u_oec.tag_q);
+      end
+      if (rbd_wait) begin
+        l_rbd_tag : assert (u_out.u_chk.rbd_tag_q == u_out.u_oec.tag_q && !u_out.u_oec.late_q);
+        l_rbd_owed : assert ((!rbd_owed || u_out.u_chk.rbd_owed_q) &&
+                             (rbd_owed || !u_out.u_chk.rbd_owed_q || u_out.u_chk.rbt_last_seen_q));
+        l_rbd_left : assert (u_out.u_chk.rbd_left_q == (u_out.u_oec.left_q || rbd_leaving) &&
+                             u_out.u_oec.left_q != (engine_busy && u_out.cur_rebuilt_q));
+      end
+      if (u_out.u_oec.rdone_q) begin
+        l_rbd_done : assert (u_out.u_chk.rbd_left_q);
+      end
     end
   end
 
   // abort cut point, followed for one tag
-  // The tag is any value, fixed from the first cycle.
-  logic [TAG_W-1:0] watch_tag;
-  always @(posedge clk) watch_tag <= watch_tag;
 
   mt_out_abort_chk u_abort_chk (
       .clk(clk),
@@ -599,16 +891,16 @@ module mt_out_formal #(
       .qab_valid(reg_qab_valid),
       .qab_stop(reg_qab_stop),
       .qab_tag(reg_qab_data),
-      .rcp_valid(1'b0),
+      .rcp_valid(oec_rcp_valid),
       .rcp_stop(oec_rcp_stop),
-      .rcp_tag({TAG_W{1'b0}}),
+      .rcp_tag(rb_tag_q),
       .rec_valid(out_rec_valid),
       .rec_stop(out_rec_stop),
       .rec_tag(out_rec_data[REC_TAG_LSB+:TAG_W]),
       .okill_valid(okill_valid),
       .okill_tag(okill_tag),
-      .rkill_valid(1'b0),
-      .rkill_tag({TAG_W{1'b0}}),
+      .rkill_valid(rkill_valid),
+      .rkill_tag(rb_tag_q),
       .m_valid(m_axis_tvalid),
       .m_ready(m_axis_tready),
       .m_last(m_axis_tlast),
@@ -633,6 +925,10 @@ module mt_out_formal #(
   wire watch_engine = engine_busy && u_out.cur_tag_q == watch_tag;
   wire watch_rec_main = rec_main && rec_main_tag == watch_tag;
   wire watch_rec_skid = rec_skid && rec_skid_tag == watch_tag;
+  wire watch_rcp_main = u_out.u_oec.u_rcp_eb.main_valid_q &&
+      u_out.u_oec.u_rcp_eb.main_data_q[RCP_TAG_LSB+:TAG_W] == watch_tag;
+  wire watch_rcp_skid = u_out.u_oec.u_rcp_eb.skid_valid_q &&
+      u_out.u_oec.u_rcp_eb.skid_data_q[RCP_TAG_LSB+:TAG_W] == watch_tag;
   logic [NUM_SLOTS-1:0] watch_entry;
   logic [3:0] watch_qab;
   always @(*) begin
@@ -645,7 +941,7 @@ module mt_out_formal #(
     end
   end
   wire [3:0] watch_copies = 4'($countones(watch_entry)) + 4'($countones(watch_qab)) +
-      4'(watch_engine && u_out.cur_slotless_q) + 4'(watch_rec_main) + 4'(watch_rec_skid);
+      4'(watch_engine && u_out.cur_slotless_q) + 4'(watch_rec_main) + 4'(watch_rec_skid) + 4'(watch_rcp_main) + 4'(watch_rcp_skid);
 
   wire first_offer = u_out.m_valid_q && !u_abort_chk.held_q && u_out.u_chk.packet_beats_q == '0;
   wire not_offered = engine_send && !u_out.m_valid_q && u_out.u_chk.packet_beats_q == '0;
@@ -659,7 +955,35 @@ module mt_out_formal #(
       l_beat_count : assert (!engine_busy || 10'(u_out.u_chk.packet_beats_q) + 10'(u_out.m_valid_q) <=
                              10'(last_beat) + 10'd1 && (u_out.cur_data_q ||
                              10'(u_out.u_chk.packet_beats_q) + 10'(u_out.m_valid_q) <= 10'd1));
-      l_cut_data : assert (!(u_out.m_valid_q && u_out.m_cut_q) || u_out.cur_data_q);
+      l_cut_due : assert (!(engine_busy && u_out.u_chk.packet_cut_due_q) || u_out.cur_cut_q);
+      l_cut_last : assert (!(engine_last && u_out.m_valid_q && u_out.cur_cut_q && u_out.cur_rebuilt_q) ||
+                           u_out.m_user_q[OU_STATUS_LSB+:STATUS_W] == ST_ABORTED);
+      l_cut_data : assert (!(u_out.m_valid_q && u_out.m_cut_q) || u_out.cur_data_q && u_out.beat_q != '0 &&
+                           u_out.u_chk.packet_beats_q == u_out.beat_q);
+      if (engine_busy) begin
+        l_cur_packet : assert (u_out.u_chk.packet_rebuilt_q == u_out.cur_rebuilt_q &&
+                               u_out.u_chk.packet_tag_q == u_out.cur_tag_q &&
+                               (!u_out.cur_rebuilt_q || u_out.cur_slotless_q &&
+                                u_out.u_chk.packet_status_q == u_out.cur_status_q &&
+                                u_out.u_chk.packet_only_q == !u_out.cur_data_q &&
+                                u_out.cur_passes_q == '0 && u_out.cur_iters_q == '0 &&
+                                u_out.cur_unsat_q == '0));
+      end
+      if (u_out.m_valid_q) begin
+        l_beat_fields : assert (u_out.m_user_q[OU_PASSES_LSB+:PASS_W] == u_out.cur_passes_q &&
+                                u_out.m_user_q[OU_ITERS_LSB+:ITER_W] == u_out.cur_iters_q &&
+                                (u_out.m_cut_q || u_out.m_user_q[OU_STATUS_ONLY_LSB] ||
+                                 u_out.m_user_q[OU_STATUS_LSB+:STATUS_W] == u_out.cur_status_q &&
+                                 u_out.m_user_q[OU_UNSAT_LSB+:UNSAT_W] == u_out.cur_unsat_q));
+        if (u_out.m_user_q[OU_STATUS_ONLY_LSB]) begin
+          l_only_beat : assert ((!u_out.cur_data_q || u_out.cur_cut_q) && u_out.beat_q == '0 &&
+                                u_out.u_chk.packet_beats_q == '0 && u_out.m_last_q && engine_last);
+        end
+        if (u_out.cur_rebuilt_q && u_out.m_user_q[OU_STATUS_ONLY_LSB]) begin
+          l_rebuilt_only : assert (u_out.m_user_q[OU_STATUS_LSB+:STATUS_W] == ST_ABORTED &&
+                                   u_out.m_user_q[OU_UNSAT_LSB+:UNSAT_W] == '0);
+        end
+      end
       l_cut_beat : assert (!(u_out.m_valid_q && u_out.m_cut_q) || u_out.m_last_q && u_out.m_data_q == '0);
       if (engine_busy && !u_out.cur_slotless_q) begin
         l_active_tag : assert (u_out.u_table.ent_tag_q[u_out.cur_slot_q] == u_out.cur_tag_q);
@@ -670,8 +994,10 @@ module mt_out_formal #(
                               (!u_abort_chk.open_q || watch_engine) &&
                               (!u_abort_chk.due_q || u_abort_chk.open_q) &&
                               (!u_abort_chk.only_q || u_abort_chk.pending_q || u_abort_chk.open_q));
-      l_watch_waiting : assert (watch_qab == '0 && (watch_entry & ~u_out.u_table.ent_active_q) == '0 ||
+      l_watch_waiting : assert (watch_qab == '0 && (watch_entry & ~u_out.u_table.ent_active_q) == '0 &&
+                                !watch_rcp_main && !watch_rcp_skid ||
                                 u_abort_chk.pending_q && !watch_engine);
+      l_watch_rebuilt : assert (!u_abort_chk.in_use_q || u_abort_chk.rebuilt_q == watch_tag[TAG_W-1]);
       l_watch_rec : assert (!(watch_rec_main || watch_rec_skid) ||
                             !u_abort_chk.pending_q && !u_abort_chk.open_q);
       if (watch_engine) begin
@@ -686,12 +1012,16 @@ module mt_out_formal #(
       if (u_abort_chk.only_q) begin
         l_watch_only_entry : assert ((watch_entry & ~u_out.u_table.ent_active_q &
                                       ~u_out.u_table.ent_killed_q) == '0);
+        if (u_abort_chk.rebuilt_q) begin
+          l_watch_only_kept : assert (u_out.u_oec.kept_q && u_out.u_oec.kept_tag_q == watch_tag);
+        end
         l_watch_only_where : assert (watch_engine && (not_offered || first_offer ||
                                                       u_out.m_valid_q && u_abort_chk.open_q) ||
                                      !watch_engine && u_abort_chk.pending_q);
         if (watch_engine && not_offered) begin
           l_watch_only_engine : assert (u_out.cur_cut_q || !u_out.cur_data_q &&
-                                        u_out.cur_status_q == ST_ABORTED);
+                                        u_out.cur_status_q == ST_ABORTED || u_out.cur_rebuilt_q &&
+                                        u_out.u_oec.kept_q && u_out.u_oec.kept_tag_q == watch_tag);
         end
         if (watch_engine && u_out.m_valid_q) begin
           l_watch_only_beat : assert (u_out.m_last_q && u_out.m_user_q[OU_STATUS_ONLY_LSB] &&
@@ -714,6 +1044,18 @@ module mt_out_formal #(
       c_code_b : cover (m_axis_tvalid && m_axis_tuser[OU_CODE_LSB] && out_rec_valid);
     end
   end
+
+`ifdef FULL_PACKET
+  // an ABORT on the edge that takes the last beat of a whole data packet
+  always @(*) begin
+    if (rst_n) begin
+      c_kill_last_data : cover (okill_valid && okill_tag == watch_tag && m_axis_tvalid &&
+                                m_axis_tlast && m_axis_tuser[OU_TAG_LSB+:TAG_W] == watch_tag &&
+                                !m_axis_tuser[OU_STATUS_ONLY_LSB] &&
+                                m_axis_tuser[OU_STATUS_LSB+:STATUS_W] != ST_ABORTED);
+    end
+  end
+`endif
 
 endmodule
 

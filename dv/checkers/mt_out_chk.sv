@@ -802,6 +802,7 @@ module mt_out_abort_chk (
   logic offer_at_kill_q;
   logic held_at_kill_q;
   logic ready_since_q;
+  logic rkill_only_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -818,6 +819,7 @@ module mt_out_abort_chk (
       offer_at_kill_q <= 1'b0;
       held_at_kill_q <= 1'b0;
       ready_since_q <= 1'b0;
+      rkill_only_q <= 1'b0;
     end else begin
       held_q <= m_valid && !m_ready;
       held_last_q <= m_last;
@@ -842,6 +844,7 @@ module mt_out_abort_chk (
         offer_at_kill_q <= m_valid;
         held_at_kill_q <= m_valid && !m_ready;
         ready_since_q <= m_ready;
+        rkill_only_q <= !okill_watch;
       end else if (due_q) begin
         ready_since_q <= ready_since_q && m_ready;
       end
@@ -885,7 +888,11 @@ module mt_out_abort_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
     okill_watch && leave && !beat_status_only);
   c_kill_status_only :
-  cover property (@(posedge clk) disable iff (!rst_n) only_q && leave);
+  cover property (@(posedge clk) disable iff (!rst_n) only_q && leave && !rebuilt_q);
+  c_rkill_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) due_q && leave && rebuilt_q && rkill_only_q);
+  c_rkill_status_only :
+  cover property (@(posedge clk) disable iff (!rst_n) only_q && leave && rebuilt_q);
 
 endmodule
 
