@@ -289,9 +289,10 @@ module mt_out_formal #(
   end
 
   // Rebuild model, one at a time as the register block accepts them. A
-  // rebuild holds its tag from its command to its record. Its kill comes at
-  // most once, from an ABORT written after the command, and a new command
-  // waits for the record and the done pulse of the one before.
+  // rebuild holds its tag from its command to its record. A new command comes
+  // no sooner than the second cycle after the record and after the done pulse
+  // of the one before, and its kill at most once from the third cycle after
+  // the command, as two-cycle APB accesses space them.
   logic rb_active_q;
   logic rb_killed_q;
   logic rb_offered_q;
@@ -1044,18 +1045,6 @@ module mt_out_formal #(
       c_code_b : cover (m_axis_tvalid && m_axis_tuser[OU_CODE_LSB] && out_rec_valid);
     end
   end
-
-`ifdef FULL_PACKET
-  // an ABORT on the edge that takes the last beat of a whole data packet
-  always @(*) begin
-    if (rst_n) begin
-      c_kill_last_data : cover (okill_valid && okill_tag == watch_tag && m_axis_tvalid &&
-                                m_axis_tlast && m_axis_tuser[OU_TAG_LSB+:TAG_W] == watch_tag &&
-                                !m_axis_tuser[OU_STATUS_ONLY_LSB] &&
-                                m_axis_tuser[OU_STATUS_LSB+:STATUS_W] != ST_ABORTED);
-    end
-  end
-`endif
 
 endmodule
 

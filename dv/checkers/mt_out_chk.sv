@@ -759,7 +759,6 @@ module mt_out_abort_chk (
   wire [TAG_W-1:0] beat_tag = m_user[OU_TAG_LSB+:TAG_W];
   wire [STATUS_W-1:0] beat_status = m_user[OU_STATUS_LSB+:STATUS_W];
   wire beat_status_only = m_user[OU_STATUS_ONLY_LSB];
-  wire beat_xfer = m_valid && m_ready;
 
   // completions and beats of the watched tag
   wire cpl_watch = cpl_valid && cpl_tag == watch_tag;
@@ -787,7 +786,8 @@ module mt_out_abort_chk (
   // An ABORT whose tag finds the packet in progress owes a cut beat, unless
   // the last beat is already on offer. One that finds it completed and not
   // offered owes a single status-only beat. The rebuild kill acts the same
-  // on a rebuilt packet only.
+  // on a rebuilt packet only, and a rebuilt completion that still waits is
+  // left to it, as the register block sends both for the same ABORT.
   wire okill_watch = okill_valid && okill_tag == watch_tag;
   wire rkill_watch = rkill_valid && rkill_tag == watch_tag;
   wire waiting = pending_q && !offer;
