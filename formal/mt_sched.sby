@@ -1,5 +1,5 @@
 # Slot table of the scheduler at three slots, every input free but for the
-# channel rules. The prove task is unbounded (abc pdr, about thirteen minutes),
+# channel rules. The prove task is unbounded (abc pdr, about twenty-five minutes),
 # with the progress bounds counted in cycles in the property file.
 [tasks]
 prove

@@ -80,6 +80,11 @@ module mt_sched_formal #(
   localparam int GRANT_BOUND = 3;
   localparam int GO_BOUND = 4;
   localparam int CPL_BOUND = 3;
+
+  // A release that neither trains nor meets a kill of its slot frees or
+  // holds the slot on its own edge. A freed slot is granted to a waiting
+  // sample buffer within this many cycles of that edge.
+  localparam int REL_GRANT_BOUND = 2;
   localparam int COUNT_W = 3;
 
   // field views
@@ -150,6 +155,9 @@ module mt_sched_formal #(
   logic [COUNT_W-1:0] det_wait_q;
   logic [COUNT_W-1:0] dec_wait_q;
   logic [COUNT_W-1:0] cpl_wait_q;
+  logic [NUM_SLOTS-1:0] rel_quiet_q;
+  logic rel_pending_q;
+  logic [COUNT_W-1:0] rel_wait_q;
 
   wire [NUM_SLOTS-1:0] rjob_accept;
   wire [NUM_SLOTS-1:0] slot_free;
@@ -318,9 +326,31 @@ module mt_sched_formal #(
     end
   end
 
+  // cycles from the edge of a release that frees its slot, while the sample
+  // buffer waits for a grant with the channel open, without a grant
+  wire buffer_waits = sbf_token == sbf_started && !grant_stop;
+  wire rel_freed = |(rel_quiet_q & slot_free);
+  wire rel_waiting = (rel_freed || rel_pending_q) && buffer_waits && !grant_xfer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_quiet_q <= '0;
+      rel_pending_q <= 1'b0;
+      rel_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        rel_quiet_q[s] <= rel_xfer && rel_slot == s && !rel_train && slot_kill_flight[s] == '0 &&
+            slot_kill_pend[s] == '0;
+      end
+      rel_pending_q <= rel_waiting;
+      rel_wait_q <= rel_waiting ? rel_wait_q + 1'b1 : '0;
+    end
+  end
+
   // properties
   always @(*) begin
     if (rst_n) begin
+      a_rel_grant : assert (rel_wait_q < REL_GRANT_BOUND);
       // every go and every completion is answered before the next
       if (grant_xfer) begin
         a_grant_once : assert (grant_slot < NUM_SLOTS && !sbf_token[grant_slot]);
@@ -393,6 +423,9 @@ module mt_sched_formal #(
         if (was_training[s] && slot_state[s] != SS_TRAIN) begin
           a_train_left_on_done : assert (done_seen[s] && slot_state[s] == SS_FREE);
         end
+        if (rel_quiet_q[s]) begin
+          a_rel_frees : assert (slot_state[s] == SS_FREE || slot_state[s] == SS_HELD);
+        end
         if (train_released[s]) begin
           a_train_pending : assert (slot_state[s] == SS_DONE || slot_state[s] == SS_TRAIN);
         end
@@ -428,6 +461,7 @@ module mt_sched_formal #(
       c_recovery_code_b : cover (slot_recovery[1] && cpl_xfer && cpl_slot == 1 && cpl_code);
       c_all_busy : cover (slot_free == '0 && det_token != '0 && dec_token != '0);
       c_training : cover (lms_token[0] && slot_state[1] == SS_TRAIN);
+      c_rel_grant : cover (rel_wait_q == 3'(REL_GRANT_BOUND - 1) && grant_xfer);
       c_train_abort : cover (slot_state[0] == SS_TRAIN && abort_xfer && cmd_data[9:2] == slot_tag[0]);
     end
   end
