@@ -9,6 +9,7 @@ from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_subscriber, uvm_test
 
 from apb import ApbAgent
 from encoder import EncoderAgent, ParityCheck
+from grant import GrantCheck
 from mtmodel import tlm
 from mtmodel.code import default_code
 from mtmodel.tlm import TopModel
@@ -132,6 +133,7 @@ class Scoreboard(uvm_component):
         self.codeword_items = []
         self.reported = 0
         self.last_mode = None
+        self.leaving = []
 
     def report(self, found):
         for text in found:
@@ -160,6 +162,9 @@ class Scoreboard(uvm_component):
     def on_packet(self, packet):
         self.packets.append((packet.first_cycle, packet.last_cycle, packet.user[-1], len(packet.data)))
         sector = self.model.expected.get(packet.user[0] & 0xFF)
+        # watchers see the model as it stood before the last beat
+        for watch in self.leaving:
+            watch(packet, sector)
         self.report(self.model.packet(packet))
         if sector is not None and sector.state == "filled" and not tlm.tuser_fields(packet.user[-1])["status_only"]:
             self.cover_readers(sector)
@@ -250,6 +255,7 @@ class TopEnv(uvm_env):
         self.resets = ResetMonitor("resets", self)
         self.scoreboard = Scoreboard("scoreboard", self)
         self.watchdog = Watchdog("watchdog", self)
+        self.grant = GrantCheck("grant", self)
 
     def connect_phase(self):
         self.apb.monitor.ap.connect(self.scoreboard.apb_in.analysis_export)
@@ -261,6 +267,8 @@ class TopEnv(uvm_env):
         self.encoder.input_monitor.ap.connect(self.scoreboard.enc_in.analysis_export)
         self.encoder.output_monitor.ap.connect(self.scoreboard.codeword_in.analysis_export)
         self.watchdog.describe = self.scoreboard.describe
+        self.grant.model = self.scoreboard.model
+        self.scoreboard.leaving.append(self.grant.leaving)
         self.watchdog.sources = [
             lambda: self.samples.monitor.beats,
             lambda: self.output.monitor.beats,
@@ -493,6 +501,7 @@ class TopTest(uvm_test):
     async def finish(self):
         await self.check_registers()
         self.record_decoder_figures()
+        save_metrics(type(self).__name__, self.env.grant.summary())
         self.env.scoreboard.report(self.model.finish())
         for text in self.env.output.monitor.protocol_errors + self.env.encoder.output_monitor.protocol_errors:
             self.model.error(text)
