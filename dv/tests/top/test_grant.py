@@ -37,6 +37,9 @@ RELEASE_LIMIT = 20_000
 
 ASPERITY = 20000
 
+# beats of a sector that ends early with FORMAT_ERROR
+SHORT_BEATS = 1000
+
 
 class GrantTest(CodeTest):
     """Slots filled with the output closed, then one packet let out at a time while a start beat waits."""
@@ -50,6 +53,12 @@ class GrantTest(CodeTest):
 
     def normal(self):
         return self.stim.params
+
+    def packet_beats(self, tag, code):
+        return tlm.OUT_BEATS_OF[code]
+
+    def check_first(self, packet):
+        pass
 
     def jobs(self, tags, codes):
         return [(tag, self.in_order, False, code) for tag, code in zip(tags, codes)]
@@ -122,6 +131,8 @@ class GrantTest(CodeTest):
             packet = await self.pass_packet()
             if packet is None:
                 break
+            if not index:
+                self.check_first(packet)
             await self.cycles(SETTLE)
             case = self.freed_case(packet)
             if case is not None and case.figure is not None:
@@ -132,7 +143,7 @@ class GrantTest(CodeTest):
         await sender
         await self.quiesce()
         for tag, code in zip(tags, self.codes):
-            self.expect_packet(tag, code, tlm.OUT_BEATS_OF[code])
+            self.expect_packet(tag, code, self.packet_beats(tag, code))
 
 
 @pyuvm.test()
@@ -169,6 +180,25 @@ class GrantAfterFreedSlotJoint(ReaderTest, GrantTest):
 
     def model_result(self, item, params=None, windows=(), code=A):
         return self.stim.result(item, params or self.stim.params, windows, code)
+
+
+@pyuvm.test()
+class GrantAfterStatusOnlyPacket(GrantTest):
+    """A short first sector ends with FORMAT_ERROR, and its one-beat packet is the first to free a slot."""
+
+    def make_sector(self, tag, code):
+        if tag == FILL_TAGS[0]:
+            return self.stim.sector(tag, beats=SHORT_BEATS, code=code)
+        return super().make_sector(tag, code)
+
+    def packet_beats(self, tag, code):
+        return 1 if tag == FILL_TAGS[0] else super().packet_beats(tag, code)
+
+    def check_first(self, packet):
+        _, last, user, beats = packet
+        self.require(user & 0xFF == FILL_TAGS[0] and beats == 1,
+                     f"first packet out is tag {user & 0xFF} with {beats} beats at cycle {last}, expected the "
+                     f"status-only packet of tag {FILL_TAGS[0]}")
 
 
 @pyuvm.test()
