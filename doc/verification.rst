@@ -45,6 +45,10 @@ Testbench
    * - watchdog
      - fails a test after 150,000 cycles without a transfer on any stream,
        naming the tags and codewords still expected
+   * - grant check
+     - measures the rise of ``s_axis_tready`` after a packet frees a slot
+       while beats wait for one, and fails a test on a rise later than 16
+       cycles (see Grant after a freed slot)
 
 The testbench drives every input port from time zero, so only the state of
 the design starts at random. Every test starts from random initial state (``+verilator+rand+reset+2``) and a reset, and ends by
@@ -535,6 +539,95 @@ cycles after that start beat, and the output opens 200 cycles later.
        job queued and the tag free. The third ends normally on the same
        edge, a second push of its tag is rejected and its sector is GOOD
      -
+
+Grant after a freed slot
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The grant check runs in every top-level test and takes the state of the
+slots from the model. On the edge that transfers the last beat of a packet,
+a case is open when ``s_axis_tvalid`` is high, ``s_axis_tready`` is low, the
+sector on the input has at most two beats taken or its start beat is on
+offer, and all six slots are known busy. A slot is known busy while it holds
+a bound sector that has finished arriving or has more than two beats, a
+recovery job or a held sector. When the model shows that the packet frees
+its slot, ``s_axis_tready`` must rise within 16 cycles of that edge. The
+figure of a case is the number of cycles from that edge to the edge on which
+``s_axis_tready`` rises, so a rise first sampled on edge E + 5 after a last
+beat on edge E counts 4. A case whose stimulus drops ``s_axis_tvalid``
+before the rise, or that reset ends, is not checked. Each test logs the
+number of cases checked and the worst figure (``grant_checked`` and
+``grant_worst_rise`` in the metrics).
+
+The check leaves out the cases that the interface specification does not
+bound or in which the model cannot tell whether a slot is freed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - reason
+   * - status-only ABORTED packet of a job aborted in the queue, rebuilt
+       packet
+     - no slot
+   * - packet of a sector whose ABORT met its binding
+     - the job may have ended in the queue
+   * - packet of a sector that ended after one or two beats
+     - the sector may have ended while it waited in the input buffer
+   * - packet whose ABORT came within 16 cycles before its last beat
+     - the ABORT may meet the last beat and release the slot itself
+   * - held packet, packet of a sector taken into training or whose
+       training is not yet known
+     - the slot stays busy
+   * - beats on the input that are discarded, or a beat without the start
+       bit while no sector is open
+     - the beats may not need a slot
+   * - a slot that may still be training, or a sector that may wait in the
+       input buffer, among the six
+     - the slots are not known to be busy
+
+The directed tests are in ``test_grant.py``. Six sectors fill the slots at
+full rate with the output closed, and the start beats of three more sectors
+each wait for a slot in turn. For each waiting start beat, STATUS shows every
+slot busy, and the test then drives ``m_axis_tready`` until one packet has
+left and holds it low again. The test requires that the grant check
+measured a rise for that packet, so a run in which the input never waited
+or no slot was freed fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - GrantAfterFreedSlot
+     - code A sectors in completion mode, ``m_axis_tready`` high while a
+       packet leaves
+     - a checked rise after each of the three packets, every packet
+   * - GrantAfterFreedSlotCodeB
+     - as GrantAfterFreedSlot, with JOB_PUSH_B sectors
+     - as GrantAfterFreedSlot
+   * - GrantAfterFreedSlotInOrder
+     - in-order jobs, codes A and B alternating
+     - as GrantAfterFreedSlot
+   * - GrantAfterFreedSlotRandomOutput
+     - codes B and A alternating, ``m_axis_tready`` high with probability
+       0.5 while a packet leaves
+     - as GrantAfterFreedSlot
+   * - GrantAfterFreedSlotJoint
+     - sectors of the two-reader channel in joint mode
+     - as GrantAfterFreedSlot
+   * - GrantAfterStatusOnlyPacket
+     - a first sector of 1,000 beats, which ends with FORMAT_ERROR
+     - its status-only packet first out, with a checked rise, then as
+       GrantAfterFreedSlot
+   * - GrantAfterHeldSlot
+     - in-order jobs under caps of 2 passes, 8 iterations and a budget of 4,
+       the first a hold-on-fail job whose sector has an unflagged thermal
+       asperity and fails, then RELEASE of its tag 400 cycles after its
+       packet
+     - the held packet first out, the start beat still waiting 400 cycles
+       later, and a rise after the RELEASE, whose figure is logged
+       (``release_rise``) because no bound applies
 
 Two readers
 ~~~~~~~~~~~
