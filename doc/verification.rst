@@ -4071,6 +4071,21 @@ f834e25.
 Use case 4 is a run of the reference models alone (see Accuracy) and has
 no part in this testbench.
 
+Grant after a freed slot
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The grant check and the tests of ``test_grant.py`` ran on the tree at
+44646ad with seed 1 in the CI set (116 passed) and with seed 2 alone (7
+passed), with random initial state, every bound checker and the macro
+simulation models, through the runner with two jobs. The check measured 20
+rises in the CI set, in SlotsFullInput, EarlyPushWaitingStart and the six
+grant tests with a freed slot, and 18 in the grant tests with seed 2, and
+``s_axis_tready`` rose 4 cycles after the last beat in every one. It rose 4
+cycles after the RELEASE in GrantAfterHeldSlot with both seeds. In the
+tests of a waiting start beat whose sector is discarded or aborted, the
+input waited while a slot was freed, and the check left those seven cases
+out because the beats are discarded.
+
 Known failures
 ~~~~~~~~~~~~~~
 
