@@ -45,9 +45,10 @@ ENC_CODEWORD_BEATS = 576
 PUSH_SETUP = 16
 TAG_FREE_DELAY = 8
 RECORD_DELAY = 8
+ABORT_MEET = 4
 
-# Outcomes that the specification leaves free when two requests meet are
-# accepted within this many cycles, because the internal latency is unknown.
+# A push that meets a change of a full queue has no window in the specification,
+# so its outcome is left free for this many cycles.
 MEET_WINDOW = 16
 
 ID_VALUE = 0x4D540100
@@ -492,6 +493,7 @@ class TopModel:
         self.queue = {}
         self.reserved = {}
         self.released = {}
+        self.release_meet = {}
         self.held = {}
         self.held_sectors = {}
         self.expected = {}
@@ -575,7 +577,7 @@ class TopModel:
             return True
         if tag in self.reserved:
             return True
-        if tag in self.released and cycle - self.released[tag] <= MEET_WINDOW:
+        if tag in self.released and cycle - self.released[tag] <= self.release_meet.get(tag, 0):
             return None
         expect = self.expected.get(tag)
         if expect is not None:
@@ -1148,7 +1150,7 @@ class TopModel:
             tag = wdata & 0xFF
             if tag in self.reserved:
                 del self.reserved[tag]
-                self.released[tag] = cycle
+                self.release(tag, cycle, 0)
                 self.cover("unreserve", "reserved")
             else:
                 self.cover("unreserve", "not_reserved")
@@ -1442,7 +1444,7 @@ class TopModel:
         if sector.state == "arriving":
             sector.state = "aborted"
             sector.end_cycle = cycle
-            if cycle - sector.start_cycle <= MEET_WINDOW:
+            if cycle - sector.start_cycle <= ABORT_MEET:
                 sector.race = True
                 self.count("SECTORS", -1, 0)
                 self.cover("abort", "binding")
@@ -1472,7 +1474,12 @@ class TopModel:
     def free_held(self, tag, cycle):
         del self.held[tag]
         self.held_sectors.pop(tag, None)
+        self.release(tag, cycle, 0)
+
+    def release(self, tag, cycle, meet):
+        """The tag became free on the edge at cycle, and a push within meet cycles of it may find it in use."""
         self.released[tag] = cycle
+        self.release_meet[tag] = meet
 
     def windows(self):
         """Enabled erasure windows as (first, last, reader mask)."""
@@ -1561,12 +1568,17 @@ class TopModel:
             self.cover("bind_code", f"{CODE_NAMES[job.code]}_{'in_order' if job.in_order else 'completion'}")
             return
         if tag in self.reserved:
-            race = cycle - self.reserved[tag] <= MEET_WINDOW
+            race = cycle - self.reserved[tag] <= ABORT_MEET
             del self.reserved[tag]
-            self.released[tag] = cycle
+            self.release(tag, cycle, PUSH_SETUP)
             self.cover("framing", "reserved_tag")
             if race:
+                # the block may have bound the sector first, and then its packet has the job's code
                 self.count("SECTORS", 0, 1)
+                aborted = self.expected.get(tag)
+                if aborted is not None and aborted.slotless and aborted.job is not None:
+                    aborted.race = True
+                    aborted.code = aborted.job.code
         else:
             self.count("UNKNOWN", 1)
             self.set_irq(IRQ_UNKNOWN_TAG)
@@ -1698,6 +1710,9 @@ class TopModel:
             self.cover("delivery", "slotless" if sector.slotless else ("in_order" if sector.in_order else "completion"))
         if outcome:
             self.cover("abort_outcome", outcome)
+        # an ABORT that met the last beat of a whole packet may find the tag already left
+        if outcome == "original" and packet.last_cycle - sector.abort_cycle <= ABORT_MEET:
+            self.irq_maybe |= IRQ_ABORT_UNKNOWN
 
         status = last["status"]
         if status in STATUS_COUNTERS:
@@ -1709,7 +1724,7 @@ class TopModel:
         # an abort that met the last beat takes the held row, so the slot is released at once
         if held and sector.abort_cycle is not None:
             held = False
-            self.released[tag] = packet.last_cycle
+            self.release(tag, packet.last_cycle, TAG_FREE_DELAY)
         if held:
             self.held[tag] = packet.last_cycle
             self.held_sectors[tag] = sector
@@ -1801,7 +1816,7 @@ class TopModel:
         last = tuser_fields(packet.user[-1])
         beats = len(packet.data)
         abort = sector.abort_cycle
-        late = abort is not None and sector.first_cycle <= abort + MEET_WINDOW
+        late = abort is not None and sector.first_cycle <= abort + ABORT_MEET
 
         # aborted before its packet could start, one status-only beat
         if abort is not None and beats == 1 and last["status"] == ABORTED and last["status_only"]:
@@ -1874,7 +1889,7 @@ class TopModel:
                          f"{allowed}")
             elif abort is not None:
                 # the abort met the completion, and the packet started after it
-                after = sum(1 for c in packet.cycles if c > abort + MEET_WINDOW)
+                after = sum(1 for c in packet.cycles if c > abort + ABORT_MEET)
                 if after > 2:
                     fail(f"{after} beats left after the abort at cycle {abort}")
         elif beats != out_beats:
@@ -1883,7 +1898,7 @@ class TopModel:
             fail(f"whole packet delivered, {before} beats before the abort at cycle {abort} and "
                  f"{'a' if on_offer else 'no'} beat on offer in the cycle ending there, expected the packet to end "
                  f"after {allowed} data beats")
-        elif abort is not None and packet.last_cycle > abort + MEET_WINDOW:
+        elif abort is not None and not in_progress and packet.last_cycle > abort + ABORT_MEET:
             fail(f"whole packet delivered, ending at cycle {packet.last_cycle}, after the abort at cycle {abort}")
         checked = beats - 1 if cut else beats
         dataword = result.dataword

@@ -119,10 +119,11 @@ def test_second_abort_while_arriving(bench):
 
 def test_second_abort_meeting_the_binding(bench):
     bench.push(21)
-    bench.beats(21, 0, 2)
+    bench.beats(21, 0, 1)
     bench.first_abort(21)
+    assert bench.cycle - bench.model.expected[21].start_cycle <= tlm.ABORT_MEET
     bench.second_abort(21)
-    bench.beats(21, 2, tlm.SECTOR_BEATS)
+    bench.beats(21, 1, tlm.SECTOR_BEATS)
 
     # the binding may count the sector or not, the second ABORT changes nothing
     assert bench.counters()["SECTORS"] == [0, 1]
