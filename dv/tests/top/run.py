@@ -19,7 +19,7 @@ TOP = "mt_top"
 # test modules, each a group of pyuvm tests
 TEST_MODULES = ("test_top", "test_readers", "test_rules", "test_gating", "test_outer_write", "test_outer", "test_lms",
                 "test_codeb",
-                "test_binding", "test_abort")
+                "test_binding", "test_abort", "test_meet")
 
 # tests too long for CI
 LONG_ONLY = {"HardSectorInOrder", "JointStreamLineRate", "WriteGroupsLarge", "OecStream", "LmsStream", "LmsJointStream",
