@@ -97,18 +97,45 @@ numbers and parameter shadows. It checks:
 * STATUS, IRQ_STATUS, the counters and the records when the block is idle.
 
 Where the interface specification leaves an outcome free, the model accepts
-every allowed outcome within 16 cycles of the meeting requests: a push of a
-tag whose packet has just left, a full queue that has just drained, an
-abort that meets the binding of its tag (either row, with SECTORS counted
-or not), and an abort that meets a completion or a packet (a status-only
-ABORTED beat, a packet cut at its next beat, or the whole packet, after
-which a sector with hold-on-fail is released rather than held). That
-tolerance covers only a packet whose first beat is offered after the edge
-on which the abort takes effect. A packet already in progress at that edge
-is held to the cut point given under Abort cut point, whether it is cut
-or leaves whole. A push
-within 16 cycles of the start beat of its own sector is a fault of the
-stimulus, and the model stops the test. SECTORS is checked to count bound
+every allowed outcome within the window that the specification gives for
+the meeting, counted from the edges below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - meeting
+     - window
+     - outcomes accepted
+   * - push and the last beat of the tag's previous packet
+     - 8 cycles after the edge that transfers the last beat
+     - accepted or rejected
+   * - push and the start beat of a tag reserved by a queued abort
+     - 16 cycles after the edge that accepts the start beat
+     - accepted or rejected
+   * - ABORT and the binding of its tag
+     - 4 cycles either side of the edge that accepts the start beat,
+       counted to the edge that ends the ABORT's access phase
+     - either row, with SECTORS counted or not and CODE 0 or the job's
+       code in the ABORTED packet
+   * - ABORT and the completion of its sector
+     - first beat offered at most 4 cycles after the ABORT's edge
+     - a status-only ABORTED beat, or the first beat followed by the
+       ABORTED beat
+   * - ABORT and the last beat of a packet that leaves whole
+     - last beat transferred at most 4 cycles after the ABORT's edge
+     - ABORT_UNKNOWN set or clear, and a sector with hold-on-fail
+       released rather than held
+   * - push and a change of a full queue
+     - 16 cycles
+     - accepted or rejected
+
+The specification gives no window for the last meeting, so the model keeps
+16 cycles there. A push after a RELEASE, RECOVER or TAG_UNRESERVE that frees
+its tag is decided exactly, because APB serializes the accesses. A packet
+already in progress at the ABORT's edge is held to the cut point given under
+Abort cut point, whether it is cut or leaves whole, however long its last
+beat then waits. A push within 16 cycles of the start beat of its own
+sector is a fault of the stimulus, and the model stops the test. SECTORS is checked to count bound
 sectors only, never a recovery job. Every read is checked to have no bit set
 outside the fields of its register.
 
@@ -1423,6 +1450,60 @@ checker ``a_late_abort`` asserts that an abort command that reaches
 mt_sched after the release of its cut packet never hits the sector that
 took the freed slot. The random traffic of the control cluster releases
 held slots while sectors wait, so that held slots never take every slot.
+
+Abort meeting window
+~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``test_meet.py`` sweep the edge that ends an ABORT's access
+phase (A) across the event that it meets and log each offset with the row
+that the block took. The offset is A minus the edge of the event. Outside
+the window of 4 cycles each test checks the one row that the specification
+allows, and inside it either row, with the tag leaving exactly once. The
+scoreboard checks every packet against the model as in the other tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - AbortMeetBinding
+     - a JOB_PUSH_B job pushed 24 cycles ahead, its start beat held by the
+       source and released so that A is -8 to +8 edges from the edge that
+       accepts it, the same tag pushed again for each offset, then a clean
+       sector of that tag
+     - one status-only ABORTED beat with TDATA zero. CODE 0 (queued row)
+       before -4, CODE 1 (bound row) after +4. SECTORS counted in the bound
+       row only, UNKNOWN unchanged, UNKNOWN_TAG and ABORT_UNKNOWN clear, one
+       ABORTED record with the packet's CODE, each push accepted, the last
+       sector GOOD
+   * - AbortMeetLastBeat
+     - clean sectors back to back, one tag each, ABORT at -8 to +8 and +12
+       edges from the last beat with ``m_axis_tready`` high, then at -6 to
+       +6 beats from it with ``m_axis_tready`` random
+     - a packet whose last beat is neither transferred nor on offer at A
+       cut as under Abort cut point with ABORT_UNKNOWN clear, otherwise the
+       whole GOOD packet, with ABORT_UNKNOWN set when A is more than 8 edges
+       after the last beat. One record, and ABORTED and GOOD counted once
+       for each packet
+   * - AbortMeetCompletion
+     - clean sectors with the same samples back to back and
+       ``m_axis_tready`` low, the first and last without an ABORT to
+       measure the cycles from the last sample beat to the first offer, the
+       others aborted at -40 to +8 edges from the first offer so predicted
+     - the cut as under Abort cut point when the first beat was offered by
+       A, otherwise one status-only ABORTED beat, or the first beat and the
+       ABORTED beat when it was offered at most 4 edges after A. The
+       status-only row more than 4 edges plus the spread of the first offer
+       before it, the cut from the spread on
+
+Completion is not visible at the ports, and the first offer of the packet
+is the earliest sign of it. AbortMeetCompletion therefore places each ABORT
+from the measured time of the first offer and reports the spread between
+the prediction and the first offers that it saw. The passes and iterations
+of each status-only beat show whether the ABORT came before the decoding
+ended, and the test logs the last offset that reported fewer than the
+sector's counts.
 
 Stream operating point
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3170,6 +3251,9 @@ the tests of a run.
        in use, packet left with the tag not yet free
    * - abort outcome
      - status-only beat, cut packet, original packet
+   * - abort meet
+     - each row of an ABORT swept across the binding, the first offer and
+       the last beat, inside and outside the window of 4 cycles
    * - push
      - accepted, rejected
    * - apply offset
