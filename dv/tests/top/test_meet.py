@@ -10,7 +10,7 @@ from test_abort import CutTest, rec_status
 from test_top import PUSH_LEAD
 from timing import cycle_now
 
-A, B = tlm.CODE_A, tlm.CODE_B
+B = tlm.CODE_B
 
 BINDING_OFFSETS = range(-8, 9)
 LAST_BEAT_OFFSETS = (*range(-8, 9), 12)
@@ -34,8 +34,7 @@ class MeetTest(CutTest):
         self.rows = []
 
     def note_row(self, event, offset, row, detail=""):
-        inside = offset is not None and abs(offset) <= tlm.ABORT_MEET
-        place = "inside" if inside else "outside"
+        place = "inside" if abs(offset) <= tlm.ABORT_MEET else "outside"
         self.rows.append((event, offset, row, place))
         cover("abort_meet", f"{event}_{row}_{place}")
         self.logger.info(f"{event}: ABORT at offset {offset}, row {row}{detail}, {place} the window")
