@@ -135,9 +135,9 @@ its tag is decided exactly, because APB serializes the accesses. A packet
 already in progress at the ABORT's edge is held to the cut point given under
 Abort cut point, whether it is cut or leaves whole, however long its last
 beat then waits. A push within 16 cycles of the start beat of its own
-sector is a fault of the stimulus, and the model stops the test. SECTORS is checked to count bound
-sectors only, never a recovery job. Every read is checked to have no bit set
-outside the fields of its register.
+sector is a fault of the stimulus, and the model stops the test. SECTORS is
+checked to count bound sectors only, never a recovery job. Every read is
+checked to have no bit set outside the fields of its register.
 
 The APB monitor gives the model the edge that ends the setup phase of every
 access. An access set up on or before the edge on which the block leaves
