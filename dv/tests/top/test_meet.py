@@ -50,6 +50,8 @@ class MeetTest(CutTest):
         return item.rdata
 
     async def records_of(self, tag, when):
+        # a record is pushed up to 8 cycles after the last beat of its packet
+        await self.cycles(tlm.RECORD_DELAY)
         records = await self.take_records(tag)
         self.expect(len(records) == 1, f"{when}: {len(records)} records of tag {tag}, expected one")
         return records
