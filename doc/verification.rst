@@ -590,6 +590,30 @@ ABORTED packet cannot leave. The test is in ``test_bind_paths.py``.
        ABORTED packet for each aborted job
      -
 
+Abort paths
+~~~~~~~~~~~
+
+These tests follow an ABORT into the job queue with the output stalled and
+into a completion that reaches the output just after the ABORT's access
+edge. They are in ``test_abort_paths.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - AbortQueuedStalled
+     - ``m_axis_tready`` low, 16 jobs pushed, 8 of them aborted, then 8
+       more pushes, and the output opened
+     - every later push accepted, STATUS agreeing with the queue, one
+       status-only ABORTED packet for each aborted job
+   * - AbortFormatCompleted
+     - short sectors of 40 beats that end with FORMAT_ERROR, each aborted
+       with its write started 0 to 8 cycles after its TLAST, output ready
+     - one status-only beat with TDATA zero, ABORTED unless the ABORT met
+       the TLAST or the first offer within 4 cycles
+
 Grant after a freed slot
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
