@@ -575,6 +575,7 @@ module mt_out_formal #(
         l_qab_rebuilt_tag : assert (u_out.u_table.qab_tag_q[at][TAG_W-1] == rebuilt &&
                                     (!rebuilt || u_out.u_table.qab_tag_q[at] == rb_tag_q && only == !rb_data_q &&
                                      u_out.u_table.qab_code_q[at] == rb_code_q));
+        l_qab_okilled : assert (!u_out.u_chk.qab_okilled_q[chk_at] || u_out.u_table.qab_killed_q[at]);
         l_qab_status : assert (only ? status == ST_ABORTED :
                                rebuilt && (status == ST_RECOVERED || status == ST_RECOVERY_MISMATCH));
       end
@@ -632,12 +633,26 @@ module mt_out_formal #(
     end
   end
 
-  // the ABORT pulse is tied off, so no tag is kept
+  // kept ABORT tags, and the packet of a tag that met one
+  for (genvar k = 0; k < 5; k++) begin : g_okill_lemma
+    always @(*) begin
+      if (rst_n) begin
+        l_okill_hold : assert (u_out.u_chk.okill_seen_q[k] == u_out.u_table.okill_hold_q[k] &&
+                               u_out.u_chk.okill_seen_tag_q[k] == u_out.u_table.okill_hold_tag_q[k]);
+      end
+    end
+  end
+
   always @(*) begin
-    if (rst_n) begin
-      l_okill_none : assert (u_out.u_table.okill_hold_q == '0 && u_out.u_chk.okill_seen_q == '0 &&
-                             u_out.u_chk.okilled_q == '0 && u_out.u_chk.qab_okilled_q == '0 &&
-                             !u_out.u_chk.packet_okilled_q);
+    if (rst_n && engine_busy && u_out.u_chk.packet_okilled_q) begin
+      l_okill_packet : assert (u_out.beat_q == '0 &&
+                               (u_out.u_chk.packet_beats_q == '0 || engine_last && !u_out.m_valid_q) &&
+                               (u_out.cur_rebuilt_q ? u_out.cur_cut_q :
+                                !u_out.cur_data_q && u_out.cur_status_q == ST_ABORTED));
+      if (u_out.m_valid_q) begin
+        l_okill_beat : assert (u_out.m_last_q && u_out.m_user_q[OU_STATUS_ONLY_LSB] &&
+                               u_out.m_user_q[OU_STATUS_LSB+:STATUS_W] == ST_ABORTED);
+      end
     end
   end
 
@@ -660,6 +675,7 @@ module mt_out_formal #(
         if (model_live_valid_q && live_q[s]) begin
           l_live_oldest : assert (!older(seq_q[s], model_live_seq_q));
         end
+        l_okilled : assert (!u_out.u_chk.okilled_q[s] || waiting && u_out.u_table.ent_killed_q[s]);
         if (waiting) begin
           l_entry : assert (u_out.u_table.ent_seq_q[s] == u_out.u_chk.seq_q[s] &&
                             u_out.u_table.ent_tag_q[s] == u_out.u_chk.tag_q[s] &&
@@ -1052,6 +1068,10 @@ module mt_out_formal #(
                           out_rec_data[REC_SLOT_LSB+:SLOT_W] == '1);
       c_cut : cover (u_out.kill_cur);
       c_code_b : cover (m_axis_tvalid && m_axis_tuser[OU_CODE_LSB] && out_rec_valid);
+      c_okill_late_cpl : cover (sch_cpl_valid && u_out.u_table.cpl_okill && !okill_valid);
+      c_okill_late_slq : cover (u_out.u_table.slq_push && u_out.u_table.slq_okill && !okill_valid);
+      c_okill_leave : cover (m_axis_tvalid && m_axis_tready && u_out.u_chk.packet_okilled_q &&
+                             u_out.u_table.okill_hold_q == '0 && !okill_valid);
     end
   end
 
