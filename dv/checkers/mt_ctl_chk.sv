@@ -57,7 +57,8 @@ module mt_ctl_chk #(
     input wire [2:0] cpl_slot,
     input wire rel_valid,
     input wire rel_stop,
-    input wire [2:0] rel_slot
+    input wire [2:0] rel_slot,
+    input wire rel_train
 );
 
   // slot states, as in the scheduler
@@ -81,6 +82,11 @@ module mt_ctl_chk #(
   localparam int GRANT_BOUND = 3;
   localparam int GO_BOUND = 4;
   localparam int CPL_BOUND = 3;
+
+  // A release that neither trains nor meets a kill of its slot frees or
+  // holds the slot on its own edge, and a freed slot is granted to a waiting
+  // sample buffer within this many cycles of that edge.
+  localparam int REL_GRANT_BOUND = 2;
 
   // slot number 7 marks a slotless record
   initial begin
@@ -252,6 +258,34 @@ module mt_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cpl_wait < CPL_BOUND)
   else $error("%m: a completion waited %0d cycles on an open channel", cpl_wait);
 
+  // releases that free their slot, and the grant owed after them
+  logic [NUM_SLOTS-1:0] rel_quiet;
+  logic rel_pending;
+  int rel_wait;
+
+  wire buffer_waits = sbf_token == sbf_started && !grant_stop;
+  wire rel_freed = |(rel_quiet & slot_free);
+  wire rel_waiting = (rel_freed || rel_pending) && buffer_waits && !grant_xfer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_quiet <= '0;
+      rel_pending <= 1'b0;
+      rel_wait <= 0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        rel_quiet[s] <= rel_xfer && int'(rel_slot) == s && !rel_train && slot_kill_flight[s] == '0 &&
+            slot_kill_pend[s] == '0;
+      end
+      rel_pending <= rel_waiting;
+      rel_wait <= rel_waiting ? rel_wait + 1 : 0;
+    end
+  end
+
+  a_rel_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_wait < REL_GRANT_BOUND)
+  else $error("%m: a sample buffer waited %0d cycles for the slot of a release", rel_wait);
+
   // every start gets one completion, or its discard
   a_cpl_started :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -374,6 +408,11 @@ module mt_ctl_chk #(
           slot_kill_pend[s],
           slot_kill_flight[s]
       );
+
+    a_rel_frees :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_quiet[s] |-> slot_state[s] == SS_FREE || slot_state[s] == SS_HELD)
+    else $error("%m: slot %0d in state %0d after a release that frees it", s, slot_state[s]);
 
     // a slot is free only once its job completed or was discarded
     a_free_resolved :

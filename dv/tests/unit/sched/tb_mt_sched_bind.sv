@@ -53,5 +53,6 @@ bind mt_sched mt_ctl_chk #(
     .cpl_slot(sch_cpl_data[CPL_SLOT_LSB+:SLOT_W]),
     .rel_valid(out_rel_valid),
     .rel_stop(out_rel_stop),
-    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W])
+    .rel_slot(out_rel_data[REL_SLOT_LSB+:SLOT_W]),
+    .rel_train(out_rel_data[REL_TRAIN_LSB])
 );
