@@ -969,4 +969,65 @@ module mt_out_abort_chk (
 
 endmodule
 
+// The abort checker follows one tag, so simulation runs one copy for each.
+module mt_out_abort_tags_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire cpl_valid,
+    input wire [7:0] cpl_tag,
+    input wire qab_valid,
+    input wire qab_stop,
+    input wire [7:0] qab_tag,
+    input wire rcp_valid,
+    input wire rcp_stop,
+    input wire [7:0] rcp_tag,
+    input wire rec_valid,
+    input wire rec_stop,
+    input wire [7:0] rec_tag,
+
+    input wire okill_valid,
+    input wire [7:0] okill_tag,
+    input wire rkill_valid,
+    input wire [7:0] rkill_tag,
+
+    input wire m_valid,
+    input wire m_ready,
+    input wire m_last,
+    input wire [35:0] m_user,
+    input wire [127:0] m_data
+);
+
+  `include "mt_params.vh"
+
+  for (genvar t = 0; t < 2 ** TAG_W; t++) begin : g_tag
+    mt_out_abort_chk u_abort_chk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .watch_tag(8'(t)),
+        .cpl_valid(cpl_valid),
+        .cpl_tag(cpl_tag),
+        .qab_valid(qab_valid),
+        .qab_stop(qab_stop),
+        .qab_tag(qab_tag),
+        .rcp_valid(rcp_valid),
+        .rcp_stop(rcp_stop),
+        .rcp_tag(rcp_tag),
+        .rec_valid(rec_valid),
+        .rec_stop(rec_stop),
+        .rec_tag(rec_tag),
+        .okill_valid(okill_valid),
+        .okill_tag(okill_tag),
+        .rkill_valid(rkill_valid),
+        .rkill_tag(rkill_tag),
+        .m_valid(m_valid),
+        .m_ready(m_ready),
+        .m_last(m_last),
+        .m_user(m_user),
+        .m_data(m_data)
+    );
+  end
+
+endmodule
+
 `default_nettype wire
