@@ -940,6 +940,10 @@ module mt_out_abort_chk (
   a_watch_owed :
   assert property (@(posedge clk) disable iff (!rst_n) !offer || pending_q || open_q);
 
+  // a record of the tag only while it is in use
+  a_watch_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) !recorded || in_use_q);
+
   // after the kill, the beat that was on offer may still leave and the next
   // beat ends the packet with TLAST, TDATA zero and status ABORTED
   a_abort_cut :
