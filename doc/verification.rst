@@ -3485,7 +3485,9 @@ unit's table, buffers and engine, the slot model to the register block's
 slot state and command buffers, and the tags that the queue, the slots and
 the reservations hold to one another. They are assertions of the same proof,
 so they are proved along with the properties. In the output unit's proof the
-checker follows tags.
+checker follows tags, and its abort checker follows one tag chosen freely,
+with the ABORT to the output and the rebuild kill driven in any cycle. In
+simulation the abort checker runs once for each of the 256 tags.
 
 .. list-table::
    :header-rows: 1
@@ -3531,6 +3533,13 @@ checker follows tags.
      - every decoder go, completion and training go carries the code of its
        slot's job, which a recovery job keeps
      - ``a_cgo_code``, ``a_cpl_code``, ``a_go_code``
+     - unbounded
+     - abc pdr
+   * - mt_sched
+     - a release that neither trains nor meets a kill of its slot frees or
+       holds the slot on its own edge, and the sample buffer that waits for
+       a slot with its channel open is granted one within 2 cycles of it
+     - ``a_rel_frees``, ``a_rel_grant``
      - unbounded
      - abc pdr
    * - mt_out
@@ -3582,6 +3591,23 @@ checker follows tags.
      - while the engine is idle with an eligible entry or a queued slotless
        abort, a packet starts within 2 cycles
      - ``a_start_bound``
+     - unbounded
+     - smtbmc yices, k-induction
+   * - mt_out
+     - after an ABORT finds the packet of its tag in progress, only the beat
+       on offer may still leave, and the next beat has TLAST, TDATA zero and
+       status ABORTED; the same after a rebuild kill for a rebuilt packet; a
+       beat on offer stays unchanged until it transfers; no beat of a tag
+       follows its last beat until a new completion of the tag
+     - ``a_abort_cut``, ``a_offer_stable``, ``a_watch_owed``,
+       ``a_watch_recorded``
+     - unbounded
+     - smtbmc yices, k-induction
+   * - mt_out
+     - a completion of a tag that was not offered when an ABORT of the tag
+       came, or that arrives while the ABORT's tag is kept, leaves as one
+       status-only ABORTED beat
+     - ``a_abort_only``, ``a_okill_arrival``
      - unbounded
      - smtbmc yices, k-induction
    * - mt_reg_tags
