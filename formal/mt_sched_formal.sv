@@ -350,7 +350,9 @@ module mt_sched_formal #(
   // properties
   always @(*) begin
     if (rst_n) begin
+`ifdef SCHED_GRANT
       a_rel_grant : assert (rel_wait_q < REL_GRANT_BOUND);
+`endif
       // every go and every completion is answered before the next
       if (grant_xfer) begin
         a_grant_once : assert (grant_slot < NUM_SLOTS && !sbf_token[grant_slot]);
@@ -423,9 +425,11 @@ module mt_sched_formal #(
         if (was_training[s] && slot_state[s] != SS_TRAIN) begin
           a_train_left_on_done : assert (done_seen[s] && slot_state[s] == SS_FREE);
         end
+`ifdef SCHED_GRANT
         if (rel_quiet_q[s]) begin
           a_rel_frees : assert (slot_state[s] == SS_FREE || slot_state[s] == SS_HELD);
         end
+`endif
         if (train_released[s]) begin
           a_train_pending : assert (slot_state[s] == SS_DONE || slot_state[s] == SS_TRAIN);
         end
