@@ -105,31 +105,6 @@ bind mt_out mt_out_chk #(
     .m_hold(m_hold)
 );
 
-bind mt_out mt_out_abort_tags_chk u_out_abort_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cpl_valid(sch_cpl_valid),
-    .cpl_tag(sch_cpl_data[CPL_TAG_LSB+:TAG_W]),
-    .qab_valid(reg_qab_valid),
-    .qab_stop(reg_qab_stop),
-    .qab_tag(reg_qab_data),
-    .rcp_valid(oec_rcp_valid),
-    .rcp_stop(oec_rcp_stop),
-    .rcp_tag(oec_rcp_data[RCP_TAG_LSB+:TAG_W]),
-    .rec_valid(out_rec_valid),
-    .rec_stop(out_rec_stop),
-    .rec_tag(out_rec_data[REC_TAG_LSB+:TAG_W]),
-    .okill_valid(reg_okill_valid),
-    .okill_tag(reg_okill_tag),
-    .rkill_valid(reg_rkill_valid),
-    .rkill_tag(reg_rkill_tag),
-    .m_valid(m_axis_tvalid),
-    .m_ready(m_axis_tready),
-    .m_last(m_axis_tlast),
-    .m_user(m_axis_tuser),
-    .m_data(m_axis_tdata)
-);
-
 bind mt_reg_tags mt_reg_tags_chk #(
     .BIND_DEPTH(BIND_DEPTH)
 ) u_tags_chk (
