@@ -3467,8 +3467,9 @@ which runs every task of every script in ``formal/``). Each harness drives the
 unit's inputs freely within the channel rules and a model of the neighbouring
 units, and every property of the unit is also a concurrent assertion of its
 bound checker, so the unit and top-level tests check it at six slots. Every
-property is proved unbounded, so it holds in every reachable state, packets
-with data and every stage of a tag's life included. The elastic buffer and
+property but the two release properties of the slot table is proved
+unbounded, so it holds in every reachable state, packets with data and every
+stage of a tag's life included. The elastic buffer and
 the slot table are proved by PDR. The output unit and the tag bookkeeping are
 proved by k-induction over 4 and 2 cycles, in which the properties and the
 lemmas of the harness are proved together.
@@ -3487,7 +3488,8 @@ the reservations hold to one another. They are assertions of the same proof,
 so they are proved along with the properties. In the output unit's proof the
 checker follows tags, and its abort checker follows one tag chosen freely,
 with the ABORT to the output and the rebuild kill driven in any cycle. In
-simulation the abort checker runs once for each of the 256 tags.
+simulation the abort checker runs in the output unit's testbench, once for
+each of the 256 tags.
 
 .. list-table::
    :header-rows: 1
@@ -3540,8 +3542,8 @@ simulation the abort checker runs once for each of the 256 tags.
        holds the slot on its own edge, and the sample buffer that waits for
        a slot with its channel open is granted one within 2 cycles of it
      - ``a_rel_frees``, ``a_rel_grant``
-     - unbounded
-     - abc pdr
+     - 16 cycles (grant task)
+     - smtbmc yices
    * - mt_out
      - every completion and every slotless abort starts one packet, and a
        completion comes only to a slot whose last packet was released
