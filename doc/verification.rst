@@ -4304,8 +4304,8 @@ default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
 The figures below come from ``make coverage`` on the results of ``.ci/run``
-on a fresh clone of 9e4324b, with every test passing, and the exclusions of
-this tree. The field tables of the outer code are packed constants read by
+on a fresh clone of 8f23e18, with every test passing but the two known
+failures, and the exclusions of this tree. The field tables of the outer code are packed constants read by
 index, so they hold no line or branch of their own, and the model tests
 check every entry.
 
@@ -4334,30 +4334,30 @@ check every entry.
      - 100.0% (294/294)
      - 100.0% (141/141)
    * - out
-     - 100.0% (392/392)
-     - 99.3% (142/143)
+     - 100.0% (418/418)
+     - 99.4% (160/161)
    * - rec
      - 100.0% (38/38)
      - 95.5% (21/22)
    * - reg
-     - 99.8% (602/603)
-     - 99.6% (264/265)
+     - 99.8% (652/653)
+     - 99.7% (294/295)
    * - sbuf
      - 100.0% (153/153)
      - 100.0% (90/90)
    * - sched
-     - 98.9% (467/472)
-     - 96.5% (194/201)
+     - 98.9% (469/474)
+     - 96.6% (196/203)
    * - total
-     - 99.3% (4031/4061)
-     - 98.6% (1738/1763)
+     - 99.3% (4109/4139)
+     - 98.6% (1788/1813)
 
 The branch of ``mt_ram_sp``'s flop array that reads the last word for an
 address past a depth that is not a power of two was hit only by the flop
 builds of the sample buffer and encoder testbenches, which no longer run in
 CI.
 
-Of the 159 bins of the plan's 40 cover points, 158 were hit. The bin of a
+Of the 171 bins of the plan's 41 cover points, 170 were hit. The bin of a
 GOOD sector that trains while the model cannot tell whether a place is free
 is reached only by the long set's streams and is listed in
 ``dv/cov/known_gaps.txt``. Two cover
