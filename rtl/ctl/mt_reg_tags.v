@@ -260,6 +260,11 @@ module mt_reg_tags #(
     end
   end
 
+  // The entry on offer is held from the first cycle of a retry until it
+  // transfers, because an ABORT of a lower place would change the choice.
+  reg qab_lock_q;
+  reg [QUEUE_INDEX_W-1:0] qab_lock_index_q;
+  wire [QUEUE_INDEX_W-1:0] qab_offer = qab_lock_q ? qab_lock_index_q : qab_index;
   wire qab_in_stop;
   wire qab_push = qab_any && !qab_in_stop;
 
@@ -362,7 +367,7 @@ module mt_reg_tags #(
       .rst_n(rst_n),
       .in_valid(qab_any),
       .in_stop(qab_in_stop),
-      .in_data(queue_tag_q[qab_index]),
+      .in_data(queue_tag_q[qab_offer]),
       .out_valid(reg_qab_valid),
       .out_stop(reg_qab_stop),
       .out_data(reg_qab_data)
@@ -424,8 +429,8 @@ module mt_reg_tags #(
         end
       end
       if (qab_push) begin
-        queue_used_q[qab_index] <= 1'b0;
-        queue_aborted_q[qab_index] <= 1'b0;
+        queue_used_q[qab_offer] <= 1'b0;
+        queue_aborted_q[qab_offer] <= 1'b0;
       end
       if (push_ok) begin
         queue_used_q[push_index] <= 1'b1;
@@ -436,7 +441,20 @@ module mt_reg_tags #(
         queue_membership_q[push_index] <= wr_membership;
       end
       job_count <= job_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_ok} -
-          {{(QUEUE_COUNT_W - 1) {1'b0}}, bind_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, abort_queued};
+          {{(QUEUE_COUNT_W - 1) {1'b0}}, bind_job} - {{(QUEUE_COUNT_W - 1) {1'b0}}, qab_push};
+    end
+  end
+
+  // offered aborted entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qab_lock_q <= 1'b0;
+      qab_lock_index_q <= {QUEUE_INDEX_W{1'b0}};
+    end else if (qab_push) begin
+      qab_lock_q <= 1'b0;
+    end else if (qab_any && !qab_lock_q) begin
+      qab_lock_q <= 1'b1;
+      qab_lock_index_q <= qab_index;
     end
   end
 
