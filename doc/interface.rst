@@ -398,8 +398,9 @@ An ABORT write names a tag.
    * - state of the tag
      - outcome
    * - queued, not yet bound
-     - removed from the queue, one status-only ABORTED packet, the tag is
-       reserved
+     - one status-only ABORTED packet, the tag is reserved. The job keeps
+       its place in the queue, and counts in STATUS, until the output takes
+       that packet
    * - bound to a sector that is still arriving
      - the sector ends at once, later beats are discarded up to the next start
        beat, one status-only ABORTED packet
@@ -430,6 +431,16 @@ exactly once as ABORTED in both. An abort that meets the completion or the
 last beat of its sector may end in any row that matches a state the tag
 passes through, and the tag leaves exactly once. An ABORT meets an event that
 happens within 4 cycles of the edge that ends its access phase.
+
+The output takes the status-only packets of jobs aborted in the queue one at
+a time and holds up to seven of them ahead of ``m_axis``, one on offer and six
+waiting. It holds seven when no other packet is on offer or waiting as a
+rebuilt packet, and one fewer for each such packet. A job aborted in the queue
+frees its place on the edge on which the output takes its packet, so with
+``m_axis`` stalled the aborted jobs beyond those seven keep their places, and
+a push finds the queue full exactly when STATUS shows 16 jobs. The place of a
+job aborted in the queue is free within 16 cycles after the last beat of a
+packet ahead of it leaves ``m_axis``.
 
 A beat on offer is held until it transfers, so a packet is in progress from
 the cycle that its first beat is offered. The beat on offer in the cycle that
@@ -834,7 +845,8 @@ the bits that drove ``irq`` in the cycle before that edge.
    * - 0x004
      - STATUS
      - RO
-     - 4:0 queued jobs, 15:8 slot busy bitmap (a slot that holds a
+     - 4:0 queued jobs, with the places that jobs aborted in the queue
+       keep (see Abort), 15:8 slot busy bitmap (a slot that holds a
        sector, held slots and slots in training included; the slot granted
        to the input ahead of the next sector reads as free until a sector
        starts in it), 23:16 held bitmap, 24 record available
