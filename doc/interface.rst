@@ -232,9 +232,9 @@ binding order is free: the sector may bind, or be discarded as unknown.
 A tag is in use while it is queued, bound to a sector that has not finished
 leaving ``m_axis``, held, or reserved after a queued abort. A push with a tag
 in use, or to a full queue, is rejected with PSLVERR, sets
-IRQ_STATUS.JOB_REJECT, and has no other effect. A tag becomes free within 8
-cycles after the last beat of its packet, and a push in that window may be
-accepted or rejected.
+IRQ_STATUS.JOB_REJECT, and has no other effect. The queue is full while
+STATUS shows 16 jobs. A tag becomes free within 8 cycles after the last beat
+of its packet, and a push in that window may be accepted or rejected.
 
 Each bound sector receives a sequence number in the order its start beat was
 accepted. Its parameter shadow is the active normal parameter set, with its
@@ -398,9 +398,9 @@ An ABORT write names a tag.
    * - state of the tag
      - outcome
    * - queued, not yet bound
-     - one status-only ABORTED packet, the tag is reserved. The job keeps
-       its place in the queue, and counts in STATUS, until the output takes
-       that packet
+     - one status-only ABORTED packet, the tag is reserved. The job's place
+       in the queue is freed on the edge on which the output takes that
+       packet
    * - bound to a sector that is still arriving
      - the sector ends at once, later beats are discarded up to the next start
        beat, one status-only ABORTED packet
@@ -434,13 +434,11 @@ happens within 4 cycles of the edge that ends its access phase.
 
 The output takes the status-only packets of jobs aborted in the queue one at
 a time and holds up to seven of them ahead of ``m_axis``, one on offer and six
-waiting. It holds seven when no other packet is on offer or waiting as a
-rebuilt packet, and one fewer for each such packet. A job aborted in the queue
-frees its place on the edge on which the output takes its packet, so with
-``m_axis`` stalled the aborted jobs beyond those seven keep their places, and
-a push finds the queue full exactly when STATUS shows 16 jobs. The place of a
-job aborted in the queue is free within 16 cycles after the last beat of a
-packet ahead of it leaves ``m_axis``.
+waiting. A packet of another kind on offer, and each rebuilt packet that
+waits, takes one of those seven places. While ``m_axis`` is stalled, the jobs
+aborted in the queue whose packets the output cannot hold therefore keep
+their places. The place of a job aborted in the queue is free within 16
+cycles after the last beat of a packet ahead of it leaves ``m_axis``.
 
 A beat on offer is held until it transfers, so a packet is in progress from
 the cycle that its first beat is offered. The beat on offer in the cycle that
