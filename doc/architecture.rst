@@ -120,7 +120,11 @@ Control channels
    * - queued abort
      - reg, out
      - tag of a job aborted in the queue, sent as a slotless status-only
-       packet
+       packet. reg offers the channel's ``mt_eb`` the aborted job with the
+       lowest queue place and keeps that offer from the first cycle of a
+       retry until the buffer takes it, since an ABORT of a lower place
+       would change the choice. The job's place, and its count in STATUS,
+       are freed on that edge.
    * - output abort
      - reg, out
      - tag of an ABORT, a register pulse in the cycle after the edge that
