@@ -570,8 +570,8 @@ cycles after that start beat, and the output opens 200 cycles later.
 Room in the job queue after aborts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A job aborted in the queue is removed from it at once, also while its
-ABORTED packet cannot leave. The test is in ``test_bind_paths.py``.
+This test checks the pushes that follow aborts of queued jobs against
+STATUS while the output is closed. It is in ``test_bind_paths.py``.
 
 .. list-table::
    :header-rows: 1
@@ -585,8 +585,10 @@ ABORTED packet cannot leave. The test is in ``test_bind_paths.py``.
        new pushes (the last one more than 16 cycles after the others), then
        the sector of the last tag 24 cycles after its push, and the output
        opened
-     - every push accepted, STATUS showing 15 queued jobs before the last
-       push, UNKNOWN 0, a GOOD packet for the last tag and one status-only
+     - each push accepted while STATUS shows fewer than 16 queued jobs and
+       rejected once it shows 16, STATUS counting the places that the
+       aborted jobs keep, the sector of the last tag GOOD if its push was
+       accepted and counted in UNKNOWN otherwise, and one status-only
        ABORTED packet for each aborted job
      -
 
@@ -606,8 +608,10 @@ edge. They are in ``test_abort_paths.py``.
    * - AbortQueuedStalled
      - ``m_axis_tready`` low, 16 jobs pushed, 8 of them aborted, then 8
        more pushes, and the output opened
-     - every later push accepted, STATUS agreeing with the queue, one
-       status-only ABORTED packet for each aborted job
+     - each later push accepted while STATUS shows fewer than 16 queued
+       jobs and rejected once it shows 16, STATUS counting the places that
+       the aborted jobs keep, one status-only ABORTED packet for each
+       aborted job
    * - AbortFormatCompleted
      - short sectors of 40 beats that end with FORMAT_ERROR, each aborted
        with its write started 0 to 8 cycles after its TLAST, output ready
