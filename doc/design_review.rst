@@ -567,3 +567,51 @@ budgets, and worked cases of firmware, measurement and accuracy.
      - top-level CodeBPushes (pushes of both codes interleaved) and
        CodeBRegisters (probes of the new address), the register testbench
      - passes
+
+Queued aborts
+-------------
+
+These cases concern jobs aborted in the queue, on their way from the tag
+bookkeeping of mt_reg to the slotless store of mt_out. They were found in
+top-level simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 20 5
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - Q1
+     - With ``m_axis_tready`` low, 16 jobs fill the queue and the first 12
+       are aborted. The output holds seven of their ABORTED packets, and the
+       other five jobs keep their places, but STATUS counts each job out at
+       its ABORT and shows 4 queued jobs. Of 12 new pushes the 8th is
+       rejected as to a full queue while STATUS shows 11.
+     - medium, push rejected while STATUS shows room
+     - STATUS counts a job aborted in the queue until the queued-abort
+       channel takes its tag and frees its place, so a push finds the queue
+       full exactly when STATUS shows 16. The place is not freed at the
+       ABORT, because TAG_UNRESERVE lets firmware abort queued jobs without
+       end while ``m_axis`` is stalled, and no store holds every waiting
+       packet.
+     - top-level QueueRoomStatus, QueueRoomAfterAborts and
+       AbortQueuedStalled, the proof of the tag bookkeeping (TBD)
+     - TBD
+   * - Q2
+     - With ``m_axis_tready`` high, 16 jobs fill the queue and are aborted
+       from the last pushed to the first, one ABORT every 2 cycles, faster
+       than the output takes the status-only packets. The queued-abort
+       channel offers the lowest aborted place, chosen afresh in every
+       cycle, so an ABORT of a lower place during a retry changes the tag on
+       offer. Each tag still leaves once, because the buffer takes data only
+       on a transfer.
+     - low, channel protocol broken
+     - The place on offer is locked from the first cycle of a retry until
+       it transfers.
+     - top-level QueuedAbortFlush, ``a_retry_holds_data`` at the input of
+       the channel's buffer, the proof of the tag bookkeeping (TBD)
+     - TBD
