@@ -142,9 +142,10 @@ Second reading
        already taken for a started sector, leaving a filling slot without a
        job or binding it to the next job.
      - high, wrong data marked good
-     - Only jobs still in the queue are removed. Lookup answers and aborts
-       share one ordered command stream to mt_sched, so an abort of a bound
-       tag always follows its job and the filling rule completes it.
+     - Only jobs still in the queue are aborted as queued. Lookup answers
+       and aborts share one ordered command stream to mt_sched, so an abort
+       of a bound tag always follows its job and the filling rule completes
+       it.
      - top-level AbortBinding, control-cluster abort racing the lookup of its tag
      - passes
    * - S2
