@@ -435,10 +435,12 @@ happens within 4 cycles of the edge that ends its access phase.
 The output takes the status-only packets of jobs aborted in the queue one at
 a time and holds up to seven of them ahead of ``m_axis``, one on offer and six
 waiting. A packet of another kind on offer, and each rebuilt packet that
-waits, takes one of those seven places. While ``m_axis`` is stalled, the jobs
-aborted in the queue whose packets the output cannot hold therefore keep
-their places. The place of a job aborted in the queue is free within 16
-cycles after the last beat of a packet ahead of it leaves ``m_axis``.
+the output holds, takes one of those seven places. Of the jobs aborted in the
+queue whose packets have not left ``m_axis``, those beyond the ones the
+output holds keep their places, so with ``m_axis`` stalled from reset and
+nothing else waiting, seven places are freed and the rest are kept. When the
+last beat of a packet leaves ``m_axis`` and gives the output room for one
+more, a kept place is freed within 16 cycles.
 
 A beat on offer is held until it transfers, so a packet is in progress from
 the cycle that its first beat is offered. The beat on offer in the cycle that
