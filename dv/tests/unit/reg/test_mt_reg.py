@@ -33,6 +33,7 @@ def load_params(path):
 P = load_params(os.path.join(REPO, "rtl/include/mt_params.vh"))
 
 # register map of the interface specification
+STATUS = 0x004
 IRQ_STATUS = 0x008
 IRQ_ENABLE = 0x00C
 JOB_PUSH = 0x100
@@ -200,7 +201,7 @@ class RegEnv:
                 self.pulses.append((edge, "enc", int(dut.cfg_enc_group.value)))
             if int(dut.reg_cmd_valid.value):
                 self.cmds.append((edge, int(dut.reg_cmd_data.value)))
-            if int(dut.reg_qab_valid.value):
+            if int(dut.reg_qab_valid.value) and not int(dut.reg_qab_stop.value):
                 self.qabs.append((edge, int(dut.reg_qab_data.value)))
             if int(dut.reg_rcmd_valid.value):
                 self.rcmds.append((edge, int(dut.reg_rcmd_data.value)))
@@ -234,6 +235,32 @@ class RegEnv:
     async def read(self, addr):
         rdata, slverr, _ = await self.apb(addr)
         return rdata, slverr
+
+    async def write_burst(self, accesses):
+        """Writes in back-to-back accesses, one every two cycles with PSEL held high; returns each PSLVERR."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        slverrs = []
+        for addr, data in accesses:
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = 1
+            dut.paddr.value = addr
+            dut.pwdata.value = data
+            dut.pstrb.value = 0xF
+            await RisingEdge(dut.clk)
+            dut.penable.value = 1
+            while True:
+                await ReadOnly()
+                if int(dut.pready.value):
+                    break
+                await RisingEdge(dut.clk)
+            slverrs.append(int(dut.pslverr.value))
+            await RisingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        await RisingEdge(dut.clk)
+        return slverrs
 
     async def write(self, addr, data):
         _, slverr, setup_edge = await self.apb(addr, True, data)
@@ -1151,4 +1178,165 @@ async def test_abort_waiting_sector(dut):
     await env.expect(COUNTERS + 4 * SECTORS, 1, "SECTORS after the aborted sector")
     await env.expect(COUNTERS + 4 * ABORTED, 1, "ABORTED after the aborted sector")
     await env.expect_write(JOB_PUSH, job(0x44), True, "push after the aborted packet has left")
+    env.finish()
+
+
+QUEUE_DEPTH = 16
+# the output holds at most this many status-only packets of jobs aborted in the queue
+QAB_HELD_MAX = 7
+
+
+async def queued_jobs(env, what):
+    rdata, slverr = await env.read(STATUS)
+    env.check(not slverr, f"{what}: STATUS read with PSLVERR")
+    return rdata & 0x1F
+
+
+async def push_until_full(env, tags, what):
+    """Pushes fresh tags until one is rejected; each push must be accepted exactly when STATUS read just before
+    shows fewer than 16 jobs, and then raise STATUS by one. Returns the number accepted."""
+    accepted = 0
+    for tag in tags:
+        before = await queued_jobs(env, what)
+        slverr, _ = await env.write(JOB_PUSH, job(tag))
+        irq, _ = await env.read(IRQ_STATUS)
+        after = await queued_jobs(env, what)
+        rejected = bool(irq & IRQ_JOB_REJECT)
+        if before < QUEUE_DEPTH:
+            env.check(not slverr and not rejected and after == before + 1,
+                      f"{what}: push of {tag:#x} with STATUS {before}: PSLVERR {slverr}, JOB_REJECT {int(rejected)}, "
+                      f"STATUS {after} after it, expected acceptance and {before + 1}")
+        else:
+            env.check(slverr and rejected and after == QUEUE_DEPTH,
+                      f"{what}: push of {tag:#x} with STATUS {before}: PSLVERR {slverr}, JOB_REJECT {int(rejected)}, "
+                      f"STATUS {after} after it, expected rejection and 16")
+        if irq:
+            await env.write(IRQ_STATUS, 0xFF)
+        if slverr or before >= QUEUE_DEPTH:
+            return accepted
+        accepted += 1
+    env.error(f"{what}: no push rejected after {accepted} pushes")
+    return accepted
+
+
+async def drain_queued_aborts(env, tags, what):
+    """Lets the output take every status-only packet and checks that each aborted tag left exactly once."""
+    dut = env.dut
+    await RisingEdge(dut.clk)
+    dut.reg_qab_stop.value = 0
+    for _ in range(20 * len(tags) + 20):
+        await RisingEdge(dut.clk)
+        if len(env.qabs) >= len(tags):
+            break
+    await env.cycles(8)
+    left = sorted(tag for _, tag in env.qabs)
+    env.check(left == sorted(tags), f"{what}: status-only packets of {[hex(t) for t in left]}, "
+              f"expected one each of {[hex(t) for t in sorted(tags)]}")
+    env.qabs.clear()
+
+
+@cocotb.test()
+async def test_status_counts_kept_places(dut):
+    """Jobs aborted in the queue while the output takes none of their packets: STATUS counts the places that
+    they keep, a push is rejected as to a full queue exactly when STATUS shows 16, and once the packets have
+    left STATUS counts the live jobs only."""
+    env = await start(dut)
+    await RisingEdge(dut.clk)
+    dut.reg_qab_stop.value = 1
+    rng = random.Random(cocotb.RANDOM_SEED)
+    tags = rng.sample(range(256), 64)
+    queue, fresh = tags[:QUEUE_DEPTH], iter(tags[QUEUE_DEPTH:])
+
+    for count, tag in enumerate(queue):
+        await env.expect_write(JOB_PUSH, job(tag), True, f"push {count + 1} into the empty queue")
+    env.check(await queued_jobs(env, "full queue") == QUEUE_DEPTH, "STATUS of the full queue is not 16")
+    await push_until_full(env, fresh, "full queue")
+
+    # the first 12 in push order
+    aborted = queue[:12]
+    for tag in aborted:
+        await env.expect_write(ABORT, tag, True, f"ABORT of queued tag {tag:#x}")
+    await env.cycles(8)
+    irq, _ = await env.read(IRQ_STATUS)
+    env.check(irq == 0, f"IRQ_STATUS {irq:#x} after ABORTs of queued jobs")
+    live = QUEUE_DEPTH - len(aborted)
+    status = await queued_jobs(env, "after the ABORTs")
+    kept = status - live
+    env.check(len(aborted) - QAB_HELD_MAX <= kept <= len(aborted),
+              f"STATUS {status} after {len(aborted)} ABORTs of queued jobs with none of their packets taken, "
+              f"expected {live} live jobs and between {len(aborted) - QAB_HELD_MAX} and {len(aborted)} kept places")
+    live += await push_until_full(env, fresh, "queue with kept places")
+
+    await drain_queued_aborts(env, aborted, "after the output takes the packets")
+    status = await queued_jobs(env, "after the packets left")
+    env.check(status == live, f"STATUS {status} after every status-only packet left, expected the {live} live jobs")
+    live += await push_until_full(env, fresh, "queue after the packets left")
+    env.check(live == QUEUE_DEPTH, f"{live} live jobs when the push was rejected, expected 16")
+    env.finish()
+
+
+@cocotb.test()
+async def test_queued_abort_retry_holds(dut):
+    """ABORTs of a full queue in back-to-back accesses, from the last pushed job to the first, while the output
+    stops the status-only packets: the channel into the slotless path keeps its valid and its data from the
+    first cycle of a retry until the transfer, and every aborted tag leaves once."""
+    env = await start(dut)
+    rng = random.Random(cocotb.RANDOM_SEED)
+    channel = dut.u_tags.u_qab_eb
+    seen = {"retry cycles": 0, "ABORTs in a retry": 0}
+
+    async def watch():
+        held = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                held = None
+                continue
+            valid, stop, data = int(channel.in_valid.value), int(channel.in_stop.value), int(channel.in_data.value)
+            if held is not None:
+                env.check(valid, f"edge {env.edge()}: queued-abort channel dropped valid during a retry")
+                env.check(not valid or data == held,
+                          f"edge {env.edge()}: queued-abort channel changed its data from {held:#x} to {data:#x} "
+                          f"during a retry")
+            held = data if valid and stop else None
+            if valid and stop:
+                seen["retry cycles"] += 1
+                if (int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value)
+                        and int(dut.pready.value) and int(dut.paddr.value) == ABORT):
+                    seen["ABORTs in a retry"] += 1
+
+    async def stop_pattern(chance):
+        while True:
+            await RisingEdge(dut.clk)
+            dut.reg_qab_stop.value = int(rng.random() < chance)
+
+    cocotb.start_soon(watch())
+    tags = rng.sample(range(256), 4 * QUEUE_DEPTH)
+    for number in range(4):
+        queue = tags[number * QUEUE_DEPTH:(number + 1) * QUEUE_DEPTH]
+        for tag in queue:
+            await env.expect_write(JOB_PUSH, job(tag), True, f"round {number}: push of {tag:#x}")
+        # the stop held high in the first round, then random
+        await RisingEdge(dut.clk)
+        dut.reg_qab_stop.value = 1
+        pattern = cocotb.start_soon(stop_pattern(0.85)) if number else None
+        before = seen["ABORTs in a retry"]
+        slverrs = await env.write_burst([(ABORT, tag) for tag in reversed(queue)])
+        env.check(not any(slverrs), f"round {number}: ABORTs of queued tags with PSLVERR {slverrs}")
+        if pattern:
+            pattern.cancel()
+        if number == 0:
+            env.check(seen["ABORTs in a retry"] - before >= 8,
+                      f"round 0: only {seen['ABORTs in a retry'] - before} ABORTs met a retry")
+        await drain_queued_aborts(env, queue, f"round {number}")
+        status = await queued_jobs(env, f"round {number}")
+        env.check(status == 0, f"round {number}: STATUS {status} after every aborted packet left, expected 0")
+        irq, _ = await env.read(IRQ_STATUS)
+        env.check(irq == 0, f"round {number}: IRQ_STATUS {irq:#x} after ABORTs of queued jobs")
+        if env.errors:
+            break
+    dut._log.info(f"seed {cocotb.RANDOM_SEED}: {seen}")
+    env.check(seen["ABORTs in a retry"] >= 2 * QUEUE_DEPTH,
+              f"only {seen['ABORTs in a retry']} ABORTs met a retry of the queued-abort channel")
     env.finish()
