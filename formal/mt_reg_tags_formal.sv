@@ -367,6 +367,8 @@ module mt_reg_tags_formal #(
       l_killed_job : assert ((u_tags.bind_killed_q & ~u_tags.bind_job_q) == '0);
       l_skid : assert (!u_tags.u_qab_eb.skid_valid_q || u_tags.u_qab_eb.main_valid_q);
       l_aborted_used : assert ((u_tags.queue_aborted_q & ~u_tags.queue_used_q) == '0);
+      l_qab_lock : assert (!u_tags.qab_lock_q ||
+                           u_tags.queue_aborted_q[u_tags.qab_lock_index_q]);
     end
   end
 
