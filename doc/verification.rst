@@ -3654,19 +3654,33 @@ each of the 256 tags.
      - ``a_abort_unknown``
      - unbounded
      - smtbmc bitwuzla, k-induction
+   * - mt_reg_tags
+     - STATUS counts every taken queue place, so a push of a free tag is
+       rejected as to a full queue exactly when STATUS shows 16
+     - ``a_job_count``, ``a_push_full``
+     - unbounded
+     - smtbmc bitwuzla, k-induction
+   * - mt_reg_tags
+     - the queued-abort channel holds valid and data in retry, at the input
+       of its buffer and at its output
+     - ``a_qab_in_retry``, ``a_qab_retry``
+     - unbounded
+     - smtbmc bitwuzla, k-induction
 
 Each script also has a cover task that reaches a held slot, a recovery, a
 recovery of a code-B job, a
 slotless abort, a cut packet, a start of a killed entry, two in-order
 entries waiting together, a tag pushed again after it was released from
 its slot or after its slotless abort left, a second ABORT of a bound
-sector already aborted, a start beat bound while the slot lookup waits, and
+sector already aborted, a start beat bound while the slot lookup waits, a
+retry of the queued-abort channel while an ABORT acts, and
 the abort command of a sector aborted before it had a slot. Each checker was seen to fire in the
 control-cluster unit test on a fault planted in a scratch copy:
 ``a_killed_beat`` when the output unit kept the status of a killed entry,
 ``a_unknown_not_queued`` when a queue entry never matched a lookup,
-``a_push_free`` when a push ignored a reserved tag, and ``a_abort_unknown``
-when a second ABORT of a bound sector left ABORT_UNKNOWN clear.
+``a_push_free`` when a push ignored a reserved tag, ``a_abort_unknown``
+when a second ABORT of a bound sector left ABORT_UNKNOWN clear, and
+``a_job_count`` when STATUS dropped at the ABORT of a queued job.
 
 Running
 -------

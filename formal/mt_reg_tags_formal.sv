@@ -372,6 +372,27 @@ module mt_reg_tags_formal #(
     end
   end
 
+  // The checker's count of taken places is the queue's, and the tags waiting
+  // in the queue differ, so a binding frees one place.
+  logic [4:0] queue_taken;
+  logic queue_tag_twice;
+  always @(*) begin
+    queue_taken = '0;
+    queue_tag_twice = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_taken = queue_taken + 5'(u_tags.queue_used_q[i]);
+      for (int j = i + 1; j < QUEUE_DEPTH; j++) begin
+        if (u_tags.queue_used_q[i] && !u_tags.queue_aborted_q[i] && u_tags.queue_used_q[j] &&
+            !u_tags.queue_aborted_q[j] && u_tags.queue_tag_q[i] == u_tags.queue_tag_q[j]) begin
+          queue_tag_twice = 1'b1;
+        end
+      end
+    end
+    if (rst_n) begin
+      l_places : assert (queue_taken == u_chk.places_q && !queue_tag_twice);
+    end
+  end
+
   function automatic logic is_answer(input logic [CMD_W-1:0] data, input int slot);
     return data[CMD_SLOT_LSB+:SLOT_W] == slot &&
         (data[CMD_KIND_LSB+:2] == CMD_JOB || data[CMD_KIND_LSB+:2] == CMD_UNKNOWN);
@@ -562,6 +583,8 @@ module mt_reg_tags_formal #(
       c_recover : cover (rcmd_xfer && rcmd_tag == watch_tag);
       c_held : cover (rec_keep_held && rec_tag == watch_tag);
       c_abort_again : cover (write_abort && wr_tag == watch_tag && u_chk.killed_q[0]);
+      c_qab_retry : cover (reg_qab_valid && reg_qab_stop);
+      c_qab_in_retry : cover (u_tags.u_qab_eb.in_valid && u_tags.u_qab_eb.in_stop && write_abort);
     end
   end
 
@@ -580,6 +603,8 @@ module mt_reg_tags_formal #(
       .write_recover(write_recover),
       .write_unreserve(write_unreserve),
       .abort_unknown(abort_unknown),
+      .push_reject(push_reject),
+      .job_count(job_count),
       .bind_valid(sbf_bind_valid),
       .bind_stop(sbf_bind_stop),
       .bind_tag(sbf_bind_data),
@@ -593,6 +618,9 @@ module mt_reg_tags_formal #(
       .cmd_stop(reg_cmd_stop),
       .cmd_kind(cmd_kind),
       .cmd_tag(cmd_tag),
+      .qab_in_valid(u_tags.u_qab_eb.in_valid),
+      .qab_in_stop(u_tags.u_qab_eb.in_stop),
+      .qab_in_tag(u_tags.u_qab_eb.in_data),
       .qab_valid(reg_qab_valid),
       .qab_stop(reg_qab_stop),
       .qab_tag(reg_qab_data),

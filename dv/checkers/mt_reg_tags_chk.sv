@@ -17,6 +17,8 @@ module mt_reg_tags_chk #(
     input wire write_recover,
     input wire write_unreserve,
     input wire abort_unknown,
+    input wire push_reject,
+    input wire [4:0] job_count,
     input wire bind_valid,
     input wire bind_stop,
     input wire [7:0] bind_tag,
@@ -30,6 +32,9 @@ module mt_reg_tags_chk #(
     input wire cmd_stop,
     input wire [1:0] cmd_kind,
     input wire [7:0] cmd_tag,
+    input wire qab_in_valid,
+    input wire qab_in_stop,
+    input wire [7:0] qab_in_tag,
     input wire qab_valid,
     input wire qab_stop,
     input wire [7:0] qab_tag,
@@ -65,6 +70,16 @@ module mt_reg_tags_chk #(
   // abort commands owed to a slot of the tag
   logic [1:0] abort_due_q[TRACKED];
 
+  // Taken queue places: a push takes one, and the binding of a queued job or
+  // the queued-abort channel taking an aborted job's tag frees it.
+  logic [4:0] places_q;
+
+  // last cycle of the queued-abort channel, at its buffer's input and output
+  logic qab_in_retry_q;
+  logic [7:0] qab_in_tag_q;
+  logic qab_retry_q;
+  logic [7:0] qab_tag_q;
+
   // tags of the bound sectors in order of their start beats
   logic [7:0] order_tag_q[BIND_DEPTH];
   logic [$clog2(BIND_DEPTH+1)-1:0] order_count_q;
@@ -84,6 +99,7 @@ module mt_reg_tags_chk #(
 
   wire lkp_xfer = lkp_valid && !lkp_stop;
   wire qab_xfer = qab_valid && !qab_stop;
+  wire qab_take = qab_in_valid && !qab_in_stop;
   wire bind_xfer = bind_valid && !bind_stop;
   wire cmd_abort = cmd_valid && !cmd_stop && cmd_kind == CMD_ABORT;
 
@@ -104,6 +120,22 @@ module mt_reg_tags_chk #(
         end
       end
       order_count_q <= order_count_q + bind_xfer - lkp_xfer;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      places_q <= '0;
+      qab_in_retry_q <= 1'b0;
+      qab_in_tag_q <= '0;
+      qab_retry_q <= 1'b0;
+      qab_tag_q <= '0;
+    end else begin
+      places_q <= places_q + 5'(write_push) - 5'(bind_job) - 5'(qab_take);
+      qab_in_retry_q <= qab_in_valid && qab_in_stop;
+      qab_in_tag_q <= qab_in_tag;
+      qab_retry_q <= qab_valid && qab_stop;
+      qab_tag_q <= qab_tag;
     end
   end
 
@@ -219,6 +251,24 @@ module mt_reg_tags_chk #(
   a_rec_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(rec_take && rec_slotted && follows(rec_tag)) || bound_q[index(rec_tag)] == 2'd1);
+
+  // STATUS counts every taken queue place, and a push of a free tag is
+  // rejected exactly when STATUS shows 16
+  a_job_count :
+  assert property (@(posedge clk) disable iff (!rst_n) job_count == places_q);
+  a_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !follows(wr_tag) || in_use(wr_tag) || push_reject == (job_count == 5'd16));
+
+  // The queued-abort channel holds valid and data in retry, at its buffer's
+  // input and at its output. The rule is written on registered values because
+  // the formal front end takes a property of one expression only.
+  a_qab_in_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !qab_in_retry_q || qab_in_valid && qab_in_tag == qab_in_tag_q);
+  a_qab_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !qab_retry_q || qab_valid && qab_tag == qab_tag_q);
 
   // an ABORT finds a job to end only in the queue, in a slot not yet
   // aborted, or held
