@@ -387,12 +387,14 @@ module mt_sched #(
     end
   end
 
+  // A completion is offered only while its buffer has room, because a lower
+  // slot can finish, and an offered one turn ABORTED, under a stop.
   mt_eb #(
       .WIDTH(CPL_W)
   ) u_cpl_eb (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(cpl_any),
+      .in_valid(cpl_push),
       .in_stop(cpl_in_stop),
       .in_data(cpl_data),
       .out_valid(sch_cpl_valid),
@@ -422,6 +424,8 @@ module mt_sched #(
     end
   end
 
+  // A kill is offered only while its buffer has room, because a lower slot
+  // can become pending under a stop and change the choice.
   genvar k;
   generate
     for (k = 0; k < KILL_UNITS; k = k + 1) begin : g_kill
@@ -430,7 +434,7 @@ module mt_sched #(
       ) u_kill_eb (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(kill_any[k]),
+          .in_valid(kill_any[k] && !kill_in_stop[k]),
           .in_stop(kill_in_stop[k]),
           .in_data(kill_slot[k]),
           .out_valid(kill_out_valid[k]),

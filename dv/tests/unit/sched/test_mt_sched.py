@@ -23,6 +23,7 @@ SEV_PSET_LSB = 14
 SEV_VERSION_LSB = SEV_PSET_LSB + PSET_W
 
 CMD_JOB = 0
+CMD_UNKNOWN = 1
 CMD_ABORT = 2
 CMD_HOLD_LSB = 14
 CMD_CODE_LSB = 15
@@ -98,6 +99,10 @@ class Env:
         self.code_b_chance = 0.0
         self.cpl_stop_chance = 0.2
         self.start_jobs = True
+        # sectors without their FILLED event, lookups left to the test, a stopped sample buffer
+        self.sector_filled = True
+        self.answer_lookups = True
+        self.kill_sbf_stop = 0
         self.counts = dict(trained=0, training_aborts=0, window_aborts=0, recoveries=0,
                            training_resets=0, gos=0, abandoned=0, code_b_gos=0, code_b_cpls=0,
                            code_b_trainings=0, code_b_recoveries=0)
@@ -122,6 +127,8 @@ class Env:
         self.go_stop = 0
         self.answers = []
         self.slot_job_training = {}
+        self.lookups = []
+        self.sbf_kills = []
         # jobs cut short by a reset never complete
         self.jobs = {tag: job for tag, job in self.jobs.items() if job.completion is not None}
 
@@ -147,7 +154,8 @@ class Env:
         start = SEV_START | slot << 1 | tag << 4 | pset << SEV_PSET_LSB | version << SEV_VERSION_LSB
         filled = SEV_FILLED | slot << 1 | tag << 4 | 1 << 12
         self.sev.append(start)
-        self.sev.append(filled)
+        if self.sector_filled:
+            self.sev.append(filled)
 
     def drive(self):
         dut = self.dut
@@ -186,8 +194,9 @@ class Env:
 
         dut.sch_dgo_stop.value = 0
         dut.sch_cgo_stop.value = 0
-        for name in ("sbf", "det", "dec", "out"):
+        for name in ("det", "dec", "out"):
             getattr(dut, f"sch_kill_{name}_stop").value = 0
+        dut.sch_kill_sbf_stop.value = self.kill_sbf_stop
         dut.sch_lkp_stop.value = 0
         self.cpl_stop = int(rng.random() < self.cpl_stop_chance)
         dut.sch_cpl_stop.value = self.cpl_stop
@@ -254,10 +263,12 @@ class Env:
         if int(dut.sch_lkp_valid.value) and not int(dut.sch_lkp_stop.value):
             value = int(dut.sch_lkp_data.value)
             tag, slot = field(value, 0, 8), field(value, 8, 3)
-            job = self.jobs[tag]
-            hold = int(job.fail)
-            answer = CMD_JOB | tag << 2 | slot << 10 | hold << CMD_HOLD_LSB | job.code << CMD_CODE_LSB
-            self.later(rng.randrange(1, 4), lambda v=answer: self.cmds.append(v))
+            self.lookups.append((tag, slot))
+            if self.answer_lookups:
+                job = self.jobs[tag]
+                hold = int(job.fail)
+                answer = CMD_JOB | tag << 2 | slot << 10 | hold << CMD_HOLD_LSB | job.code << CMD_CODE_LSB
+                self.later(rng.randrange(1, 4), lambda v=answer: self.cmds.append(v))
 
         if self.rjob is not None and not int(dut.rec_rjob_stop.value):
             slot, job = self.rjob
@@ -284,6 +295,9 @@ class Env:
             if not job.fail or not job.normal:
                 value |= 1 << CDONE_CRC_OK_LSB
             self.answers.append((self.cycle + rng.randrange(3, 20), "dec_cdone", value))
+
+        if int(dut.sch_kill_sbf_valid.value) and not self.kill_sbf_stop:
+            self.sbf_kills.append(int(dut.sch_kill_sbf_data.value))
 
         if int(dut.sch_kill_out_valid.value):
             slot = int(dut.sch_kill_out_data.value)
@@ -510,3 +524,76 @@ async def test_codes(dut):
     assert 0 < sum(codes) < len(codes)
     assert env.counts["code_b_gos"] > 40 and env.counts["code_b_cpls"] > 40
     assert env.counts["code_b_trainings"] > 10 and env.counts["code_b_recoveries"] > 2
+
+
+def filled_event(slot, tag):
+    return SEV_FILLED | slot << 1 | tag << 4 | 1 << 12
+
+
+@cocotb.test()
+async def test_kill_retry(dut):
+    """Sectors found unknown while the sample buffer stops its kills: two kills wait in the channel, the kill of
+    slot 5 is on offer, and then slot 3 is found unknown as well. The buffer checker on the kill channel sees the
+    offered kill keep its slot until it is taken, and the sample buffer gets each of the four kills once."""
+    env = await start(dut, cocotb.RANDOM_SEED * 1000 + 4)
+    env.sector_filled = False
+    env.answer_lookups = False
+    env.kill_sbf_stop = 1
+    while len(env.lookups) < NUM_SLOTS:
+        await step(env)
+        assert env.cycle < 5000, "watchdog"
+    env.start_jobs = False
+    tags = {slot: tag for tag, slot in env.lookups}
+    assert sorted(tags) == list(range(NUM_SLOTS)), f"lookups {env.lookups}"
+
+    # the lowest pending kill changes while the channel is stopped
+    waiting = []
+    for slot in (0, 1, 5, 3):
+        env.cmds.append(CMD_UNKNOWN | tags[slot] << 2 | slot << 10)
+        for _ in range(8):
+            await step(env)
+            waiting.append((int(dut.sch_kill_sbf_valid.value), int(dut.kill_any.value) & 1,
+                            int(dut.kill_in_stop.value) & 1))
+    assert (1, 1, 1) in waiting, "no kill waited behind a full kill channel"
+
+    env.kill_sbf_stop = 0
+    for _ in range(40):
+        await step(env)
+    assert sorted(env.sbf_kills) == [0, 1, 3, 5], f"kills to the sample buffer {env.sbf_kills}"
+
+    # the other two are unknown as well, and every sector ends
+    for slot in (2, 4):
+        env.cmds.append(CMD_UNKNOWN | tags[slot] << 2 | slot << 10)
+    for slot in range(NUM_SLOTS):
+        env.sev.append(filled_event(slot, tags[slot]))
+    for _ in range(200):
+        await step(env)
+    assert sorted(env.sbf_kills) == [0, 1, 2, 3, 4, 5], f"kills to the sample buffer {env.sbf_kills}"
+    assert int(dut.sch_busy_map.value) == 0, f"busy map {int(dut.sch_busy_map.value):06b}"
+
+
+@cocotb.test()
+async def test_cpl_retry(dut):
+    """The output stops completions for a long while as sectors finish and are aborted, so completions wait behind
+    a full completion channel while lower slots finish and waiting ones turn ABORTED. The buffer checker on the
+    channel sees an offered completion stay as it was until it is taken, and every job completes once."""
+    env = await start(dut, cocotb.RANDOM_SEED * 1000 + 5)
+    env.abort_chance = 0.02
+    env.cpl_stop_chance = 1.0
+    changed = 0
+    last = None
+    for _ in range(3000):
+        await step(env)
+        waiting = int(dut.cpl_any.value) and int(dut.cpl_in_stop.value)
+        data = int(dut.cpl_data.value) if waiting else None
+        changed += int(data is not None and last is not None and data != last)
+        last = data
+    assert changed > 0, "no waiting completion was replaced while the channel was full"
+    env.cpl_stop_chance = 0.2
+    target = len(env.completed) + 60
+    while len(env.completed) < target:
+        await step(env)
+        assert env.cycle < 100000, "watchdog"
+    await drain(env, 5000)
+    dut._log.info("jobs %d, changes under stop %d, %s", len(env.completed), changed, env.counts)
+    assert all(job.completion is not None for job in env.jobs.values())
