@@ -398,12 +398,14 @@ module mt_out #(
       req_block_q <= last_block && hd_claimed < HD_DEPTH;
   wire req_push = req_want && !req_in_stop;
 
+  // A read is offered only while its buffer has room, because a cut ends the
+  // reads of the packet and would take a waiting one back.
   mt_eb #(
       .WIDTH(HD_REQ_W)
   ) u_req_eb (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(req_want),
+      .in_valid(req_push),
       .in_stop(req_in_stop),
       .in_data({req_block_q, cur_slot_q}),
       .out_valid(out_hrd_req_valid),

@@ -1475,3 +1475,34 @@ async def test_code_b_outer(dut):
     if codes != expect or env.cols:
         env.error(f"record codes {codes}, expected {expect}; {len(env.cols)} collection beats of rebuilt packets")
     env.finish()
+
+
+@cocotb.test()
+async def test_read_retry_cut(dut):
+    """An ABORT cuts a packet while the sample buffer stops its hard-decision reads and a read waits on a full
+    read channel. The waiting read is never taken back, as the buffer checker of the channel sees, and the packet
+    still leaves cut, with its release and record, after every read it asked for has been answered."""
+    env = await start_env(dut)
+    env.hrd_req.stop_chance = 1.0
+    out = dut.u_out
+    env.complete(0, 0x60, 0, GOOD)
+    await env.until(lambda: int(out.req_want.value) and int(out.req_in_stop.value), what="a read behind a full channel")
+    env.abort(0x60)
+    waited = 0
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        waited += int(out.req_in_stop.value)
+    if not waited:
+        env.error("the read channel did not stay full over the ABORT")
+    env.hrd_req.stop_chance = 0.1
+    await env.until(lambda: len(env.packets) > 0, what="packet 0x60")
+    offered = env.kill_offered[0x60]
+    env.check_sector(env.packets[-1], 0x60, ABORTED if offered == 0 else GOOD, cut=offered)
+    await env.until(lambda: env.release(0), what="release of slot 0")
+    await env.until(lambda: len(env.records) > 0, what="record of 0x60")
+    env.check_record(env.records[-1], 0x60, ABORTED, passes=2, iters=9, slot=0)
+    await settle(env)
+    if env.hrd_pipe or int(out.pending_q.value):
+        env.error("reads of the cut packet still in flight")
+    env.finish()
