@@ -47,9 +47,16 @@ TAG_FREE_DELAY = 8
 RECORD_DELAY = 8
 ABORT_MEET = 4
 
-# A push that meets a change of a full queue has no window in the specification,
+# A push that meets a binding of a full queue has no window in the specification,
 # so its outcome is left free for this many cycles.
 MEET_WINDOW = 16
+
+# status-only packets of jobs aborted in the queue that the output holds ahead of m_axis
+ABORT_STORE = 7
+
+# A kept place is freed within 16 cycles after a packet ahead of it leaves, and no other take of
+# the output has a bound of its own, so every take may wait this long.
+TAKE_DELAY = 16
 
 ID_VALUE = 0x4D540100
 CAPS_CODE_B = 1 << 4
@@ -156,6 +163,8 @@ READER1_MASKS = (0x3F3F3F3F, 0x0000003F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1F1F1F1F, 0x1
                  0x00000007, 0x00000003)
 
 # named bits of the registers that traffic changes; every other bit reads zero
+STATUS_QUEUED_MASK = 0x1F
+STATUS_RECORD_BIT = 24
 READ_MASKS = {STATUS: 0x013F3F1F, IRQ_STATUS: IRQ_MASK, REC0: 0x833F77FF, REC1: 0x00FF1FFF,
               LMS_CTRL: LMS_CTRL_MASK, LMS_STATUS: 0x0007FFFF}
 
@@ -334,6 +343,7 @@ class Sector:
     results: dict = field(default_factory=dict)
     seen_version: Optional[int] = None
     code: int = CODE_A
+    queued_abort: bool = False
 
     @property
     def offset_b(self):
@@ -502,7 +512,8 @@ class TopModel:
         self.discarding = False
         self.beat_count = 0
         self.next_seq = 0
-        self.last_queue_change = cycle
+        self.bindings = []
+        self.decision = cycle
         self.reset_cycle = cycle
         self.leave_cycle = None
         self.quiescent = False
@@ -1064,6 +1075,7 @@ class TopModel:
             return found
 
         self.lms_now = cycle
+        self.decision = cycle - 1 if setup is None else setup
         if not write:
             expected = None if self.active_predictor_reg(addr) is not None else self.read_value(addr)
             expect_error(False)
@@ -1229,15 +1241,20 @@ class TopModel:
                                     f"{' or '.join(f'0x{value:08X}' for value in sorted(allowed))}"))
 
     def check_range_read(self, cycle, addr, rdata, found):
-        """Registers that change with traffic are compared only when the block is quiescent."""
+        """STATUS 4:0 is compared with its bounds, the other fields and registers only when the block is quiescent."""
+        if addr == STATUS:
+            least, most = self.queue_places(self.decision)
+            if not least <= rdata & STATUS_QUEUED_MASK <= most:
+                found.append(self.error(f"cycle {cycle}: STATUS 0x{rdata:08X}, expected queued "
+                                        f"{least}" + (f" to {most}" if most != least else "")
+                                        + f" ({len(self.queue)} jobs and the places kept by jobs aborted in the "
+                                          f"queue)"))
         if not self.quiescent:
             return
         if addr == STATUS:
-            held = 0
-            expected_low = len(self.queue) | ((1 << 24) if self.records else 0)
-            if (rdata & 0x0100001F) != expected_low:
-                found.append(self.error(f"cycle {cycle}: STATUS 0x{rdata:08X}, expected queued {len(self.queue)} "
-                                        f"and record available {int(bool(self.records))}"))
+            record = int(bool(self.records))
+            if (rdata >> STATUS_RECORD_BIT & 1) != record:
+                found.append(self.error(f"cycle {cycle}: STATUS 0x{rdata:08X}, expected record available {record}"))
             # the slot granted ahead of the next start beat may count as busy
             busy = (rdata >> 8) & 0xFF
             held = (rdata >> 16) & 0xFF
@@ -1375,14 +1392,87 @@ class TopModel:
 
     # jobs
 
+    def queue_places(self, cycle):
+        """Least and most queue places taken before the edge at cycle, as STATUS 4:0 shows them."""
+        least, most = self.kept_places(cycle)
+        binding = sum(1 for bound in self.bindings if bound >= cycle - MEET_WINDOW)
+        return len(self.queue) + least, len(self.queue) + binding + most
+
+    @staticmethod
+    def may_keep(sector):
+        """A job aborted in the queue, or one whose abort met its binding, which the block may have taken first."""
+        if sector.queued_abort:
+            return True
+        return sector.race and sector.seq is not None and sector.abort_cycle is not None
+
+    def kept_places(self, cycle):
+        """Least and most places kept by jobs aborted in the queue before the edge at cycle."""
+        keeping = [sector for sector in self.sectors if self.may_keep(sector) and sector.abort_cycle < cycle]
+        waiting = [sector for sector in keeping if not (sector.left and sector.left_cycle < cycle)]
+        if not waiting:
+            return 0, 0
+        kept = set(map(id, keeping))
+        others = [sector for sector in self.sectors if id(sector) not in kept]
+
+        # least: the output takes a packet the moment it has room
+        certain = sum(1 for sector in waiting if sector.queued_abort and not sector.race
+                      and not (sector.left and sector.left_cycle <= cycle))
+        offered = any(sector.first_cycle is not None and sector.first_cycle < cycle
+                      and not (sector.left and sector.left_cycle <= cycle) for sector in others)
+        least = max(0, certain - ABORT_STORE + int(offered))
+
+        # most: each take comes TAKE_DELAY cycles after the output could have made it
+        def room(edge):
+            offer = any(sector.first_cycle is not None and sector.first_cycle - 1 <= edge
+                        and not (sector.left and sector.left_cycle + 1 < edge) for sector in others)
+            rebuilt = sum(1 for sector in others if sector.rebuild is not None and sector.start_cycle <= edge
+                          and (sector.first_cycle is None or edge < sector.first_cycle))
+            return ABORT_STORE - int(offer) - rebuilt
+
+        start = min(sector.abort_cycle for sector in waiting)
+        events = []
+        untaken = 0
+        for sector in keeping:
+            if sector.left and sector.left_cycle < start:
+                continue
+            if sector.abort_cycle <= start:
+                untaken += 1
+            else:
+                events.append((sector.abort_cycle, 1))
+            if sector.left and sector.left_cycle < cycle:
+                events.append((sector.left_cycle, -1))
+        for sector in others:
+            edges = (sector.first_cycle and sector.first_cycle - 1, sector.left_cycle and sector.left_cycle + 2,
+                     sector.rebuild is not None and sector.start_cycle)
+            events += [(edge, 0) for edge in edges if edge and start < edge < cycle]
+        # a packet that joins on the edge that another leaves on is counted first
+        events.sort(key=lambda event: (event[0], -event[1]))
+
+        held = 0
+        due = start + TAKE_DELAY if room(start) > 0 else None
+        for edge, change in events + [(cycle - 1, 0)]:
+            while due is not None and due <= edge:
+                if untaken and held < room(due):
+                    untaken -= 1
+                    held += 1
+                due = due + TAKE_DELAY if untaken and held < room(due) else None
+            if change > 0:
+                untaken += 1
+            elif change < 0 and held:
+                held -= 1
+            elif change < 0:
+                untaken = max(0, untaken - 1)
+            if due is None and untaken and held < room(edge):
+                due = edge + TAKE_DELAY
+        return least, max(least, untaken)
+
     def push(self, cycle, wdata, slverr, found, code=CODE_A):
         tag = wdata & 0xFF
         in_order = bool(wdata >> 8 & 1)
         hold = bool(wdata >> 9 & 1)
         in_use = self.tag_in_use(tag, cycle)
-        full = len(self.queue) >= QUEUE_DEPTH
-        if full and cycle - self.last_queue_change <= MEET_WINDOW:
-            full = None
+        least, most = self.queue_places(self.decision)
+        full = True if least >= QUEUE_DEPTH else (False if most < QUEUE_DEPTH else None)
         if in_use is True or full is True:
             expected = True
         elif in_use is None or full is None:
@@ -1405,13 +1495,12 @@ class TopModel:
             member = (wdata >> GROUP_LSB & 0x7FFF, wdata >> INDEX_LSB & 0x3F)
         self.queue[tag] = Job(tag, in_order, hold, cycle, member, code)
         self.reserved.pop(tag, None)
-        self.last_queue_change = cycle
 
     def abort(self, cycle, tag):
         if tag in self.queue:
             job = self.queue.pop(tag)
-            self.last_queue_change = cycle
-            sector = Sector(tag, None, job, None, cycle, state="aborted", abort_cycle=cycle, slotless=True)
+            sector = Sector(tag, None, job, None, cycle, state="aborted", abort_cycle=cycle, slotless=True,
+                            queued_abort=True)
             sector.end_cycle = cycle
             self.sectors.append(sector)
             self.expected[tag] = sector
@@ -1556,7 +1645,7 @@ class TopModel:
                              f"cycle {job.cycle} too closely")
         if job is not None:
             del self.queue[tag]
-            self.last_queue_change = cycle
+            self.bindings = [bound for bound in self.bindings if cycle - bound <= MEET_WINDOW] + [cycle]
             params = self.active_params(cycle)
             sector = Sector(tag, self.next_seq, job, params, cycle, code=job.code)
             self.next_seq += 1
