@@ -14,6 +14,9 @@ ABORT_WINDOW = 4
 # queued jobs shown in STATUS
 STATUS_QUEUED_MASK = 0x1F
 
+# every take of the output has had its time once this many cycles have passed since the aborts
+SETTLE = tlm.ABORT_STORE * tlm.TAKE_DELAY + 2
+
 # a sector that ends with FORMAT_ERROR at this many beats
 SHORT_BEATS = 40
 
@@ -23,7 +26,7 @@ FORMAT_DELAYS = range(0, 9)
 
 @pyuvm.test()
 class AbortQueuedStalled(SectorTest):
-    """ABORTs of queued jobs with m_axis stalled leave their places free for new pushes."""
+    """Half a full queue aborted with m_axis stalled, seven places free for pushes, the eighth once a packet leaves."""
 
     async def body(self):
         self.env.output.sink.ready_probability = 1.0
@@ -37,29 +40,40 @@ class AbortQueuedStalled(SectorTest):
         aborted = first[:tlm.QUEUE_DEPTH // 2]
         for tag in aborted:
             await self.abort(tag)
-        last_abort = self.model.last_queue_change
-        await self.cycles(ABORT_WINDOW + 32)
+        last_abort = cycle_now()
+        await self.cycles(ABORT_WINDOW + SETTLE)
 
         item = await self.read(tlm.STATUS)
         queued = item.rdata & STATUS_QUEUED_MASK
-        expected = tlm.QUEUE_DEPTH - len(aborted)
+        kept = max(0, len(aborted) - tlm.ABORT_STORE)
+        expected = tlm.QUEUE_DEPTH - len(aborted) + kept
         self.expect(queued == expected, f"STATUS 0x{item.rdata:08X} shows {queued} queued jobs after "
-                                        f"{len(aborted)} queued aborts, expected {expected}")
+                                        f"{len(aborted)} queued aborts, expected {expected} with {kept} kept")
 
-        # every place that an abort freed takes a push
+        # every place that the output's takes freed takes a push, and the kept place does not
         later = list(range(200, 200 + len(aborted)))
         accepted = []
         for tag in later:
             item = await self.push(tag)
-            self.expect(not item.slverr, f"push of tag {tag} at cycle {item.cycle} rejected with "
-                                         f"{len(accepted)} of {len(later)} pushes accepted after the last queued "
-                                         f"abort at cycle {last_abort}, m_axis_tready low")
+            room = len(accepted) < tlm.QUEUE_DEPTH - expected
+            self.expect(bool(item.slverr) != room,
+                        f"push of tag {tag} at cycle {item.cycle} ended with PSLVERR {item.slverr} with "
+                        f"{len(accepted)} of {len(later)} pushes accepted after the last queued abort at cycle "
+                        f"{last_abort}, m_axis_tready low, expected {'accepted' if room else 'rejected'}")
             if not item.slverr:
                 accepted.append(tag)
 
-        # the ABORTED packets leave, then the rest of the queue is aborted
+        # the ABORTED packets leave, the kept place is free, then the rest of the queue is aborted
         self.dut.m_axis_tready.value = 1
         await self.wait_packets(len(aborted), limit=20_000)
+        await self.cycles(tlm.TAKE_DELAY + 1)
+        for tag in later[len(accepted):]:
+            item = await self.push(tag, expect=True)
+            if not item.slverr:
+                accepted.append(tag)
+        item = await self.read(tlm.STATUS)
+        self.expect(item.rdata & STATUS_QUEUED_MASK == tlm.QUEUE_DEPTH,
+                    f"STATUS 0x{item.rdata:08X} with every place taken again, expected {tlm.QUEUE_DEPTH} queued")
         await self.abort_queued(first[len(aborted):] + accepted)
 
 

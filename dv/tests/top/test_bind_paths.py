@@ -13,12 +13,42 @@ FIRST_TAGS = list(range(0x40, 0x40 + tlm.QUEUE_DEPTH))
 ABORTED_JOBS = 12
 REFILL_TAGS = list(range(0x60, 0x60 + ABORTED_JOBS))
 
+# the output holds seven of the ABORTED packets, and the other aborted jobs keep their places
+LIVE_JOBS = tlm.QUEUE_DEPTH - ABORTED_JOBS
+KEPT_PLACES = ABORTED_JOBS - tlm.ABORT_STORE
+ROOM = tlm.QUEUE_DEPTH - LIVE_JOBS - KEPT_PLACES
+
+# every take of the output has had its time once this many cycles have passed since the aborts
+SETTLE = tlm.ABORT_STORE * tlm.TAKE_DELAY + 2
+
 QUEUED_MASK = 0x1F
 
 
+class QueueRoomTest(CodeTest):
+    def status_only_once(self, tags):
+        for tag in tags:
+            packets = self.packets_of(tag)
+            fields = tlm.tuser_fields(packets[-1][2]) if packets else None
+            self.expect(len(packets) == 1 and fields["status"] == ABORTED and fields["status_only"],
+                        f"tag {tag} aborted in the queue left as {len(packets)} packets, last {fields}, expected "
+                        f"one status-only ABORTED packet")
+
+    def places(self, item):
+        """The model's least and most queue places at the edge that ended the setup phase of an access."""
+        return self.model.queue_places(item.cycle - 1 - item.waits)
+
+    def model_places(self, item):
+        least, most = self.places(item)
+        return least if least == most else None
+
+    async def queued(self):
+        item = await self.read(tlm.STATUS)
+        return item, item.rdata & QUEUED_MASK
+
+
 @pyuvm.test()
-class QueueRoomAfterAborts(CodeTest):
-    """Jobs aborted in a full queue free their places while their ABORTED packets wait for a closed output."""
+class QueueRoomAfterAborts(QueueRoomTest):
+    """Jobs aborted in a full queue beyond the seven ABORTED packets that a closed output holds keep their places."""
 
     async def body(self):
         await self.setup_channel()
@@ -27,20 +57,29 @@ class QueueRoomAfterAborts(CodeTest):
             await self.push(tag, expect=True)
         for tag in FIRST_TAGS[:ABORTED_JOBS]:
             await self.abort(tag)
+        await self.cycles(SETTLE)
 
         # refill the queue to one place short, then take the last place after the meeting window
-        for tag in REFILL_TAGS[:-1]:
+        refill = REFILL_TAGS[:ROOM]
+        for tag in refill[:-1]:
             await self.push(tag, expect=True)
         await self.cycles(tlm.MEET_WINDOW + 1)
-        status = await self.read(tlm.STATUS)
-        queued = status.rdata & QUEUED_MASK
-        self.expect(queued == len(self.model.queue) == tlm.QUEUE_DEPTH - 1,
-                    f"STATUS 0x{status.rdata:08X} with {len(self.model.queue)} jobs queued, expected "
+        status, queued = await self.queued()
+        self.expect(queued == self.model_places(status) == tlm.QUEUE_DEPTH - 1,
+                    f"STATUS 0x{status.rdata:08X} with {len(self.model.queue)} jobs queued and "
+                    f"{self.places(status)} places taken in the model, expected "
                     f"{tlm.QUEUE_DEPTH - 1}")
-        last = REFILL_TAGS[-1]
+        last = refill[-1]
         push = await self.push(last, expect=True)
         self.logger.info(f"push of tag {last} ended at cycle {push.cycle} with PSLVERR {push.slverr} and "
                          f"{queued} jobs queued")
+
+        # the queue is full with places kept, so one more push is rejected
+        status, queued = await self.queued()
+        self.expect(queued == tlm.QUEUE_DEPTH, f"STATUS 0x{status.rdata:08X} after the last refill, expected "
+                                               f"{tlm.QUEUE_DEPTH} queued")
+        extra = REFILL_TAGS[ROOM]
+        await self.push(extra, expect=False)
 
         # the last job binds its sector, whose start beat comes well after the push
         sector = self.stim.sector(last)
@@ -56,9 +95,10 @@ class QueueRoomAfterAborts(CodeTest):
                                         f"push {sector.first_cycle - push.cycle} cycles before the start beat "
                                         f"to bind")
         self.expect_packet(last, A, tlm.OUT_BEATS_OF[A])
-        for tag in FIRST_TAGS[:ABORTED_JOBS]:
-            packets = self.packets_of(tag)
-            fields = tlm.tuser_fields(packets[-1][2]) if packets else None
-            self.expect(len(packets) == 1 and fields["status"] == ABORTED and fields["status_only"],
-                        f"tag {tag} aborted in the queue left as {len(packets)} packets, last {fields}, expected "
-                        f"one status-only ABORTED packet")
+        self.status_only_once(FIRST_TAGS[:ABORTED_JOBS])
+        self.expect(not self.packets_of(extra), f"tag {extra}, whose push was rejected, left m_axis")
+
+        # with the packets out, the rest of the queue is aborted
+        await self.abort_queued(FIRST_TAGS[ABORTED_JOBS:] + refill[:-1])
+        self.status_only_once(FIRST_TAGS[ABORTED_JOBS:] + refill[:-1])
+
