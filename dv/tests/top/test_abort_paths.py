@@ -1,5 +1,6 @@
+import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from mtmodel import tlm
 from mtmodel.sector import ABORTED, FORMAT_ERROR
@@ -75,6 +76,56 @@ class AbortQueuedStalled(SectorTest):
         self.expect(item.rdata & STATUS_QUEUED_MASK == tlm.QUEUE_DEPTH,
                     f"STATUS 0x{item.rdata:08X} with every place taken again, expected {tlm.QUEUE_DEPTH} queued")
         await self.abort_queued(first[len(aborted):] + accepted)
+
+
+@pyuvm.test()
+class QueuedAbortFlush(SectorTest):
+    """A full queue aborted in back-to-back accesses, last pushed first, with m_axis ready on every cycle."""
+
+    async def body(self):
+        # at probability one the sink only ever drives m_axis_tready high
+        self.env.output.sink.ready_probability = 1.0
+        self.dut.m_axis_tready.value = 1
+        self.stalls = []
+        cocotb.start_soon(self.watch_ready())
+        tags = list(range(0x20, 0x20 + tlm.QUEUE_DEPTH))
+        for tag in tags:
+            await self.push(tag, expect=True)
+
+        mark = len(self.env.scoreboard.packets)
+        accesses = [await self.abort(tag, gap=0) for tag in reversed(tags)]
+        spacing = {later.cycle - earlier.cycle for earlier, later in zip(accesses, accesses[1:])}
+        self.require(spacing == {2}, f"ABORT accesses {sorted(spacing)} cycles apart, expected 2")
+        await self.wait_for(lambda: len(self.env.scoreboard.packets) >= mark + len(tags), 20_000, 4)
+        self.require(not self.stalls, f"m_axis_tready low in {len(self.stalls)} cycles from cycle "
+                                      f"{self.stalls[0] if self.stalls else None}")
+
+        # every tag once, as one status-only ABORTED beat
+        packets = self.env.scoreboard.packets[mark:]
+        for tag in tags:
+            mine = [entry for entry in packets if entry[2] & 0xFF == tag]
+            fields = tlm.tuser_fields(mine[-1][2]) if mine else None
+            self.expect(len(mine) == 1 and mine[0][3] == 1 and fields["status"] == ABORTED
+                        and fields["status_only"],
+                        f"tag {tag} left as {len(mine)} packets, last {fields}, expected one status-only "
+                        f"ABORTED beat")
+        self.expect(len(packets) == len(tags), f"{len(packets)} packets after {len(tags)} queued aborts")
+
+        # the places are free again
+        await self.cycles(tlm.TAKE_DELAY + 1)
+        item = await self.read(tlm.STATUS)
+        self.expect(item.rdata & STATUS_QUEUED_MASK == 0, f"STATUS 0x{item.rdata:08X} after the flush, expected "
+                                                         f"no queued job")
+        fresh = list(range(0x30, 0x30 + tlm.QUEUE_DEPTH))
+        for tag in fresh:
+            await self.push(tag, expect=True)
+        await self.abort_queued(fresh)
+
+    async def watch_ready(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.dut.m_axis_tready.value != 1:
+                self.stalls.append(cycle_now())
 
 
 @pyuvm.test()

@@ -1,10 +1,13 @@
+import cocotb
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from mtmodel import tlm
 from mtmodel.sector import ABORTED, GOOD
 from stream import FULL
 from test_codeb import CodeTest
 from test_top import PUSH_LEAD
+from timing import cycle_now
 
 A = tlm.CODE_A
 
@@ -102,3 +105,70 @@ class QueueRoomAfterAborts(QueueRoomTest):
         await self.abort_queued(FIRST_TAGS[ABORTED_JOBS:] + refill[:-1])
         self.status_only_once(FIRST_TAGS[ABORTED_JOBS:] + refill[:-1])
 
+
+@pyuvm.test()
+class QueueRoomStatus(QueueRoomTest):
+    """Twelve of sixteen queued jobs aborted with m_axis stalled from reset, then pushes checked against STATUS."""
+
+    async def body(self):
+        # at probability zero the sink only ever drives m_axis_tready low
+        self.env.output.sink.ready_probability = 0.0
+        self.dut.m_axis_tready.value = 0
+        self.ready_seen = []
+        watch = cocotb.start_soon(self.watch_ready())
+
+        for tag in FIRST_TAGS:
+            await self.push(tag, expect=True)
+        status, queued = await self.queued()
+        self.expect(queued == tlm.QUEUE_DEPTH, f"STATUS 0x{status.rdata:08X} after {tlm.QUEUE_DEPTH} pushes, "
+                                               f"expected {tlm.QUEUE_DEPTH} queued")
+        for tag in FIRST_TAGS[:ABORTED_JOBS]:
+            await self.abort(tag)
+        await self.cycles(4)
+        status, queued = await self.queued()
+        self.logger.info(f"STATUS 0x{status.rdata:08X} a few cycles after the aborts, "
+                         f"model {self.places(status)}")
+        await self.cycles(SETTLE)
+
+        # every push is rejected exactly when the STATUS read before it shows a full queue
+        accepted, rejected = [], []
+        for tag in REFILL_TAGS:
+            status, queued = await self.queued()
+            expected = min(tlm.QUEUE_DEPTH, LIVE_JOBS + KEPT_PLACES + len(accepted))
+            self.expect(queued == expected == self.model_places(status),
+                        f"STATUS 0x{status.rdata:08X} before the push of tag {tag}, with {len(accepted)} pushes "
+                        f"accepted after the aborts, expected {expected} queued, model "
+                        f"{self.places(status)}")
+            push = await self.push(tag)
+            self.expect(bool(push.slverr) == (queued == tlm.QUEUE_DEPTH),
+                        f"push of tag {tag} at cycle {push.cycle} ended with PSLVERR {push.slverr} after STATUS "
+                        f"showed {queued} queued")
+            (rejected if push.slverr else accepted).append(tag)
+        self.expect(accepted == REFILL_TAGS[:ROOM],
+                    f"pushes of tags {accepted} accepted after the aborts, expected {REFILL_TAGS[:ROOM]}")
+
+        watch.cancel()
+        self.require(not self.ready_seen, f"m_axis_tready high in {len(self.ready_seen)} cycles from cycle "
+                                          f"{self.ready_seen[0] if self.ready_seen else None}, expected low")
+
+        # once the ABORTED packets have left, the kept places are free
+        self.env.output.sink.ready_probability = 1.0
+        self.dut.m_axis_tready.value = 1
+        await self.wait_packets(ABORTED_JOBS, limit=20_000)
+        await self.cycles(tlm.TAKE_DELAY + 1)
+        status, queued = await self.queued()
+        expected = LIVE_JOBS + len(accepted)
+        self.expect(queued == expected, f"STATUS 0x{status.rdata:08X} after the ABORTED packets left, expected "
+                                        f"{expected} queued")
+
+        # every accepted tag leaves once, and no rejected one
+        await self.abort_queued(FIRST_TAGS[ABORTED_JOBS:] + accepted)
+        self.status_only_once(FIRST_TAGS + accepted)
+        for tag in rejected:
+            self.expect(not self.packets_of(tag), f"tag {tag}, whose push was rejected, left m_axis")
+
+    async def watch_ready(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.dut.m_axis_tready.value != 0:
+                self.ready_seen.append(cycle_now())
