@@ -567,11 +567,13 @@ cycles after that start beat, and the output opens 200 cycles later.
        edge, a second push of its tag is rejected and its sector is GOOD
      -
 
-Room in the job queue after aborts
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Jobs aborted in the queue
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This test checks the pushes that follow aborts of queued jobs against
-STATUS while the output is closed. It is in ``test_bind_paths.py``.
+These tests check the pushes that follow aborts of queued jobs against
+STATUS while the output is closed, and a flush of the queue by aborts
+faster than the output takes their packets. QueueRoomAfterAborts is in
+``test_bind_paths.py``.
 
 .. list-table::
    :header-rows: 1
@@ -590,7 +592,23 @@ STATUS while the output is closed. It is in ``test_bind_paths.py``.
        aborted jobs keep, the sector of the last tag GOOD if its push was
        accepted and counted in UNKNOWN otherwise, and one status-only
        ABORTED packet for each aborted job
-     -
+     - Q1
+   * - QueueRoomStatus
+     - ``m_axis_tready`` low from reset, 16 jobs pushed with free tags and
+       the first 12 of them aborted in push order, STATUS read, then 12
+       pushes of tags never used
+     - STATUS after the aborts counting the places that the aborted jobs
+       keep, and each push accepted while STATUS shows fewer than 16 queued
+       jobs and rejected with PSLVERR and JOB_REJECT once it shows 16
+     - Q1
+   * - QueuedAbortFlush
+     - ``m_axis_tready`` high on every cycle, 16 jobs pushed with free tags,
+       then 16 ABORTs in back-to-back accesses, one every 2 cycles, from the
+       last tag pushed to the first
+     - one status-only ABORTED packet for each tag, STATUS showing no queued
+       job at the end, and ``a_retry_holds_data`` holding at the input of the
+       queued-abort channel's buffer
+     - Q2
 
 Abort paths
 ~~~~~~~~~~~
