@@ -4288,10 +4288,8 @@ Known failures
 ~~~~~~~~~~~~~~
 
 ``dv/tests/top/known_failures.txt`` lists the top-level tests that fail
-because of the design, one a line with its reason. It holds
-QueueRoomAfterAborts and AbortQueuedStalled, which fail because a job
-aborted in the queue keeps its place until the output takes its ABORTED
-packet (see the README's known issues).
+because of the design, one a line with its reason. It lists none in this
+tree.
 
 Coverage
 --------
