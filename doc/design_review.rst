@@ -573,8 +573,10 @@ Queued aborts
 -------------
 
 These cases concern jobs aborted in the queue, on their way from the tag
-bookkeeping of mt_reg to the slotless store of mt_out. They were found in
-top-level simulation.
+bookkeeping of mt_reg to the slotless store of mt_out, and channel inputs
+whose data can change during a retry. Q1 and Q2 were found in top-level
+simulation, and Q3 in a reading of every channel input of the RTL that
+followed them.
 
 .. list-table::
    :header-rows: 1
@@ -600,8 +602,10 @@ top-level simulation.
        end while ``m_axis`` is stalled, and no store holds every waiting
        packet.
      - top-level QueueRoomStatus, QueueRoomAfterAborts and
-       AbortQueuedStalled, the proof of the tag bookkeeping (TBD)
-     - TBD
+       AbortQueuedStalled, register unit test_status_counts_kept_places,
+       ``a_job_count`` and ``a_push_full`` in the proof of the tag
+       bookkeeping
+     - passes
    * - Q2
      - With ``m_axis_tready`` high, 16 jobs fill the queue and are aborted
        from the last pushed to the first, one ABORT every 2 cycles, faster
@@ -614,5 +618,25 @@ top-level simulation.
      - The place on offer is locked from the first cycle of a retry until
        it transfers.
      - top-level QueuedAbortFlush, ``a_retry_holds_data`` at the input of
-       the channel's buffer, the proof of the tag bookkeeping (TBD)
-     - TBD
+       the channel's buffer, register unit test_queued_abort_retry_holds
+       and mutant M73, ``a_qab_in_retry`` and ``a_qab_retry`` in the proof
+       of the tag bookkeeping
+     - passes
+   * - Q3
+     - The same fault at other channel inputs. mt_sched offers the lowest
+       slot with a kill pending, so with the sample buffer's kill channel
+       stopped a kill of a lower slot changes the slot on offer. It offers
+       the lowest slot with a completion pending, with its live status, so
+       under a stop of the completion channel a lower slot can finish or
+       the offered one turn ABORTED. mt_out drops the valid of a waiting
+       hard-decision read when a kill or ABORT cuts its packet. The
+       completion channel's stop is tied low in the block, so that case is
+       reached only in the scheduler's testbench.
+     - low, channel protocol broken
+     - Each of these inputs is offered only while its buffer has room, so
+       it never enters a retry. The buffer already took data only with
+       room, and synthesis gives the same netlist as before.
+     - scheduler unit test_kill_retry and test_cpl_retry, output unit
+       test_read_retry_cut, with the buffer checker bound to every buffer
+       of both testbenches
+     - passes

@@ -610,6 +610,16 @@ faster than the output takes their packets. QueueRoomAfterAborts is in
        queued-abort channel's buffer
      - Q2
 
+The unit testbenches check the same rules at their own ports. The register
+bench stops the queued-abort channel and checks STATUS and every push
+against the kept places (test_status_counts_kept_places), and the channel's
+valid and data through each retry while ABORTs of lower places arrive
+(test_queued_abort_retry_holds). The scheduler bench stops its kill channel
+to the sample buffer (test_kill_retry) and its completion channel
+(test_cpl_retry) while lower slots become pending, and the output bench cuts
+a packet whose hard-decision read waits behind a full buffer
+(test_read_retry_cut). Both benches bind the buffer checker to every buffer.
+
 Abort paths
 ~~~~~~~~~~~
 
