@@ -438,9 +438,10 @@ waiting. A packet of another kind on offer, and each rebuilt packet that
 the output holds, takes one of those seven places. Of the jobs aborted in the
 queue whose packets have not left ``m_axis``, those beyond the ones the
 output holds keep their places, so with ``m_axis`` stalled from reset and
-nothing else waiting, seven places are freed and the rest are kept. When the
-last beat of a packet leaves ``m_axis`` and gives the output room for one
-more, a kept place is freed within 16 cycles.
+nothing else waiting, seven places are freed and the rest are kept. While
+the output has room for one more, a kept place is freed within 16 cycles,
+whether the room came with an ABORT or with the last beat of a packet
+leaving ``m_axis``.
 
 A beat on offer is held until it transfers, so a packet is in progress from
 the cycle that its first beat is offered. The beat on offer in the cycle that
