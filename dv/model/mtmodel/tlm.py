@@ -54,8 +54,7 @@ MEET_WINDOW = 16
 # status-only packets of jobs aborted in the queue that the output holds ahead of m_axis
 ABORT_STORE = 7
 
-# A kept place is freed within 16 cycles after a packet ahead of it leaves, and no other take of
-# the output has a bound of its own, so every take may wait this long.
+# while the output has room, a kept place is freed within this many cycles
 TAKE_DELAY = 16
 
 ID_VALUE = 0x4D540100
