@@ -67,7 +67,7 @@ def test_full_queue_shows_sixteen(bench):
 def test_stalled_output_holds_seven(bench):
     bench.fill_and_abort()
 
-    # the takes of the output have no time of their own, so either count is allowed for a while
+    # each take may wait 16 cycles, so either count is allowed for a while
     least, most = bench.places()
     assert least == tlm.QUEUE_DEPTH - ABORTED_JOBS + ABORTED_JOBS - tlm.ABORT_STORE == 9
     assert most > least
