@@ -162,14 +162,14 @@ mt_top. No unit holds any other barred cell.
      - spare
      - 8560456
    * - mt_reg
-     - 20,992
-     - 4,962
+     - 20,884
+     - 4,967
      - 0
-     - +48.7
-     - -92.3 / -1,824.1
+     - +21.0
+     - -146.8 / -5,680.1
      - 906
      - spare
-     - a220e3c
+     - 65285fe
    * - mt_sched
      - 14,331
      - 3,642
@@ -178,7 +178,7 @@ mt_top. No unit holds any other barred cell.
      - +22.9 / 0
      - 884
      - spare
-     - 30ebe69
+     - 9d66c55
    * - mt_out
      - 9,694
      - 2,611
@@ -187,7 +187,7 @@ mt_top. No unit holds any other barred cell.
      - +249.0 / 0
      - 1,013
      - spare
-     - ce49f11
+     - 9d66c55
    * - mt_oec
      - 27,819
      - 4,475
@@ -443,26 +443,26 @@ left no abstract views.
      - passes
      - 9df6659
    * - mt_reg
-     - 20,992
+     - 20,884
      - 0
-     - +159.8 / +818.5
-     - +67.6 / +25.5
+     - +98.7 / +785.5
+     - +59.3 / +16.8
      - passes
-     - a220e3c
+     - 65285fe
    * - mt_sched
      - 14,331
      - 0
      - +267.7 / +881.4
      - +53.5 / +20.3
      - passes
-     - b8b7aba
+     - 9d66c55
    * - mt_out
      - 9,694
      - 0
      - +690.3 / +1,055.1
      - +50.3 / +16.2
      - passes
-     - ce49f11
+     - 9d66c55
    * - mt_sbuf
      - 125,186
      - 236
@@ -579,8 +579,8 @@ mt_sbuf's worst setup path at WC runs from the detector's LLR read request
 (``det_lrd_req_data``) to a register of the clash table of its LLR array,
 and 30 hold buffers make up most of its delay. mt_reg's worst path at WC
 runs from the record input to a counter, mt_sched's from the command stream
-to a slot's state, mt_out's from the completion input to a killed flag of
-its table, and mt_cnu's ends at its Q register. The slow-corner setup slack
+to a slot's state, mt_out's from ``m_axis_tready`` to the buffer of the
+rebuilt packets' beats, and mt_cnu's ends at its Q register. The slow-corner setup slack
 of mt_sbuf (+1.1 ps) and mt_cnu (+6.7 ps) is thin, so a change of their
 netlists can turn it negative. Synthesized alone, mt_det_fetch has 200 paths
 from an input to an output and mt_det_write 4, which inside mt_det end in
