@@ -215,23 +215,23 @@ other unit has 855 ps or more to spare, so every design keeps the 208 ps of
 headroom. mt_lseq's worst path at the period is the extrinsic unload from
 the read unit's column register into the write queue of the unload.
 
-The full design at ce49f11 synthesized to 3,524,818 cells, 702,190
-registers and 517 macros in 29.7 minutes (both runs, on a machine shared
-with simulations), with a peak of 16.6 GB. It has +1.8 ps by the estimate at
-the period, from the first stage of mt_lms_path to a sum register, and
-+27.5 ps in the tight run, from the read unit's column register to the LLR
-write queue of the layer sequencer. It has no path from an input to an
-output.
+The full design at 9d66c55 synthesized to 3,522,050 cells, 702,195
+registers and 517 macros in 20.0 minutes (both runs, on a machine shared
+with simulations and layouts), with a peak of 14.1 GB. It has +1.8 ps by the
+estimate at the period, from the first stage of mt_lms_path to a sum
+register, and +2.8 ps in the tight run, from the shift register of a
+detector distance unit to one of its distance registers. It has no path
+from an input to an output.
 
 Synthesis also prints a summary figure for the whole design, from a timing
 of the whole with longer wires and less repair than the estimated paths that
-``make synth`` judges (``tools/`` names both). At ce49f11 that figure misses
-the period by 15 ps, on a path of mt_lms's update, and the tight run by
-74 ps, on the path from ``pwdata`` to mt_reg's decode of the write
-(``write_kind_q``). At a220e3c, whose RTL differs only in the output table,
-it met the period with 78 ps and missed the tight run by 112 ps on the same
-path of mt_reg. In the layouts of mt_lms and mt_reg both paths meet, and the
-blocks have +273.6 and +159.8 ps at WC.
+``make synth`` judges (``tools/`` names both). At 9d66c55 that figure meets
+the period with 67 ps and misses the tight run by 0 ps as it is rounded, on
+the path from ``paddr`` to mt_reg's read data (``prdata``). At ce49f11 it
+missed the period by 15 ps, on a path of mt_lms's update, and the tight run
+by 74 ps, on the path from ``pwdata`` to mt_reg's decode of the write
+(``write_kind_q``). In the layouts of mt_lms and mt_reg these paths meet,
+and the blocks have +273.6 and +98.7 ps at WC.
 
 The detector is built for the synthesis timing without a change of latency
 or of any LLR bit (``make test-det``). Each LLR unit keeps its own copies of
@@ -762,8 +762,8 @@ show TRAINED with VERSION 0, LMS_STATUS must read VERSION 1 once its update
 has landed, and the record of the joint-mode sector must show VERSION 1.
 Any unknown bit on a compared output fails the test.
 
-The netlist of the full design at ce49f11, whose RTL is this tree's, passed
-both. ``gls-test`` took 6.4 minutes with seed 1 and 5.8 minutes with seed 2
+The netlist of the full design at 9d66c55, whose RTL is this tree's, passed
+both. ``gls-test`` took 6.7 minutes with seed 1 and with seed 2
 (``GLS_SEED=2``) on a machine shared with simulations, each in 38,038
 cycles with 54 register reads and 1,314 beats checked, at a peak of
-8.9 GB.
+5.9 GB.
