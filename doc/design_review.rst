@@ -6,8 +6,8 @@ requirements and the plan, and later cases were found by a second reading of
 the plan. Each row gives the failing case, its severity, the fix that the
 design carries, and the test or run that covers it. The status column says
 what the last run of that test showed, which for the simulation tests is
-``.ci/run`` and the long top-level set on the tree at 2612191, whose RTL and
-tests are those of this tree.
+``.ci/run`` on the tree at dff8a42 and the long top-level set on a build of
+the same RTL and checkers, whose RTL and tests are those of this tree.
 
 Findings
 --------

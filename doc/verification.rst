@@ -4348,8 +4348,7 @@ default arms of state cases whose register is reset and only loaded with a
 named state, and two range guards on slot-array reads.
 
 The figures below come from ``make coverage`` on the results of ``.ci/run``
-on a fresh clone of 8f23e18, with every test passing but the two known
-failures, and the exclusions of this tree. The field tables of the outer code are packed constants read by
+on a fresh clone of dff8a42, with every test passing, and the exclusions of this tree. The field tables of the outer code are packed constants read by
 index, so they hold no line or branch of their own, and the model tests
 check every entry.
 
@@ -4384,17 +4383,17 @@ check every entry.
      - 100.0% (38/38)
      - 95.5% (21/22)
    * - reg
-     - 99.8% (652/653)
-     - 99.7% (294/295)
+     - 99.8% (662/663)
+     - 99.7% (298/299)
    * - sbuf
      - 100.0% (153/153)
      - 100.0% (90/90)
    * - sched
-     - 98.9% (469/474)
+     - 99.6% (472/474)
      - 96.6% (196/203)
    * - total
-     - 99.3% (4109/4139)
-     - 98.6% (1788/1813)
+     - 99.3% (4122/4149)
+     - 98.6% (1792/1817)
 
 The branch of ``mt_ram_sp``'s flop array that reads the last word for an
 address past a depth that is not a power of two was hit only by the flop
